@@ -1,0 +1,23 @@
+# Tool commands for the make targets. Everything that names a tool lives here.
+
+SIM_SEED   ?= 1
+VL_JOBS    ?= $(shell nproc)
+
+# Simulator: compile and run in one step. $(1) file list, $(2) top, $(3) plusargs
+sim_run = poppy sim -F $(1) --top $(2) --seed $(SIM_SEED) $(3)
+
+# Verilator build and run. $(1) file list, $(2) top, $(3) build dir, $(4) extra options
+vl_build = verilator --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -F $(1) --top-module $(2) -Mdir $(3) $(4)
+# $(1) build dir, $(2) top, $(3) plusargs
+vl_run = $(1)/V$(2) +verilator+seed+$(SIM_SEED) +verilator+rand+reset+2 $(3)
+
+# Lint
+vl_lint = verilator --lint-only -Wall -F $(1) --top-module $(2) $(3)
+slang_lint = slang -F $(1) --top $(2) $(3)
+
+# Structural check of the whole design: no latch, loop, undriven or multiply driven net
+elab_cmd = cd rtl && gatesyn lint --top $(1) --rules chip --no-latches -f $(notdir $(2))
+
+# Regression runner
+regress_cmd = tools/regress.sh $(1) $(2)

@@ -1,0 +1,5 @@
++incdir+../../../rtl
+../../../rtl/car_pkg.sv
+../../../rtl/car_ram_1r1w.sv
+../../../rtl/car_fifo.sv
+car_fifo_tb.sv

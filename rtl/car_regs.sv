@@ -1,0 +1,272 @@
+// APB4 register file with staged draw registers, sticky errors and counters.
+module car_regs
+  import car_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   psel_i,
+  input  logic                   penable_i,
+  input  logic                   pwrite_i,
+  input  logic [CarApbAddrW-1:0] paddr_i,
+  input  logic [CarApbDataW-1:0] pwdata_i,
+  input  logic [3:0]             pstrb_i,
+  input  logic [2:0]             pprot_i,
+  output logic [CarApbDataW-1:0] prdata_o,
+  output logic                   pready_o,
+  output logic                   pslverr_o,
+  output car_state_regs_t        committed_o,
+  input  car_setup_events_t      setup_ev_i,
+  input  car_out_events_t        out_ev_i,
+  input  logic                   busy_i,
+  output logic                   irq_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned CounterCount = 6;
+
+  typedef enum int unsigned {
+    CntTriIn    = 0,
+    CntCulled   = 1,
+    CntRejected = 2,
+    CntMalform  = 3,
+    CntQuads    = 4,
+    CntTokens   = 5
+  } counter_e;
+
+  // ACCESS DECODE
+  logic                   access;
+  logic                   wr;
+  logic [CarApbAddrW-1:0] addr;
+  logic [31:0]            strobe_mask;
+  logic                   mapped;
+  logic                   read_only;
+
+  assign access   = psel_i && penable_i && rst_ni;
+  assign wr       = access && pwrite_i;
+  assign addr     = {paddr_i[CarApbAddrW-1:2], 2'b00};
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      strobe_mask[lane*8+:8] = {8{pstrb_i[lane]}};
+    end
+  end
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    unique case (addr)
+      CarRegId, CarRegStatus, CarRegCntTriIn, CarRegCntCulled, CarRegCntReject,
+      CarRegCntMalform, CarRegCntQuads, CarRegCntTokens: begin
+        read_only = 1'b1;
+      end
+      CarRegCommit, CarRegVpOrigin, CarRegVpSize, CarRegScCtrl, CarRegScMin, CarRegScMax,
+      CarRegSample01, CarRegSample23, CarRegErr, CarRegIrqEn: begin
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+  end
+
+  // STAGING SET
+  car_state_regs_t staging_q;
+  car_state_regs_t committed_q;
+  logic [31:0]     vp_origin_word;
+  logic [31:0]     vp_size_word;
+  logic [31:0]     sc_ctrl_word;
+  logic [31:0]     sc_min_word;
+  logic [31:0]     sc_max_word;
+  logic [31:0]     sample01_word;
+  logic [31:0]     sample23_word;
+
+  assign vp_origin_word = {2'b0, staging_q.vp_y0, 2'b0, staging_q.vp_x0};
+  assign vp_size_word   = {1'b0, staging_q.vp_h, 1'b0, staging_q.vp_w};
+  assign sc_ctrl_word   = {31'b0, staging_q.sc_en};
+  assign sc_min_word    = {1'b0, staging_q.sc_y0, 1'b0, staging_q.sc_x0};
+  assign sc_max_word    = {1'b0, staging_q.sc_y1, 1'b0, staging_q.sc_x1};
+  assign sample01_word  = {staging_q.pattern[1].y, staging_q.pattern[1].x,
+                           staging_q.pattern[0].y, staging_q.pattern[0].x};
+  assign sample23_word  = {staging_q.pattern[3].y, staging_q.pattern[3].x,
+                           staging_q.pattern[2].y, staging_q.pattern[2].x};
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic [CarVpSizeW-1:0] clamp_size(input logic [14:0] value);
+    return (32'(value) > CarVpSizeMax) ? CarVpSizeW'(CarVpSizeMax) : value;
+  endfunction
+
+  logic [31:0] vp_origin_new;
+  logic [31:0] vp_size_new;
+  logic [31:0] sc_ctrl_new;
+  logic [31:0] sc_min_new;
+  logic [31:0] sc_max_new;
+  logic [31:0] sample01_new;
+  logic [31:0] sample23_new;
+
+  assign vp_origin_new = merge(vp_origin_word, pwdata_i, strobe_mask);
+  assign vp_size_new   = merge(vp_size_word, pwdata_i, strobe_mask);
+  assign sc_ctrl_new   = merge(sc_ctrl_word, pwdata_i, strobe_mask);
+  assign sc_min_new    = merge(sc_min_word, pwdata_i, strobe_mask);
+  assign sc_max_new    = merge(sc_max_word, pwdata_i, strobe_mask);
+  assign sample01_new  = merge(sample01_word, pwdata_i, strobe_mask);
+  assign sample23_new  = merge(sample23_word, pwdata_i, strobe_mask);
+
+  logic commit;
+
+  assign commit = wr && (addr == CarRegCommit) && pstrb_i[0] && pwdata_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staging_q <= CarStateRegsReset;
+    end else if (wr) begin
+      unique case (addr)
+        CarRegVpOrigin: begin
+          staging_q.vp_x0 <= vp_origin_new[13:0];
+          staging_q.vp_y0 <= vp_origin_new[29:16];
+        end
+        CarRegVpSize: begin
+          staging_q.vp_w <= clamp_size(vp_size_new[14:0]);
+          staging_q.vp_h <= clamp_size(vp_size_new[30:16]);
+        end
+        CarRegScCtrl: begin
+          staging_q.sc_en <= sc_ctrl_new[0];
+        end
+        CarRegScMin: begin
+          staging_q.sc_x0 <= sc_min_new[14:0];
+          staging_q.sc_y0 <= sc_min_new[30:16];
+        end
+        CarRegScMax: begin
+          staging_q.sc_x1 <= sc_max_new[14:0];
+          staging_q.sc_y1 <= sc_max_new[30:16];
+        end
+        CarRegSample01: begin
+          staging_q.pattern[0] <= sample01_new[15:0];
+          staging_q.pattern[1] <= sample01_new[31:16];
+        end
+        CarRegSample23: begin
+          staging_q.pattern[2] <= sample23_new[15:0];
+          staging_q.pattern[3] <= sample23_new[31:16];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // COMMITTED SET
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= CarStateRegsReset;
+    end else if (commit) begin
+      committed_q <= staging_q;
+    end
+  end
+
+  assign committed_o = committed_q;
+
+  // ERRORS AND INTERRUPT
+  logic [CarErrBits-1:0] err_q;
+  logic [CarErrBits-1:0] irq_en_q;
+  logic [CarErrBits-1:0] err_set;
+  logic [CarErrBits-1:0] err_clear;
+  logic [31:0]           irq_en_new;
+  logic                  irq_q;
+
+  assign err_set[CarErrMalformed] = setup_ev_i.malformed;
+  assign err_set[CarErrInvalid]   = setup_ev_i.err_invalid;
+  assign err_set[CarErrGuard]     = setup_ev_i.err_guard;
+  assign err_clear  = (wr && addr == CarRegErr) ? (pwdata_i[CarErrBits-1:0] &
+                                                   strobe_mask[CarErrBits-1:0]) : '0;
+  assign irq_en_new = merge({29'b0, irq_en_q}, pwdata_i, strobe_mask);
+
+  // A new event wins over a clear in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q    <= '0;
+      irq_en_q <= '0;
+      irq_q    <= 1'b0;
+    end else begin
+      err_q <= (err_q & ~err_clear) | err_set;
+      if (wr && addr == CarRegIrqEn) begin
+        irq_en_q <= irq_en_new[CarErrBits-1:0];
+      end
+      irq_q <= |(err_q & irq_en_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // COUNTERS
+  logic [CounterCount-1:0] count_event;
+  logic [31:0]             count_q[CounterCount];
+
+  assign count_event[CntTriIn]    = setup_ev_i.tri_in;
+  assign count_event[CntCulled]   = setup_ev_i.culled;
+  assign count_event[CntRejected] = setup_ev_i.rejected;
+  assign count_event[CntMalform]  = setup_ev_i.malformed;
+  assign count_event[CntQuads]    = out_ev_i.quad_out;
+  assign count_event[CntTokens]   = out_ev_i.token_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int index = 0; index < CounterCount; index++) begin
+        count_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < CounterCount; index++) begin
+        count_q[index] <= count_q[index] + 32'(count_event[index]);
+      end
+    end
+  end
+
+  // READ MUX
+  logic [31:0] read_value;
+
+  always_comb begin
+    unique case (addr)
+      CarRegId:         read_value = CarIdValue;
+      CarRegStatus:     read_value = {31'b0, busy_i};
+      CarRegVpOrigin:   read_value = vp_origin_word;
+      CarRegVpSize:     read_value = vp_size_word;
+      CarRegScCtrl:     read_value = sc_ctrl_word;
+      CarRegScMin:      read_value = sc_min_word;
+      CarRegScMax:      read_value = sc_max_word;
+      CarRegSample01:   read_value = sample01_word;
+      CarRegSample23:   read_value = sample23_word;
+      CarRegErr:        read_value = {29'b0, err_q};
+      CarRegIrqEn:      read_value = {29'b0, irq_en_q};
+      CarRegCntTriIn:   read_value = count_q[CntTriIn];
+      CarRegCntCulled:  read_value = count_q[CntCulled];
+      CarRegCntReject:  read_value = count_q[CntRejected];
+      CarRegCntMalform: read_value = count_q[CntMalform];
+      CarRegCntQuads:   read_value = count_q[CntQuads];
+      CarRegCntTokens:  read_value = count_q[CntTokens];
+      default:          read_value = '0;
+    endcase
+  end
+
+  assign prdata_o  = (access && !pwrite_i) ? read_value : '0;
+  assign pready_o  = rst_ni;
+  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+
+  // CHECKS
+  `CAR_ASSERT(apb_setup_before_access_a, psel_i && penable_i |-> $past(psel_i))
+  `CAR_ASSERT(commit_copies_staging_a, commit |=> committed_q == $past(staging_q))
+  `CAR_ASSERT(err_sticky_a, |(err_q & ~err_clear) |=> |err_q)
+  `CAR_ASSERT(vp_size_bound_a, 32'(staging_q.vp_w) <= CarVpSizeMax &&
+                               32'(staging_q.vp_h) <= CarVpSizeMax)
+  `CAR_ASSERT_KNOWN(pready_known_a, pready_o)
+  `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
+
+  // Fields that no register keeps
+  logic unused_bits;
+
+  assign unused_bits = ^{pprot_i, paddr_i[1:0], vp_origin_new[31:30], vp_origin_new[15:14],
+                         vp_size_new[31], vp_size_new[15], sc_ctrl_new[31:1], sc_min_new[31],
+                         sc_min_new[15], sc_max_new[31], sc_max_new[15], irq_en_new[31:3]};
+
+endmodule

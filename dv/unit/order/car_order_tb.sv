@@ -1,0 +1,286 @@
+// Unit testbench of the issue point and the output queues with fixed-latency stand-ins for bary and lod.
+module car_order_tb;
+  import car_pkg::*;
+
+  localparam int unsigned QqCountW  = $clog2(CarQuadQDepth + 1);
+  localparam int unsigned UvqCountW = $clog2(CarUvQDepth + 1);
+  localparam int unsigned BaryLat   = 24;
+  localparam int unsigned LodLat    = 18;
+  localparam int unsigned Items     = 6000;
+
+  logic clk_i;
+  logic rst_ni;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // DUT SIGNALS
+  logic                    quad_valid;
+  logic                    quad_ready;
+  car_quad_t               quad_item;
+  logic [QqCountW-1:0]     qq_free;
+  logic [UvqCountW-1:0]    uvq_free;
+  logic                    reserve_qq;
+  logic [1:0]              reserve_uvq;
+  logic                    issue_valid;
+  car_quad_t               issue_item;
+  logic                    issue_busy;
+  logic                    qq_we;
+  car_qq_entry_t           qq_wdata;
+  logic                    uvq_we;
+  car_uvq_entry_t          uvq_wdata;
+  logic                    m_valid;
+  logic                    m_ready;
+  logic [CarAxisDataW-1:0] m_data;
+  logic [CarOutUserW-1:0]  m_user;
+  logic                    m_last;
+  car_out_events_t         out_events;
+  logic                    order_busy;
+
+  car_issue #(
+    .QqCountW  (QqCountW),
+    .UvqCountW (UvqCountW)
+  ) u_issue (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .quad_valid_i  (quad_valid),
+    .quad_ready_o  (quad_ready),
+    .quad_i        (quad_item),
+    .qq_free_i     (qq_free),
+    .uvq_free_i    (uvq_free),
+    .reserve_qq_o  (reserve_qq),
+    .reserve_uvq_o (reserve_uvq),
+    .issue_valid_o (issue_valid),
+    .issue_o       (issue_item),
+    .busy_o        (issue_busy)
+  );
+
+  car_order #(
+    .QqCountW  (QqCountW),
+    .UvqCountW (UvqCountW)
+  ) u_order (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .qq_we_i         (qq_we),
+    .qq_wdata_i      (qq_wdata),
+    .uvq_we_i        (uvq_we),
+    .uvq_wdata_i     (uvq_wdata),
+    .reserve_qq_i    (reserve_qq),
+    .reserve_uvq_i   (reserve_uvq),
+    .qq_free_o       (qq_free),
+    .uvq_free_o      (uvq_free),
+    .m_axis_tvalid_o (m_valid),
+    .m_axis_tready_i (m_ready),
+    .m_axis_tdata_o  (m_data),
+    .m_axis_tuser_o  (m_user),
+    .m_axis_tlast_o  (m_last),
+    .events_o        (out_events),
+    .busy_o          (order_busy)
+  );
+
+  // STAND-INS FOR BARY AND LOD
+  // Each issued item is replayed after a fixed delay; its quad x field carries a sequence number.
+  car_quad_t bary_pipe[BaryLat];
+  logic      bary_valid_pipe[BaryLat];
+  car_quad_t lod_pipe[LodLat];
+  logic      lod_valid_pipe[LodLat];
+  car_quad_t lod_item;
+  logic      lod_valid;
+  logic      lod_second_q;
+  car_quad_t lod_second_item_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < BaryLat; stage++) bary_valid_pipe[stage] <= 1'b0;
+      for (int stage = 0; stage < LodLat; stage++) lod_valid_pipe[stage] <= 1'b0;
+      lod_second_q <= 1'b0;
+    end else begin
+      bary_valid_pipe[0] <= issue_valid;
+      bary_pipe[0]       <= issue_item;
+      for (int stage = 1; stage < BaryLat; stage++) begin
+        bary_valid_pipe[stage] <= bary_valid_pipe[stage-1];
+        bary_pipe[stage]       <= bary_pipe[stage-1];
+      end
+      lod_valid_pipe[0] <= bary_valid_pipe[BaryLat-1];
+      lod_pipe[0]       <= bary_pipe[BaryLat-1];
+      for (int stage = 1; stage < LodLat; stage++) begin
+        lod_valid_pipe[stage] <= lod_valid_pipe[stage-1];
+        lod_pipe[stage]       <= lod_pipe[stage-1];
+      end
+      lod_second_q      <= lod_valid && lod_item.kind == CarItemPrim && lod_item.nuv == 2'd2;
+      lod_second_item_q <= lod_item;
+    end
+  end
+
+  assign lod_item  = lod_pipe[LodLat-1];
+  assign lod_valid = lod_valid_pipe[LodLat-1];
+
+  always_comb begin
+    car_quad_t     item;
+    car_quad_user_t quser;
+    car_uv_user_t  uuser;
+
+    item     = bary_pipe[BaryLat-1];
+    qq_we    = bary_valid_pipe[BaryLat-1] && item.kind != CarItemEnd;
+    quser    = '0;
+    quser.kind   = (item.kind == CarItemToken) ? CarBeatToken : CarBeatQuad;
+    quser.quad_x = item.quad_x;
+    quser.prim_last = item.last;
+    qq_wdata.user = quser;
+    qq_wdata.data = {242'b0, item.quad_x};
+    qq_wdata.nuv  = (item.kind == CarItemPrim) ? item.nuv : 2'd0;
+
+    uuser = '0;
+    uuser.kind = CarBeatUv;
+    if (lod_second_q) begin
+      if (lod_valid) $error("item arrived in the idle cycle after a two-set quad");
+      uvq_we        = 1'b1;
+      uuser.set     = 1'b1;
+      uvq_wdata.data = {242'b0, lod_second_item_q.quad_x};
+    end else begin
+      uvq_we        = lod_valid && lod_item.kind == CarItemPrim && lod_item.nuv != 2'd0;
+      uuser.set     = 1'b0;
+      uvq_wdata.data = {242'b0, lod_item.quad_x};
+    end
+    uvq_wdata.user = uuser;
+  end
+
+  // EXPECTED STREAM
+  typedef struct {
+    car_beat_e   kind;
+    logic [13:0] tag;
+    logic        set;
+    logic        last;
+  } beat_t;
+
+  beat_t       expected[$];
+  int unsigned errors;
+  int unsigned beats_seen;
+  int unsigned quads_counted;
+  int unsigned tokens_counted;
+  int unsigned quads_expected;
+  int unsigned tokens_expected;
+  int unsigned ready_pct;
+
+  // SOURCE
+  initial begin
+    car_quad_t item;
+    errors          = 0;
+    quads_expected  = 0;
+    tokens_expected = 0;
+    quad_valid      = 1'b0;
+    quad_item       = '0;
+    rst_ni          = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+
+    for (int unsigned index = 0; index < Items; index++) begin
+      int unsigned pick;
+      pick = $urandom_range(99);
+      item = '0;
+      item.quad_x = 14'(index);
+      if (pick < 70) begin
+        item.kind = CarItemPrim;
+        item.nuv  = 2'($urandom_range(2));
+        item.last = $urandom_range(1);
+        expected.push_back('{CarBeatQuad, item.quad_x, 1'b0, item.nuv == 2'd0});
+        for (int set = 0; set < int'(item.nuv); set++) begin
+          expected.push_back('{CarBeatUv, item.quad_x, 1'(set), set == int'(item.nuv) - 1});
+        end
+        quads_expected++;
+      end else if (pick < 85) begin
+        item.kind = CarItemToken;
+        expected.push_back('{CarBeatToken, item.quad_x, 1'b0, 1'b1});
+        tokens_expected++;
+      end else begin
+        item.kind = CarItemEnd;
+      end
+
+      quad_valid = ($urandom_range(99) < 90);
+      while (!quad_valid) begin
+        @(posedge clk_i);
+        #1 quad_valid = ($urandom_range(99) < 90);
+      end
+      quad_item = item;
+      do @(posedge clk_i); while (!quad_ready);
+      #1 quad_valid = 1'b0;
+    end
+  end
+
+  // SINK
+  initial begin
+    m_ready = 1'b0;
+    forever begin
+      @(negedge clk_i);
+      // Alternate always-ready, random and long stalls
+      unique case ((beats_seen / 700) % 3)
+        0: ready_pct = 100;
+        1: ready_pct = 50;
+        default: ready_pct = ($urandom_range(99) < 5) ? 100 : 10;
+      endcase
+      m_ready = ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // MONITOR
+  initial begin
+    beat_t want;
+    beats_seen     = 0;
+    quads_counted  = 0;
+    tokens_counted = 0;
+    forever begin
+      @(posedge clk_i);
+      if (rst_ni) begin
+        quads_counted  += out_events.quad_out;
+        tokens_counted += out_events.token_out;
+      end
+      if (rst_ni && m_valid && m_ready) begin
+        beats_seen++;
+        if (expected.size() == 0) begin
+          $error("unexpected beat %h", m_user[15:0]);
+          errors++;
+        end else begin
+          want = expected.pop_front();
+          if (m_user[1:0] != want.kind || m_data[13:0] != want.tag || m_last != want.last ||
+              (want.kind == CarBeatUv && m_user[2] != want.set)) begin
+            $error("beat %0d: kind %0d tag %0d set %0b last %0b, expected kind %0d tag %0d set %0b last %0b",
+                   beats_seen, m_user[1:0], m_data[13:0], m_user[2], m_last, want.kind, want.tag,
+                   want.set, want.last);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // END OF TEST
+  initial begin
+    wait (rst_ni);
+    wait (expected.size() == 0 && beats_seen > 0);
+    repeat (20) @(posedge clk_i);
+    $display("order: %0d beats, %0d quads, %0d tokens", beats_seen, quads_counted, tokens_counted);
+    if (quads_counted != quads_expected || tokens_counted != tokens_expected) begin
+      $error("events counted %0d quads %0d tokens, expected %0d and %0d", quads_counted,
+             tokens_counted, quads_expected, tokens_expected);
+      errors++;
+    end
+    if (order_busy || issue_busy) begin
+      $error("busy after drain");
+      errors++;
+    end
+    if (qq_free != QqCountW'(CarQuadQDepth) || uvq_free != UvqCountW'(CarUvQDepth)) begin
+      $error("credits not returned: %0d %0d", qq_free, uvq_free);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(Items * 10 * 40);
+    $fatal(1, "watchdog expired with %0d beats outstanding", expected.size());
+  end
+
+endmodule

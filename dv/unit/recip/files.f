@@ -1,0 +1,5 @@
++incdir+../../../rtl
+../../../rtl/car_pkg.sv
+../../../rtl/car_recip_table.sv
+../../../rtl/car_recip.sv
+car_recip_tb.sv

@@ -1,0 +1,58 @@
+# Caorle-RAST build and test targets.
+
+include tools/tools.mk
+
+BUILD   ?= build
+RTL_F   := rtl/car.f
+TOP     := car_top
+TB_F    := dv/tb/files.f
+TB_TOP  := car_tb
+UNIT    ?= coarse
+TEST    ?= smoke
+PLUSARGS ?=
+
+.PHONY: all lint test elab unit vunit top vtop clean synth
+
+all: lint test elab
+
+# Lint of the simulation build (assertions in) and the synthesis build
+LINT_WAIVERS := rtl/car_lint.vlt
+
+lint:
+	$(call vl_lint,$(RTL_F),$(TOP),$(LINT_WAIVERS))
+	$(call vl_lint,$(RTL_F),$(TOP),-DSYNTHESIS $(LINT_WAIVERS))
+	$(call slang_lint,$(RTL_F),$(TOP),)
+	$(call slang_lint,$(RTL_F),$(TOP),-DSYNTHESIS)
+
+elab:
+	$(call elab_cmd,$(TOP),$(RTL_F))
+
+test:
+	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)
+
+# One unit testbench under the simulator or Verilator
+unit:
+	$(call sim_run,dv/unit/$(UNIT)/files.f,car_$(UNIT)_tb,$(PLUSARGS))
+
+vunit:
+	mkdir -p $(BUILD)/vl_$(UNIT)
+	$(call vl_build,dv/unit/$(UNIT)/files.f,car_$(UNIT)_tb,$(BUILD)/vl_$(UNIT))
+	$(call vl_run,$(BUILD)/vl_$(UNIT),car_$(UNIT)_tb,$(PLUSARGS))
+
+# One top-level test
+top:
+	$(call sim_run,$(TB_F),$(TB_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+vtop:
+	mkdir -p $(BUILD)/vl_top
+	$(call vl_build,$(TB_F),$(TB_TOP),$(BUILD)/vl_top)
+	$(call vl_run,$(BUILD)/vl_top,$(TB_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesis and timing at the slow corner, whole design or one unit (SYNTH_TOP=car_bary)
+SYNTH_TOP ?= car_top
+
+synth:
+	$(call synth_cmd,$(BUILD)/synth_$(SYNTH_TOP),$(SYNTH_TOP))

@@ -1,0 +1,25 @@
++incdir+.
+car_pkg.sv
+car_ram_1r1w.sv
+car_fifo.sv
+car_fp_mul.sv
+car_fp_add.sv
+car_int2fp.sv
+car_recip_table.sv
+car_recip.sv
+car_regs.sv
+car_setup_front.sv
+car_setup_weight.sv
+car_setup.sv
+car_coarse.sv
+car_fine.sv
+car_issue.sv
+car_bary_delay.sv
+car_bary_add3.sv
+car_bary_eval.sv
+car_bary_pixel.sv
+car_bary.sv
+car_lod_log2_table.sv
+car_lod.sv
+car_order.sv
+car_top.sv

@@ -21,3 +21,9 @@ elab_cmd = cd rtl && gatesyn lint --top $(1) --rules chip --no-latches -f $(notd
 
 # Regression runner
 regress_cmd = tools/regress.sh $(1) $(2)
+
+# Synthesis at the slow corner. $(1) output folder, $(2) top module
+synth_cmd = mkdir -p $(1) && gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1 | tee $(1)/synth.log
+
+# Proofs. $(1) job file, $(2) work folder
+formal_cmd = mkdir -p $(2) && cd $(2) && sby -f $(CURDIR)/$(1)

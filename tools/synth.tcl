@@ -1,0 +1,41 @@
+# Synthesis for ASAP7 at the slow corner. Arguments: repo root, output folder, threads, top module.
+lassign $argv root out threads top
+if {$top eq ""} { set top car_top }
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+set sources {}
+set list_file [open $root/rtl/car.f]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "+incdir+*" $line] || [string match "//*" $line]} { continue }
+  lappend sources $root/rtl/$line
+}
+close $list_file
+
+set_design_rules -same_polarity
+read_rtl -top $top -include $root/rtl {*}$sources
+link_design $top
+if {$top eq "car_top"} {
+  read_sdc $root/syn/car_top.sdc
+} else {
+  read_sdc $root/syn/car_unit.sdc
+}
+synthesize -effort medium
+
+report_wns -max
+report_tns -max
+report_wns -min
+report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -path_count 1
+report_design_area
+write_netlist $out/$top.v

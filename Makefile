@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth
+.PHONY: all lint test elab unit vunit top vtop clean synth tools-check
 
 all: lint test elab
 
@@ -50,6 +50,9 @@ vtop:
 
 clean:
 	rm -rf $(BUILD)
+
+tools-check:
+	@$(tools_check_cmd)
 
 # Synthesis and timing at the slow corner, whole design or one unit (SYNTH_TOP=car_bary)
 SYNTH_TOP ?= car_top

@@ -27,3 +27,7 @@ synth_cmd = mkdir -p $(1) && gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell npro
 
 # Proofs. $(1) job file, $(2) work folder
 formal_cmd = mkdir -p $(2) && cd $(2) && sby -f $(CURDIR)/$(1)
+
+# Every tool that the per-landing targets need must be on the path
+tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \
+  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done

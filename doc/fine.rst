@@ -1,0 +1,202 @@
+Fine rasterizer
+===============
+
+``car_fine`` takes tile items from coarse and sends quad items to the issue point. Each cycle it
+runs sixteen coverage tests of three edges on one step of the current tile, and in parallel it
+sends one quad from an earlier step. A step is a 4x4-pixel block (four quads) in 1x mode and a
+single quad in 4x mode. The unit is split into ``car_fine_walk`` (tile register, offset tables,
+step order), ``car_fine_test`` (the tests) and ``car_fine_pack`` (quad buffer, quad-origin
+values, last-quad hold, output register). Their records are in ``car_fine_pkg``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - register
+     - work
+   * - input
+     - ``in_q``, ``spare_q``
+     - skid buffer, ``tile_ready_o`` from a flop
+   * - walk
+     - ``u_walk`` tile register
+     - per-tile offset tables and clip masks on load, then one step a cycle
+   * - test
+     - ``u_test.step_q``
+     - sixteen sign checks, clip, quad coverage masks
+   * - group buffer
+     - ``main_q``, ``next_q``
+     - holds the quads of one step, sends one a cycle
+   * - emit
+     - ``emit_q``
+     - E at the quad origin, low half of A-hat, evaluation offsets
+   * - hold
+     - ``hold_q``
+     - high half of A-hat, waits for the next item to set ``last``
+   * - output
+     - ``out_q``, ``skid_q``
+     - registered ``quad_o``, with a skid so that the stall enable inside is a flop
+
+Everything from the group buffer onward moves on one enable, which is low while the output skid
+is full.
+
+Test schedule
+-------------
+
+The walk turns ``quad_mask`` into a step mask when it loads a tile. In 4x mode the step mask is
+``quad_mask`` itself. In 1x mode block (bx, by) is a step when any of its four quads is in the
+mask, and the step is named by its top-left quad (2 bx, 2 by). Steps are taken lowest index
+first. A primitive tile whose step mask is empty still takes one step with no test enabled,
+because that step may carry the end of the primitive. A token or end item also takes one step.
+
+A sample at (ox, oy) subpixels from the tile origin passes edge i when
+E_i + alpha_i ox + beta_i oy >= 0 after we subtract one from E_i on every edge that is not
+top-left. We split ox into the step origin (512 times the quad column) and an offset inside the
+step, and the same for oy. On tile load the walk forms:
+
+- eight column offsets alpha_i dx_k and eight row offsets beta_i dy_k per edge,
+- four column bases 512 c alpha_i and four row bases E_i - bias_i + 512 r beta_i per edge.
+
+On each step the walk adds the base of the step row to the eight row offsets, and the base of
+the step column to the eight column offsets. The test stage then makes one add and looks at the
+sign, 48 times. The sums are two bits wider than E (``CarFineSumW``) because partial sums at
+samples outside the clip are not bounded by the 50-bit range of E.
+
+Slot k = 4a + b holds these offsets, in subpixels from the step origin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - dx_k
+     - dy_k
+   * - 4x
+     - 256 a + sx[b]
+     - 256 a + sy[b]
+   * - 1x
+     - 256 (2a + b mod 2) + 128
+     - 256 (2a + b div 2) + 128
+
+Test t always adds row slot 4 (t div 8) + t mod 4 to column slot 4 ((t div 4) mod 2) + t mod 4.
+With the table above, test t is sample t mod 4 of pixel t div 4 in 4x mode, which is coverage
+bit t. In 1x mode it is pixel t mod 4 of quad t div 4 of the block, which becomes bit 4 (t mod 4)
+of that quad. The wiring of the tests is therefore the same in both modes.
+
+Each test is enabled when its pixel lies inside the clip rectangle and its quad is in
+``quad_mask``. On an accepted tile the sign checks are ignored and the enables alone give the
+coverage. A quad whose coverage is zero is dropped.
+
+Emission
+--------
+
+The group buffer has two entries. ``main_q`` is the step whose quads are being sent, lowest quad
+first. ``next_q`` takes the following step while ``main_q`` is busy, so the tests run up to one
+step ahead of emission. A step without coverage is written with its valid bit low, so it costs
+the test stage one cycle and never reaches the buffer, unless it ends a primitive. The test
+results only drive data bits and that valid bit, and no ready signal, which keeps the test adders
+off the stall path.
+
+The emit stage forms E at the quad origin as E plus gated copies of 512 alpha, 1024 alpha,
+512 beta and 1024 beta, in one carry-propagate add. A-hat takes the same five operands,
+reduced to carry-save form by three rows of full adders. The low 45 bits are resolved in the emit
+stage and the high 45 bits, with the carry, on the way into the hold register. The evaluation
+offset of a pixel is the center, except in 4x mode where a pixel with one to three covered
+samples takes the pattern position of its lowest covered sample.
+
+Last-quad hold
+--------------
+
+A primitive ends on the last step of the tile marked ``last``. The group buffer marks the final
+quad of that step, when it has one, as the last quad of the primitive. When the step has no quad
+it becomes a close marker instead.
+
+The hold register keeps one item. A quad that is not known to be the last waits there until the
+next item arrives:
+
+- another quad of the same primitive sends the held quad with ``last`` low,
+- a close marker sends the held quad with ``last`` high, and the marker itself is dropped,
+- a close marker with no held quad of its primitive becomes an end item with the slot.
+
+A known last quad, a token and an end item leave the hold register on the next free cycle
+without waiting. Every item therefore takes one cycle in the hold register, and a primitive
+ending without a quad in its last step adds no cycle at the output. Token and end items carry
+zeros in every field but ``kind`` and, for end items, ``slot``. An end item has ``last`` low.
+
+Cycle accounting
+----------------
+
+With ``quad_ready_i`` high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cycles
+   * - fully covered tile, 1x or 4x
+     - 16, one quad each
+   * - 4x quad in the mask without coverage
+     - 1 with no output
+   * - 1x block in the mask without coverage
+     - none while the group buffer is busy, else 1
+   * - primitive tile with an empty mask
+     - 1 in the walk
+   * - token or end item
+     - 1 output cycle each
+   * - change of tile or primitive
+     - none
+
+A quad passes seven registers, from ``in_q`` to ``out_q``, and may wait in the hold register
+for the next item.
+
+Verification
+------------
+
+``make unit UNIT=fine`` and ``make vunit UNIT=fine`` run ``car_fine_tb``. Its model is written
+from the interface specification ("Sample positions", "Fill rule and coverage", "Evaluation
+position") and evaluates every sample as alpha X + beta Y + gamma at absolute subpixel
+positions, with A-hat formed as W times E at the quad origin in 128-bit arithmetic. The
+testbench sends every tile of the clipped box, with ``quad_mask`` all ones or the exact set plus
+random extra quads, and ``accept`` on part of the tiles whose samples all pass. It checks the set
+of quads of each primitive with every field of each quad, one ``last`` or one end item per
+primitive, and the order of primitives and tokens.
+
+The runs contain:
+
+- a rate phase of eight triangles, each clipped to four fully covered tiles, alternating 1x and
+  4x, with no input gap and an always-ready sink (512 quads must leave in 512 consecutive cycles),
+- closed fans around a sample position, with spokes that pass through further sample positions,
+- pairs of one-subpixel-wide slivers on either side of an edge through sample positions,
+- random triangles with random clip rectangles, tiles at the far corner of the screen, vertices
+  on sample positions, random patterns, tokens and end items, with random input gaps and output
+  backpressure.
+
+Results on seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+     - target
+   * - rate phase, ``make unit UNIT=fine``
+     - 512 quads in 512 cycles
+     - one quad a cycle, 16 cycles a full tile
+   * - the same, ``make vunit UNIT=fine``
+     - 512 quads in 512 cycles
+     - one quad a cycle, 16 cycles a full tile
+
+For fans and sliver pairs the testbench counts the coverage of every sample over the group. No
+sample may be covered twice, and the shared vertex and every sample on a shared edge must be
+covered once.
+
+Known gaps:
+
+- Because ``accept`` is only set where it is true, the testbench cannot tell an accepted tile
+  that is expanded without tests from one that is tested.
+- A quad outside ``quad_mask`` never holds a covered sample in this stimulus, so dropping the
+  mask from the test enables goes unnoticed.
+- Reset in mid-traffic and a random initial state are not run by this testbench.
+- The rate phase measures fully covered tiles only. The rate on partly covered triangles is left
+  to the top-level performance tests.

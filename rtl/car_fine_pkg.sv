@@ -1,0 +1,102 @@
+// Internal widths and stage records of the fine rasterizer.
+package car_fine_pkg;
+
+  import car_pkg::*;
+
+  // WIDTHS
+  localparam int unsigned CarFineSlots = 8;  // row or column offsets of one step
+  localparam int unsigned CarFineOffW = 10;  // sample offset inside a step
+  localparam int unsigned CarFineSumW = CarEdgeW + 2;  // partial and full sample sums
+  localparam int unsigned CarFineColW = CarAbW + 13;  // alpha or beta times an offset
+  localparam int unsigned CarFineLowW = CarAhatW / 2;  // low half of the A-hat add
+  localparam int unsigned CarFineHighW = CarAhatW - CarFineLowW;
+
+  typedef logic signed [CarFineSumW-1:0] car_fine_sum_t;
+  typedef logic signed [CarFineColW-1:0] car_fine_col_t;
+
+  // Quad inside the tile
+  typedef struct packed {
+    logic [1:0] y;
+    logic [1:0] x;
+  } car_fine_qpos_t;
+
+  // Tile values carried to emission
+  typedef struct packed {
+    car_slot_t                    slot;
+    logic [1:0]                   nuv;
+    logic                         msaa4x;
+    car_offset_t [CarSamples-1:0] pattern;
+    car_tile_coord_t              tile_x;
+    car_tile_coord_t              tile_y;
+    car_edge_t [2:0]              e;
+    car_ahat_t [2:0]              ahat;
+    car_ab_t [2:0]                alpha;
+    car_ab_t [2:0]                beta;
+    car_wab_t [2:0]               walpha;
+    car_wab_t [2:0]               wbeta;
+  } car_fine_ctx_t;
+
+  // Walk to test, one step
+  typedef struct packed {
+    car_item_e                             kind;
+    logic                                  prim_end;  // last step of its primitive
+    logic                                  accept;
+    car_fine_qpos_t                        pos;       // origin quad of the step
+    logic [CarTests-1:0]                   enable;    // clip and quad mask of each test
+    car_fine_sum_t [2:0][CarFineSlots-1:0] row;
+    car_fine_col_t [2:0][CarFineSlots-1:0] col;
+    car_fine_ctx_t                         ctx;
+  } car_fine_step_t;
+
+  // Test to pack, up to four quads
+  typedef struct packed {
+    car_item_e                          kind;
+    logic                               prim_end;
+    car_fine_qpos_t                     pos;
+    logic [CarPixels-1:0]               pending;   // quads with coverage
+    logic [CarPixels-1:0][CarTests-1:0] coverage;
+    car_fine_ctx_t                      ctx;
+  } car_fine_group_t;
+
+  // One item on its way to the hold register
+  typedef struct packed {
+    car_item_e                    kind;
+    logic                         close;       // primitive ends without a quad here
+    logic                         prim_last;   // last quad of its primitive
+    car_slot_t                    slot;
+    logic [1:0]                   nuv;
+    car_quad_coord_t              quad_x;
+    car_quad_coord_t              quad_y;
+    logic [CarTests-1:0]          coverage;
+    car_offset_t [CarPixels-1:0]  eval;
+    car_edge_t [2:0]              e;
+    logic [2:0][CarFineLowW-1:0]  ahat_low;
+    logic [2:0]                   ahat_carry;
+    logic [2:0][CarFineHighW-1:0] ahat_sum;    // high half in carry-save form
+    logic [2:0][CarFineHighW-1:0] ahat_cy;
+  } car_fine_emit_t;
+
+  // Index of the lowest set bit, zero when none is set
+  function automatic logic [3:0] car_fine_first16(input logic [15:0] bits);
+    logic [3:0] index;
+    index = '0;
+    for (int i = 15; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = 4'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [1:0] car_fine_first4(input logic [3:0] bits);
+    logic [1:0] index;
+    index = '0;
+    for (int i = 3; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = 2'(i);
+      end
+    end
+    return index;
+  endfunction
+
+endpackage

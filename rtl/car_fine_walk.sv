@@ -1,0 +1,218 @@
+// Tile register, per-tile offset tables and step sequence of the fine rasterizer.
+module car_fine_walk
+  import car_pkg::*;
+  import car_fine_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           tile_valid_i,
+    output logic           tile_ready_o,
+    input  car_tile_t      tile_i,
+    output logic           step_valid_o,
+    input  logic           step_ready_i,
+    output car_fine_step_t step_o,
+    output logic           busy_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned Quads = 16;
+
+  // TILE REGISTER
+  logic valid_q;
+  car_item_e kind_q;
+  logic last_q;
+  logic accept_q;
+  logic [Quads-1:0] quad_mask_q;
+  logic [Quads-1:0] remain_q;  // steps not yet sent, current one included
+  logic [3:0] pick_q;  // current step, bit 4*qy+qx of its origin
+  logic [CarTileDim-1:0] col_ok_q;  // pixel columns inside the clip
+  logic [CarTileDim-1:0] row_ok_q;
+  car_fine_ctx_t ctx_q;
+  car_fine_sum_t [2:0][3:0] row_base_q;  // biased E at each quad row
+  car_fine_col_t [2:0][3:0] col_base_q;  // alpha term at each quad column
+  car_fine_col_t [2:0][CarFineSlots-1:0] row_off_q;
+  car_fine_col_t [2:0][CarFineSlots-1:0] col_off_q;
+
+  // LOAD VALUES
+  logic [Quads-1:0] steps;
+  logic [CarTileDim-1:0] col_ok;
+  logic [CarTileDim-1:0] row_ok;
+  car_fine_ctx_t ctx;
+  car_fine_sum_t [2:0][3:0] row_base;
+  car_fine_col_t [2:0][3:0] col_base;
+  car_fine_col_t [2:0][CarFineSlots-1:0] row_off;
+  car_fine_col_t [2:0][CarFineSlots-1:0] col_off;
+
+  // STEP CONTROL
+  logic has_step;
+  logic [Quads-1:0] rest;
+  logic tile_done;
+  logic advance;
+  logic load;
+  car_fine_qpos_t pos;
+
+  // STEP MASK
+  // A 1x step is a 4x4-pixel block, named by its top-left quad.
+  always_comb begin
+    steps = '0;
+    if (tile_i.kind == CarItemPrim) begin
+      if (tile_i.msaa4x) begin
+        steps = tile_i.quad_mask;
+      end else begin
+        for (int by = 0; by < 2; by++) begin
+          for (int bx = 0; bx < 2; bx++) begin
+            steps[8*by+2*bx] = tile_i.quad_mask[8*by+2*bx] | tile_i.quad_mask[8*by+2*bx+1] |
+                               tile_i.quad_mask[8*by+2*bx+4] | tile_i.quad_mask[8*by+2*bx+5];
+          end
+        end
+      end
+    end
+  end
+
+  // CLIP MASKS
+  always_comb begin
+    for (int c = 0; c < CarTileDim; c++) begin
+      col_ok[c] = ({tile_i.tile_x, 3'(c)} >= tile_i.clip.x0) &&
+                  ({tile_i.tile_x, 3'(c)} <= tile_i.clip.x1);
+      row_ok[c] = ({tile_i.tile_y, 3'(c)} >= tile_i.clip.y0) &&
+                  ({tile_i.tile_y, 3'(c)} <= tile_i.clip.y1);
+    end
+  end
+
+  // OFFSET TABLES
+  // Slot 4a+b holds pixel column a of a quad at sample b in 4x, and pixel column 2a+b[0] of a
+  // block in 1x, so that the test wiring is the same in both modes.
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      for (int k = 0; k < CarFineSlots; k++) begin
+        logic [CarFineOffW-1:0] dx;
+        logic [CarFineOffW-1:0] dy;
+        if (tile_i.msaa4x) begin
+          dx = {1'b0, 1'(k >> 2), tile_i.pattern[k%4].x};
+          dy = {1'b0, 1'(k >> 2), tile_i.pattern[k%4].y};
+        end else begin
+          dx = {1'(k >> 2), 1'(k % 2), CarPixelCenter.x};
+          dy = {1'(k >> 2), 1'((k >> 1) % 2), CarPixelCenter.y};
+        end
+        col_off[i][k] = car_fine_col_t'($signed(tile_i.alpha[i])) * car_fine_col_t'({1'b0, dx});
+        row_off[i][k] = car_fine_col_t'($signed(tile_i.beta[i])) * car_fine_col_t'({1'b0, dy});
+      end
+
+      // The non-top-left edges are biased by -1 so that every test is a sign check.
+      for (int r = 0; r < 4; r++) begin
+        row_base[i][r] = car_fine_sum_t'($signed(tile_i.e[i])) - car_fine_sum_t'(!tile_i.top_left[i]
+            ) + car_fine_sum_t'($signed(tile_i.beta[i])) * car_fine_sum_t'(512 * r);
+        col_base[i][r] = car_fine_col_t'($signed(tile_i.alpha[i])) * car_fine_col_t'(512 * r);
+      end
+    end
+  end
+
+  always_comb begin
+    ctx         = '0;
+    ctx.slot    = tile_i.slot;
+    ctx.nuv     = tile_i.nuv;
+    ctx.msaa4x  = tile_i.msaa4x;
+    ctx.pattern = tile_i.pattern;
+    ctx.tile_x  = tile_i.tile_x;
+    ctx.tile_y  = tile_i.tile_y;
+    ctx.e       = tile_i.e;
+    ctx.ahat    = tile_i.ahat;
+    ctx.alpha   = tile_i.alpha;
+    ctx.beta    = tile_i.beta;
+    ctx.walpha  = tile_i.walpha;
+    ctx.wbeta   = tile_i.wbeta;
+  end
+
+  // STEP SEQUENCE
+  // A primitive tile with an empty mask still takes one step, to carry its end of primitive.
+  assign has_step     = |remain_q;
+  assign rest         = remain_q & ~(Quads'(1) << pick_q);
+  assign tile_done    = (kind_q != CarItemPrim) || (rest == '0);
+  assign advance      = valid_q && step_ready_i;
+  assign load         = tile_valid_i && tile_ready_o;
+  assign pos          = car_fine_qpos_t'(pick_q);
+
+  assign tile_ready_o = !valid_q || (step_ready_i && tile_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= 1'b0;
+      remain_q <= '0;
+      pick_q   <= '0;
+    end else if (load) begin
+      valid_q  <= 1'b1;
+      remain_q <= steps;
+      pick_q   <= car_fine_first16(steps);
+    end else if (advance) begin
+      valid_q  <= !tile_done;
+      remain_q <= rest;
+      pick_q   <= car_fine_first16(rest);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      kind_q      <= tile_i.kind;
+      last_q      <= tile_i.last;
+      accept_q    <= tile_i.accept;
+      quad_mask_q <= tile_i.quad_mask;
+      col_ok_q    <= col_ok;
+      row_ok_q    <= row_ok;
+      ctx_q       <= ctx;
+      row_base_q  <= row_base;
+      col_base_q  <= col_base;
+      row_off_q   <= row_off;
+      col_off_q   <= col_off;
+    end
+  end
+
+  // STEP OUTPUT
+  always_comb begin
+    step_o          = '0;
+    step_o.kind     = kind_q;
+    step_o.prim_end = (kind_q == CarItemPrim) && last_q && tile_done;
+    step_o.accept   = accept_q;
+    step_o.pos      = pos;
+    step_o.ctx      = ctx_q;
+
+    for (int i = 0; i < 3; i++) begin
+      for (int k = 0; k < CarFineSlots; k++) begin
+        step_o.row[i][k] = row_base_q[i][pos.y] + car_fine_sum_t'($signed(row_off_q[i][k]));
+        step_o.col[i][k] = col_base_q[i][pos.x] + col_off_q[i][k];
+      end
+    end
+
+    // Test t is sample t%4 of pixel t/4 in 4x, and pixel t%4 of quad t/4 of the block in 1x.
+    for (int t = 0; t < CarTests; t++) begin
+      logic [1:0] qx;
+      logic [1:0] qy;
+      logic       px;
+      logic       py;
+      if (ctx_q.msaa4x) begin
+        qx = pos.x;
+        qy = pos.y;
+        px = 1'((t >> 2) % 2);
+        py = 1'(t >> 3);
+      end else begin
+        qx = pos.x | {1'b0, 1'((t >> 2) % 2)};
+        qy = pos.y | {1'b0, 1'(t >> 3)};
+        px = 1'(t % 2);
+        py = 1'((t >> 1) % 2);
+      end
+      step_o.enable[t] = (kind_q == CarItemPrim) && has_step && quad_mask_q[{qy, qx}] &&
+                         col_ok_q[{qx, px}] && row_ok_q[{qy, py}];
+    end
+  end
+
+  assign step_valid_o = valid_q;
+  assign busy_o       = valid_q;
+
+  // CHECKS
+  `CAR_ASSERT_KNOWN(walk_valid_known_a, valid_q)
+  `CAR_ASSERT(walk_kind_a, valid_q |-> kind_q != CarItemRsvd)
+  `CAR_ASSERT(walk_pick_a, valid_q && has_step |-> remain_q[pick_q])
+  `CAR_ASSERT(walk_block_a, valid_q && !ctx_q.msaa4x |-> !pick_q[0] && !pick_q[2])
+  `CAR_COVER(walk_empty_tile_c, valid_q && kind_q == CarItemPrim && !has_step)
+
+endmodule

@@ -1,0 +1,548 @@
+// Setup front end: beat checks, packet parsing, tokens, edge setup, culling and slot allocation.
+module car_setup_front
+  import car_pkg::*;
+#(
+    parameter int unsigned Slots = CarSlotsDefault
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 s_axis_tvalid_i,
+    output logic                                 s_axis_tready_o,
+    input  logic              [CarAxisDataW-1:0] s_axis_tdata_i,
+    input  logic              [  CarInUserW-1:0] s_axis_tuser_i,
+    input  logic                                 s_axis_tlast_i,
+    input  car_state_regs_t                      regs_i,
+    output logic                                 edge_valid_o,
+    input  logic                                 edge_ready_i,
+    output car_edge_rec_t                        edge_o,
+    output logic                                 tok_push_o,
+    output logic              [CarAxisDataW-1:0] tok_data_o,
+    input  logic                                 tok_full_i,
+    input  logic                                 slot_free_i,
+    output car_setup_events_t                    events_o,
+    output logic                                 busy_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned Stages = 8;  // triangle stages after the parser
+  localparam int unsigned ClipW = 17;  // signed pixel bounds, -1 marks an empty range
+  localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned StageCull = 6;
+  localparam int unsigned StageLast = Stages - 1;
+
+  typedef logic signed [ClipW-1:0] clip_t;
+
+  // Draw state as held between tokens
+  typedef struct packed {
+    car_draw_t                    draw;
+    clip_t                        y1;
+    clip_t                        x1;
+    clip_t                        y0;
+    clip_t                        x0;
+    car_offset_t [CarSamples-1:0] pattern;
+    car_sbox_t                    sbox;
+  } draw_info_t;
+
+  typedef struct packed {
+    logic [CarAxisDataW-1:0] data;
+    logic                    token;
+    logic                    last;
+    car_state_regs_t         regs;
+  } beat_t;
+
+  typedef struct packed {
+    logic                 guard;
+    logic                 core_bad;
+    logic [CarUvSets-1:0] set_bad;
+  } checks_t;
+
+  typedef struct packed {
+    car_vertex_beat_t vertex;
+    checks_t          checks;
+  } held_vertex_t;
+
+  // Everything a triangle carries past the edge arithmetic
+  typedef struct packed {
+    car_prim_id_t prim_id;
+    draw_info_t info;
+    car_fp_t [2:0] z;
+    car_fp_t [2:0] w;
+    car_fp_t [2:0] u0;
+    car_fp_t [2:0] v0;
+    car_fp_t [2:0] u1;
+    car_fp_t [2:0] v1;
+  } carry_t;
+
+  function automatic draw_info_t make_draw(car_token_t token, car_state_regs_t regs);
+    draw_info_t info;
+    clip_t      scissor_x1;
+    clip_t      scissor_y1;
+    info.draw.tex        = token.tex;
+    info.draw.nuv        = (token.uv_sets == 2'd3) ? 2'd2 : token.uv_sets;
+    info.draw.deriv_quad = token.deriv_quad;
+    info.draw.front_ccw  = token.front_ccw;
+    info.draw.cull       = (token.cull == CarCullRsvd) ? CarCullNone : token.cull;
+    info.draw.msaa4x     = token.msaa4x;
+
+    // Viewport, then scissor
+    info.x0              = clip_t'(regs.vp_x0);
+    info.y0              = clip_t'(regs.vp_y0);
+    info.x1              = clip_t'(regs.vp_x0) + clip_t'(regs.vp_w) - clip_t'(1);
+    info.y1              = clip_t'(regs.vp_y0) + clip_t'(regs.vp_h) - clip_t'(1);
+    scissor_x1           = clip_t'(regs.sc_x1) - clip_t'(1);
+    scissor_y1           = clip_t'(regs.sc_y1) - clip_t'(1);
+    if (regs.sc_en) begin
+      if (clip_t'(regs.sc_x0) > info.x0) info.x0 = clip_t'(regs.sc_x0);
+      if (clip_t'(regs.sc_y0) > info.y0) info.y0 = clip_t'(regs.sc_y0);
+      if (scissor_x1 < info.x1) info.x1 = scissor_x1;
+      if (scissor_y1 < info.y1) info.y1 = scissor_y1;
+    end
+
+    // Sample box
+    info.pattern = regs.pattern;
+    if (token.msaa4x) begin
+      info.sbox.x0 = regs.pattern[0].x;
+      info.sbox.x1 = regs.pattern[0].x;
+      info.sbox.y0 = regs.pattern[0].y;
+      info.sbox.y1 = regs.pattern[0].y;
+      for (int s = 1; s < CarSamples; s++) begin
+        if (regs.pattern[s].x < info.sbox.x0) info.sbox.x0 = regs.pattern[s].x;
+        if (regs.pattern[s].x > info.sbox.x1) info.sbox.x1 = regs.pattern[s].x;
+        if (regs.pattern[s].y < info.sbox.y0) info.sbox.y0 = regs.pattern[s].y;
+        if (regs.pattern[s].y > info.sbox.y1) info.sbox.y1 = regs.pattern[s].y;
+      end
+    end else begin
+      info.sbox = '{
+          y1: CarPixelCenter.y,
+          y0: CarPixelCenter.y,
+          x1: CarPixelCenter.x,
+          x0: CarPixelCenter.x
+      };
+    end
+    return info;
+  endfunction
+
+  localparam draw_info_t DrawReset = make_draw(car_token_t'('0), CarStateRegsReset);
+
+  logic  adv;  // the whole pipeline moves on
+
+  // INPUT SKID
+  beat_t in_beat;
+  beat_t skid_q;
+  beat_t b0_q;
+  logic  skid_valid_q;
+  logic  b0_valid_q;
+  logic  accept;
+
+  assign s_axis_tready_o = rst_ni & ~skid_valid_q;
+  assign accept = s_axis_tvalid_i & s_axis_tready_o;
+
+  // The register snapshot rides with the beat from the handshake edge on.
+  assign in_beat = '{
+          data: s_axis_tdata_i,
+          token: s_axis_tuser_i[0],
+          last: s_axis_tlast_i,
+          regs: regs_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      b0_valid_q   <= 1'b0;
+    end else if (adv) begin
+      skid_valid_q <= 1'b0;
+      b0_valid_q   <= skid_valid_q | accept;
+    end else if (accept) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!adv && accept) begin
+      skid_q <= in_beat;
+    end
+    if (adv && (skid_valid_q || accept)) begin
+      b0_q <= skid_valid_q ? skid_q : in_beat;
+    end
+  end
+
+  // STAGE B1: UNPACK AND SNAP
+  logic                                b1_valid_q;
+  logic                                b1_token_q;
+  logic                                b1_last_q;
+  car_state_regs_t                     b1_regs_q;
+  logic             [CarAxisDataW-1:0] b1_data;
+  car_vertex_beat_t                    b1_vertex;
+  checks_t                             b1_checks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b1_valid_q <= 1'b0;
+    end else if (adv) begin
+      b1_valid_q <= b0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && b0_valid_q) begin
+      b1_token_q <= b0_q.token;
+      b1_last_q  <= b0_q.last;
+      b1_regs_q  <= b0_q.regs;
+    end
+  end
+
+  car_setup_vertex u_vertex (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (adv && b0_valid_q),
+      .data_i    (b0_q.data),
+      .check_i   (b1_valid_q && !b1_token_q),
+      .data_o    (b1_data),
+      .vertex_o  (b1_vertex),
+      .guard_o   (b1_checks.guard),
+      .core_bad_o(b1_checks.core_bad),
+      .set_bad_o (b1_checks.set_bad)
+  );
+
+  // STAGE B2: PARSE
+  logic                          b2_valid_q;
+  logic                          b2_token_q;
+  logic                          b2_last_q;
+  logic       [CarAxisDataW-1:0] b2_data_q;  // token payload, or the vertex with x and y snapped
+  checks_t                       b2_checks_q;
+  draw_info_t                    b2_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b2_valid_q <= 1'b0;
+    end else if (adv) begin
+      b2_valid_q <= b1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && b1_valid_q) begin
+      b2_token_q  <= b1_token_q;
+      b2_last_q   <= b1_last_q;
+      b2_data_q   <= b1_token_q ? b1_data : b1_vertex;
+      b2_checks_q <= b1_checks;
+      b2_info_q   <= make_draw(car_token_t'(b1_data), b1_regs_q);
+    end
+  end
+
+  car_token_t             b2_token;
+  car_vertex_beat_t       b2_vertex;
+  logic                   is_token;
+  logic                   is_vertex;
+  logic                   consume_id;
+  logic                   tri_good;
+  logic                   tri_invalid;
+  logic                   tri_guard;
+  logic                   tri_keep;
+  logic                   malformed;
+
+  logic             [1:0] pkt_index_q;  // vertex beats so far, modulo 3
+  logic                   pkt_open_q;  // at least one vertex beat in the packet
+  logic                   pkt_damaged_q;
+  car_prim_id_t           prim_q;
+  car_prim_id_t           first_id_q;  // ID taken by the packet's first beat of three
+  draw_info_t             draw_q;
+  held_vertex_t           held_q                                                      [2];
+
+  assign b2_token   = car_token_t'(b2_data_q);
+  assign b2_vertex  = car_vertex_beat_t'(b2_data_q);
+  assign is_token   = b2_valid_q & b2_token_q;
+  assign is_vertex  = b2_valid_q & ~b2_token_q;
+
+  assign consume_id = is_vertex & (pkt_index_q == 2'd0);
+  assign tri_good   = is_vertex & b2_last_q & ~pkt_damaged_q & (pkt_index_q == 2'd2);
+  assign malformed  = (is_vertex & b2_last_q & ~tri_good) | (is_token & pkt_open_q);
+
+  // Rejection, with the uv sets of the draw in force
+  always_comb begin
+    checks_t all_checks;
+    all_checks = held_q[0].checks | held_q[1].checks | b2_checks_q;
+    tri_invalid = all_checks.core_bad
+                | ((draw_q.draw.nuv != 2'd0) & all_checks.set_bad[0])
+                | ((draw_q.draw.nuv == 2'd2) & all_checks.set_bad[1]);
+    tri_guard = all_checks.guard;
+  end
+
+  assign tri_keep = tri_good & ~tri_invalid & ~tri_guard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkt_index_q   <= '0;
+      pkt_open_q    <= 1'b0;
+      pkt_damaged_q <= 1'b0;
+      prim_q        <= '0;
+      first_id_q    <= '0;
+      draw_q        <= DrawReset;
+    end else if (adv && is_token) begin
+      pkt_index_q   <= '0;
+      pkt_open_q    <= 1'b0;
+      pkt_damaged_q <= pkt_damaged_q | pkt_open_q;
+      prim_q        <= b2_token.prim_base;
+      draw_q        <= b2_info_q;
+    end else if (adv && is_vertex) begin
+      if (consume_id) begin
+        prim_q     <= prim_q + 1'b1;
+        first_id_q <= prim_q;
+      end
+      if (b2_last_q) begin
+        pkt_index_q   <= '0;
+        pkt_open_q    <= 1'b0;
+        pkt_damaged_q <= 1'b0;
+      end else begin
+        pkt_index_q   <= (pkt_index_q == 2'd2) ? 2'd0 : pkt_index_q + 2'd1;
+        pkt_open_q    <= 1'b1;
+        pkt_damaged_q <= pkt_damaged_q | (pkt_index_q == 2'd2);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && is_vertex && (pkt_index_q < 2'd2)) begin
+      held_q[pkt_index_q[0]] <= '{vertex: b2_vertex, checks: b2_checks_q};
+    end
+  end
+
+  // Token payload goes to the token FIFO as the token leaves the parser.
+  assign tok_push_o = adv & is_token;
+  assign tok_data_o = b2_data_q;
+
+  // TRIANGLE STAGES
+  logic [Stages-1:0] stage_valid_q;
+  logic [Stages-1:0] stage_token_q;
+  logic [Stages-1:0] stage_tri;
+  logic              cull;
+
+  assign stage_tri = stage_valid_q & ~stage_token_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_token_q <= '0;
+    end else if (adv) begin
+      stage_valid_q <= {stage_valid_q[Stages-2:0], is_token | tri_keep};
+      stage_token_q <= {stage_token_q[Stages-2:0], is_token};
+      if (stage_tri[StageCull] && cull) begin
+        stage_valid_q[StageCull+1] <= 1'b0;
+      end
+    end
+  end
+
+  // Group registers: a triangle holds each one for three stages, which is the closest two
+  // triangles can follow each other.
+  car_fix_t [2:0] entry_x_q;
+  car_fix_t [2:0] entry_y_q;
+  carry_t         entry_q;
+  carry_t         mid_q;
+  carry_t         late_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv && tri_keep) begin
+      entry_x_q <= {
+        car_fix_t'(b2_vertex.x), car_fix_t'(held_q[1].vertex.x), car_fix_t'(held_q[0].vertex.x)
+      };
+      entry_y_q <= {
+        car_fix_t'(b2_vertex.y), car_fix_t'(held_q[1].vertex.y), car_fix_t'(held_q[0].vertex.y)
+      };
+      entry_q.prim_id <= first_id_q;
+      entry_q.info <= draw_q;
+      entry_q.z <= {b2_vertex.z, held_q[1].vertex.z, held_q[0].vertex.z};
+      entry_q.w <= {b2_vertex.w, held_q[1].vertex.w, held_q[0].vertex.w};
+      entry_q.u0 <= {b2_vertex.u0, held_q[1].vertex.u0, held_q[0].vertex.u0};
+      entry_q.v0 <= {b2_vertex.v0, held_q[1].vertex.v0, held_q[0].vertex.v0};
+      entry_q.u1 <= {b2_vertex.u1, held_q[1].vertex.u1, held_q[0].vertex.u1};
+      entry_q.v1 <= {b2_vertex.v1, held_q[1].vertex.v1, held_q[0].vertex.v1};
+    end
+    if (adv && stage_tri[2]) begin
+      mid_q <= entry_q;
+    end
+    if (adv && stage_tri[5]) begin
+      late_q <= mid_q;
+    end
+  end
+
+  // EDGE ARITHMETIC
+  logic                area_zero;
+  logic                area_neg;
+  logic                box_empty;
+  car_ab_t       [2:0] alpha;
+  car_ab_t       [2:0] beta;
+  car_gamma_t    [2:0] gamma;
+  car_edge_t     [2:0] edge_value;
+  car_edge_t           area2;
+  logic          [2:0] top_left;
+  car_tile_box_t       tiles;
+
+  car_setup_edge #(
+      .Stages(Stages),
+      .ClipW (ClipW)
+  ) u_edge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_i      (adv),
+      .stage_i    (stage_tri),
+      .x_i        (entry_x_q),
+      .y_i        (entry_y_q),
+      .clip_x0_i  (entry_q.info.x0),
+      .clip_x1_i  (entry_q.info.x1),
+      .clip_y0_i  (entry_q.info.y0),
+      .clip_y1_i  (entry_q.info.y1),
+      .area_zero_o(area_zero),
+      .area_neg_o (area_neg),
+      .empty_o    (box_empty),
+      .alpha_o    (alpha),
+      .beta_o     (beta),
+      .gamma_o    (gamma),
+      .e_o        (edge_value),
+      .area2_o    (area2),
+      .top_left_o (top_left),
+      .tiles_o    (tiles)
+  );
+
+  // CULLING
+  logic front_facing;
+
+  assign front_facing = late_q.info.draw.front_ccw ? area_neg : ~area_neg;
+  assign cull = area_zero
+              | box_empty
+              | ((late_q.info.draw.cull == CarCullFront) & front_facing)
+              | ((late_q.info.draw.cull == CarCullBack) & ~front_facing);
+
+  // SLOT RING
+  logic                   slots_full;
+  logic                   slot_take;
+  logic      [CountW-1:0] slot_count_q;
+  car_slot_t              slot_next_q;
+
+  assign slots_full = slot_count_q == CountW'(Slots);
+  assign slot_take  = adv & stage_tri[StageLast];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+      slot_next_q  <= '0;
+    end else begin
+      slot_count_q <= slot_count_q + CountW'(slot_take) - CountW'(slot_free_i);
+      if (slot_take) begin
+        slot_next_q <= (slot_next_q == car_slot_t'(Slots - 1)) ? '0 : slot_next_q + 1'b1;
+      end
+    end
+  end
+
+  // STALL
+  assign adv = ~(edge_valid_o & ~edge_ready_i)
+             & ~(is_token & tok_full_i)
+             & ~(stage_tri[StageLast] & slots_full);
+
+  // OUTPUT REGISTER
+  car_edge_rec_t record;
+  car_edge_rec_t edge_q;
+  logic          edge_valid_q;
+
+  always_comb begin
+    record = '0;
+    if (stage_token_q[StageLast]) begin
+      record.kind = CarItemToken;
+    end else begin
+      record.kind = CarItemPrim;
+      record.slot = slot_next_q;
+      record.prim_id = late_q.prim_id;
+      record.front = front_facing;
+      record.alpha = alpha;
+      record.beta = beta;
+      record.gamma = gamma;
+      record.area2 = area2;
+      record.e = edge_value;
+      record.top_left = top_left;
+      record.tiles = tiles;
+      record.clip = '{
+          y1: late_q.info.y1[CarPixW-1:0],
+          x1: late_q.info.x1[CarPixW-1:0],
+          y0: late_q.info.y0[CarPixW-1:0],
+          x0: late_q.info.x0[CarPixW-1:0]
+      };
+      record.msaa4x = late_q.info.draw.msaa4x;
+      record.pattern = late_q.info.pattern;
+      record.sbox = late_q.info.sbox;
+      record.draw = late_q.info.draw;
+      record.z = late_q.z;
+      record.w = late_q.w;
+      record.u0 = late_q.u0;
+      record.v0 = late_q.v0;
+      record.u1 = late_q.u1;
+      record.v1 = late_q.v1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_valid_q <= 1'b0;
+    end else if (adv) begin
+      edge_valid_q <= stage_valid_q[StageLast];
+    end else if (edge_ready_i) begin
+      // Taken while a token or the slot ring holds the stages behind it
+      edge_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && stage_valid_q[StageLast]) begin
+      edge_q <= record;
+    end
+  end
+
+  assign edge_valid_o = edge_valid_q;
+  assign edge_o       = edge_q;
+
+  // EVENTS
+  car_setup_events_t events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q.tri_in      <= adv & tri_good;
+      events_q.rejected    <= adv & tri_good & (tri_invalid | tri_guard);
+      events_q.err_invalid <= adv & tri_good & tri_invalid;
+      events_q.err_guard   <= adv & tri_good & ~tri_invalid & tri_guard;
+      events_q.malformed   <= adv & malformed;
+      events_q.culled      <= adv & stage_tri[StageCull] & cull;
+    end
+  end
+
+  assign events_o = events_q;
+
+  assign busy_o = skid_valid_q
+                | b0_valid_q
+                | b1_valid_q
+                | b2_valid_q
+                | pkt_open_q
+                | (|stage_valid_q)
+                | edge_valid_q;
+
+  // ASSERTIONS
+  `CAR_ASSERT_INIT(SlotsInRange, (Slots >= 1) && (Slots <= (1 << CarSlotW)))
+  `CAR_ASSERT(EdgeHeld, edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(edge_o))
+  `CAR_ASSERT(SlotCountBound, slot_count_q <= CountW'(Slots))
+  `CAR_ASSERT(SlotFreeOwed, slot_free_i |-> slot_count_q != '0)
+  `CAR_ASSERT(SlotTakeFree, slot_take |-> !slots_full)
+  `CAR_ASSERT(PushNotFull, !(tok_push_o && tok_full_i))
+  `CAR_ASSERT(SkidOnlyWhenStalled, skid_valid_q |-> !$past(adv))
+  `CAR_ASSERT_KNOWN(ReadyKnown, s_axis_tready_o)
+  `CAR_ASSERT_KNOWN(EdgeValidKnown, edge_valid_o)
+  `CAR_ASSERT_KNOWN(PushKnown, tok_push_o)
+  `CAR_ASSERT_KNOWN(EventsKnown, events_o)
+  `CAR_ASSERT_KNOWN(BusyKnown, busy_o)
+  `CAR_ASSERT(EdgeKnown, edge_valid_o |-> !$isunknown(edge_o))
+  `CAR_ASSERT(PushDataKnown, tok_push_o |-> !$isunknown(tok_data_o))
+  `CAR_ASSERT(ParseKnown, b2_valid_q |-> !$isunknown({b2_token_q, b2_last_q}))
+  `CAR_COVER(SlotStall, stage_tri[StageLast] && slots_full)
+  `CAR_COVER(TokenFullStall, is_token && tok_full_i)
+  `CAR_COVER(MalformedSeen, adv && malformed)
+
+endmodule

@@ -255,7 +255,8 @@ y are then snapped to signed 16.8 fixed point: the snapped value is x times 256,
 nearest integer with ties to even. A position is inside the guard band when both snapped values
 lie in [-2^23, 2^23 - 1], so the band is [-32768, +32768) pixels measured after rounding. For
 example x = 32767.998046875 rounds to 2^23 and is outside, while 32767.99609375 is inside, and
--32768.0 is inside while -32768.001953125 rounds to -2^23 - 1 and is outside.
+-32768.0 is inside while -32768.00390625 (0xC7000001) becomes -2^23 - 1 and is outside. The value
+-32768.001953125 has no FP32 encoding; it converts to -32768.0.
 
 All coverage arithmetic uses these snapped integers, in units of 1/256 pixel (subpixels). Pixel
 (px, py) covers subpixels [256 px, 256 px + 256) by [256 py, 256 py + 256).

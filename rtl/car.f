@@ -8,10 +8,16 @@ car_int2fp.sv
 car_recip_table.sv
 car_recip.sv
 car_regs.sv
+car_setup_vertex.sv
+car_setup_edge.sv
 car_setup_front.sv
 car_setup_weight.sv
 car_setup.sv
 car_coarse.sv
+car_fine_pkg.sv
+car_fine_walk.sv
+car_fine_test.sv
+car_fine_pack.sv
 car_fine.sv
 car_issue.sv
 car_bary_delay.sv

@@ -11,6 +11,11 @@ car_regs.sv
 car_setup_vertex.sv
 car_setup_edge.sv
 car_setup_front.sv
+car_setup_weight_pkg.sv
+car_setup_weight_csa.sv
+car_setup_weight_cpa.sv
+car_setup_weight_mul.sv
+car_setup_weight_wprod.sv
 car_setup_weight.sv
 car_setup.sv
 car_coarse.sv

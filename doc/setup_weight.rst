@@ -1,0 +1,215 @@
+Setup weighting stage
+=====================
+
+``car_setup_weight`` takes the oriented triangles and tokens of the setup front end
+(``car_edge_rec_t``), forms the weighted terms and the walk start values, writes both slot
+records and sends ``car_tri_t`` to coarse. It is one in-order pipeline of fixed depth. Every item,
+triangle or token, enters stage 0 and moves one stage per enabled cycle, so order is kept by
+construction. A triangle carries a record down the stages, and each arithmetic unit writes its
+result into that record as the triangle passes the unit's output stage.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``car_setup_weight_pkg.sv``
+     - pipeline record ``csw_rec_t``, local widths and the depths of the integer units
+   * - ``car_setup_weight.sv``
+     - entry, schedule, shared units, stage advance, outputs and checks
+   * - ``car_setup_weight_wprod.sv``
+     - the three w products and their block normalization
+   * - ``car_setup_weight_mul.sv``
+     - pipelined unsigned-by-signed integer multiplier
+   * - ``car_setup_weight_csa.sv``
+     - carry-save reduction tree
+   * - ``car_setup_weight_cpa.sv``
+     - registered carry-select adder in 32-bit segments
+
+They go into ``rtl/car.f`` after ``car_recip.sv`` and before ``car_setup.sv``, in the order pkg,
+csa, cpa, mul, wprod, then ``car_setup_weight.sv``.
+
+Pipeline
+--------
+
+Stage numbers count enabled cycles after the item entered stage 0. A shared unit takes phase p
+of a triangle from stage s + p, and its result for that phase lands in the record at stage
+s + latency + p + 1. The FP32 latencies come from ``car_pkg``, so the stage numbers below follow
+them. The values shown are for the current package (multiply 3, add 4, int2fp 4, reciprocal 10).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - anchor index (smallest w), three 24x24 mantissa products start, 2A to FP32 starts
+   * - 1 to 3
+     - uv and depth differences, four FP32 subtracts over three phases
+   * - 3
+     - block normalization of the w products to W0, W1, W2
+   * - 4 to 6
+     - W alpha, W beta and W E, one edge a phase on three shared multipliers
+   * - 7 to 9
+     - W alpha and W beta to FP32, one edge a phase
+   * - 10
+     - exact sums of W alpha and W beta, then FP32 (qx, qy)
+   * - 14 to 16
+     - derivative constants, three lanes of two FP32 multiplies and an add, one value each
+   * - 24
+     - last stage, which loads ``tri_o`` and the slot write registers
+
+The reciprocal of 2A leaves ``car_recip`` at stage 14. The last stage is the latest of all
+result stages, computed in the RTL from the latencies. With the sink ready a triangle accepted in
+cycle c is on ``tri_o`` from cycle c + 26.
+
+The derivative lanes start once all three FP32 terms are in the record, so they can pick j and k
+by the anchor. Phase p, lane l forms value 3p + l of the eight constants, in the order gx_u,
+gy_u, gx_v, gy_v of set 0, then of set 1. The last slot of phase 2 is idle.
+
+The subtracts work by phase: set 0 (du_j, du_k, dv_j, dv_k), then set 1, then dz1 and dz2 on
+two of the four units. Differences of a disabled set are computed from whatever the record
+holds and are replaced by zero when the slot record is assembled.
+
+Sharing
+-------
+
+The entry admits a triangle only when neither stage 0 nor stage 1 holds one. Any three
+consecutive stages therefore hold at most one triangle, which is what lets a unit fed from
+stages s to s + 2 serve one edge a cycle. The input rule (``edge_ready_o`` low for two cycles
+after a triangle) already gives this spacing while nothing stalls. The entry check restores it
+after a stall, when a triangle held in the skid buffer could otherwise follow the previous one
+too closely, and it then inserts bubbles. Tokens are never held back by it.
+
+Shared units, each used once per phase of a triangle:
+
+- three 40-bit by signed multipliers (W alpha 25 bits, W beta 25 bits, W E 50 bits)
+- two int2fp of 65 bits, four FP32 adders for differences
+- three lanes of two FP32 multipliers and one FP32 adder
+
+Used once per triangle: three 24x24 mantissa multipliers, two 67-bit sums with their int2fp, and
+the int2fp and reciprocal of 2A. We keep the three mantissa products in parallel rather than
+sharing them, because sharing would delay W by two stages and lengthen every full-width stage
+of the record.
+
+Integer arithmetic and timing
+-----------------------------
+
+A multiplier has three stages. The first forms 16x16 partial products of the unsigned operand
+and the bit pattern of the signed one. A negative signed operand b adds (~a + 1) shifted by its
+width, carried as two extra rows. The second stage reduces all rows with 3:2 compressors to a
+sum and a carry vector. The third adds them in 32-bit segments that each compute both carry-ins,
+and the segment carries only select. No stage has more than a 16x16 multiply, a compressor tree
+and one 32-bit add with a short select chain.
+
+The normalization stage adds each exponent sum to its product's top bit, takes the largest of
+the three 10-bit leads and shifts each 48-bit product right by lead_max + 7 - e_j - e_k, giving
+zero from a shift of 48 or more. This is a 10-bit compare, a 10-bit subtract and a six-level
+shifter in one cycle.
+
+W gamma has no reader after the tile-origin A-hat is formed, so it is not built in hardware. The
+A-hat cross-check forms it in simulation only.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - format
+   * - mantissa product
+     - 48 bits unsigned, with the exponent sum e_j + e_k (9 bits, biases kept)
+   * - W0, W1, W2
+     - 40 bits unsigned, the largest with bit 39 set, common exponent dropped
+   * - W alpha, W beta
+     - 65 bits signed, exact
+   * - A-hat at the tile origin
+     - 90 bits signed, W times E, exact
+   * - sums for qx and qy
+     - 67 bits signed, exact, then FP32
+   * - 1/(2A), dz, du, dv, gx, gy
+     - FP32 from the shared FP32 units (round to nearest even, denormals flushed)
+
+Stall behaviour
+---------------
+
+One enable, ``!tri_valid_o || tri_ready_i``, advances every stage, every shared unit and the
+output register together, so a stalled output holds the whole pipeline and nothing is dropped or
+reordered. The enable is one gate from the coarse input's ready flop and then fans out to the
+whole stage, which should be kept in mind when the clock tree and enable buffering are planned.
+
+``edge_ready_o`` comes from flops only. An item accepted while the pipeline cannot take it waits
+in a one-entry skid buffer, and ready stays low until the buffer drains. The slot write
+(``slot_we_o`` with index and both records) is registered with ``tri_o`` and pulses in the cycle
+in which ``tri_valid_o`` first goes high for that triangle. It is never raised for a token. A
+token leaves with kind ``CarItemToken`` and every other field zero. ``busy_o`` is high while the
+skid buffer, any stage or the output register holds an item.
+
+Checks in the RTL
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``tri_hold_a``
+     - ``tri_o`` and ``tri_valid_o`` stable while the output is stalled
+   * - ``edge_hold_a``, ``edge_kind_a``
+     - the front end holds a refused item, and sends only prims and tokens
+   * - ``prim_interval_a``
+     - ready low for the two cycles after a triangle is accepted
+   * - ``prim_spacing_a``
+     - no two triangles within three consecutive stages
+   * - ``ahat_cross_a``
+     - A-hat equals W alpha X0 + W beta Y0 + W gamma at the last stage, X0 = 2048 x0
+   * - ``top_bit_a``
+     - bit 39 set in the largest W
+   * - ``slot_write_a``
+     - a slot write goes with a triangle on ``tri_o`` and its slot
+   * - known checks
+     - handshake outputs always, ``tri_o`` while valid, slot data while written
+
+Unit test
+---------
+
+``make unit UNIT=setup_weight`` and ``make vunit UNIT=setup_weight`` run
+``dv/unit/setup_weight``. The testbench builds random oriented triangles from snapped positions
+with consistent alpha, beta, gamma and E, and checks against its own model: W products and the
+nine terms exactly, A-hat exactly, the anchor, inv_area2, dz, du, dv, gx, gy, qx and qy within the
+tolerances in the table, the zeroed disabled sets, every pass-through field, order, and a slot
+write no later than the first valid cycle of its triangle. The w spreads cover ties, ratios up to
+2^16, ratios of 2^38 to 2^100 (flushed products), the normal range's extremes and eight directed
+cases. Phases run back-to-back triangles and back-to-back tokens with the sink always ready,
+where the exact intervals are checked (one triangle every three cycles, one token every cycle),
+then random mixes with random backpressure. The plusarg ``+seed=N`` picks another stimulus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - bound in the testbench
+   * - inv_area2
+     - 1 ulp of 1/FP32(2A), and 1.5 ulp of the exact 1/(2A)
+   * - dz1, dz2
+     - half an ulp of the real difference
+   * - du, dv, qx, qy
+     - 2^-23 relative
+   * - gx, gy
+     - 2^-20 of the sum of the magnitudes of its two terms
+
+Known issues
+------------
+
+- inv_area2 is not always within 1 ulp of the exact 1/(2A). The reciprocal sees 2A after its own
+  rounding to FP32, and 2A has up to 50 significant bits, so the bound is the reciprocal's 1 ulp
+  plus that rounding. The testbench counts the triangles over 1 ulp and prints them as a known
+  issue without failing. Meeting 1 ulp of the exact value would need a reciprocal with a wider
+  input. The interface's accuracy budget does not need it.
+- Synthesis and timing of this unit have not been run. The stage contents above are sized by
+  the project's rule of thumb (a 16x16 multiply or a 32-bit add per cycle), not by a report.
+- The global enable reaches every flop of the unit. Its fan-out has not been through placement.

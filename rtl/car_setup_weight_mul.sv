@@ -1,0 +1,102 @@
+// Pipelined unsigned-by-signed integer multiplier from 16x16 partial products.
+module car_setup_weight_mul #(
+    parameter  int unsigned AW      = 40,      // unsigned operand
+    parameter  int unsigned BW      = 25,      // signed operand when BSigned
+    parameter  bit          BSigned = 1'b1,
+    parameter  int unsigned ChunkW  = 16,
+    localparam int unsigned PW      = AW + BW
+) (
+    input  logic          clk_i,
+    input  logic          en_i,
+    input  logic [AW-1:0] a_i,
+    input  logic [BW-1:0] b_i,
+    output logic [PW-1:0] p_o
+);
+
+  localparam int unsigned AChunks = (AW + ChunkW - 1) / ChunkW;
+  localparam int unsigned BChunks = (BW + ChunkW - 1) / ChunkW;
+  localparam int unsigned Parts = AChunks * BChunks;
+  localparam int unsigned FixRows = BSigned ? 2 : 0;
+  localparam int unsigned Rows = Parts + FixRows;
+  localparam int unsigned PartW = 2 * ChunkW;
+
+  // A signed b is taken as its unsigned bit pattern minus 2^BW, so a negative b adds
+  // (~a + 1) << BW. The two correction rows carry ~a and the one.
+
+  logic [AChunks*ChunkW-1:0] a_pad;
+  logic [BChunks*ChunkW-1:0] b_pad;
+  logic [Parts-1:0][PartW-1:0] part_d, part_q;
+  logic [Rows-1:0][PW-1:0] rows;
+  logic [PW-1:0] csa_sum, csa_carry;
+  logic [PW-1:0] sum_q, carry_q;
+
+  assign a_pad = (AChunks * ChunkW)'(a_i);
+  assign b_pad = (BChunks * ChunkW)'(b_i);
+
+  // PARTIAL PRODUCTS
+  for (genvar i = 0; i < AChunks; i++) begin : g_a
+    for (genvar j = 0; j < BChunks; j++) begin : g_b
+      assign part_d[i*BChunks+j] = a_pad[i*ChunkW+:ChunkW] * b_pad[j*ChunkW+:ChunkW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      part_q <= part_d;
+    end
+  end
+
+  // ROW PLACEMENT
+  for (genvar i = 0; i < AChunks; i++) begin : g_row_a
+    for (genvar j = 0; j < BChunks; j++) begin : g_row_b
+      assign rows[i*BChunks+j] = PW'(part_q[i*BChunks+j]) << (ChunkW * (i + j));
+    end
+  end
+
+  if (BSigned) begin : g_fix
+    logic          b_neg;
+    logic [AW-1:0] fix_q;
+    logic          neg_q;
+
+    assign b_neg = b_i[BW-1];
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        fix_q <= b_neg ? ~a_i : '0;
+        neg_q <= b_neg;
+      end
+    end
+
+    assign rows[Parts]   = {fix_q, {BW{1'b0}}};
+    assign rows[Parts+1] = PW'({neg_q, {BW{1'b0}}});
+  end
+
+  // CARRY-SAVE TREE
+  car_setup_weight_csa #(
+      .Rows (Rows),
+      .Width(PW)
+  ) u_csa (
+      .rows_i (rows),
+      .sum_o  (csa_sum),
+      .carry_o(csa_carry)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      sum_q   <= csa_sum;
+      carry_q <= csa_carry;
+    end
+  end
+
+  // FINAL ADD
+  car_setup_weight_cpa #(
+      .Width(PW)
+  ) u_cpa (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .a_i  (sum_q),
+      .b_i  (carry_q),
+      .s_o  (p_o)
+  );
+
+endmodule

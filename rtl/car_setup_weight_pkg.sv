@@ -1,0 +1,46 @@
+// Pipeline record and local widths of the setup weighting stage.
+package car_setup_weight_pkg;
+
+  import car_pkg::*;
+
+  // W PRODUCT FORMATS
+  localparam int unsigned CswManW = 24;  // FP32 mantissa with hidden one
+  localparam int unsigned CswProdW = 2 * CswManW;  // mantissa product
+  localparam int unsigned CswExpW = 8;
+  localparam int unsigned CswExpSumW = CswExpW + 1;  // e_j + e_k, biases kept
+  localparam int unsigned CswLeadW = CswExpSumW + 1;  // exponent sum plus the product's top bit
+  localparam int unsigned CswWSumW = CarWabW + 2;  // sum of three W*alpha or W*beta
+
+  // PIPELINE DEPTHS
+  localparam int unsigned CswMulLat = 3;  // car_setup_weight_mul
+  localparam int unsigned CswSumLat = 1;  // car_setup_weight_cpa
+
+  // SHARED UNITS
+  localparam int unsigned CswSubUnits = 4;  // FP32 subtracts a cycle
+  localparam int unsigned CswLodLanes = 3;  // two FP32 multiplies and an add each
+  localparam int unsigned CswGrads = 4;  // gx_u, gy_u, gx_v, gy_v
+
+  // One item of the weighting pipeline. Fields are filled in as the item moves down, and
+  // synthesis removes every copy that no later stage reads.
+  typedef struct packed {
+    car_edge_rec_t                         item;
+    logic [1:0]                            anchor;     // vertex with the smallest w
+    car_wprod_t [2:0]                      wprod;
+    car_wab_t [2:0]                        walpha;
+    car_wab_t [2:0]                        wbeta;
+    car_ahat_t [2:0]                       ahat;
+    car_fp_t [2:0]                         walpha_fp;
+    car_fp_t [2:0]                         wbeta_fp;
+    car_fp_t                               qx;
+    car_fp_t                               qy;
+    car_fp_t                               inv_area2;
+    car_fp_t                               dz1;
+    car_fp_t                               dz2;
+    car_fp_t [CarUvSets-1:0]               un;
+    car_fp_t [CarUvSets-1:0]               vn;
+    car_fp_t [CarUvSets-1:0][1:0]          du;         // [set][0 for j, 1 for k]
+    car_fp_t [CarUvSets-1:0][1:0]          dv;
+    car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
+  } csw_rec_t;
+
+endpackage

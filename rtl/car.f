@@ -18,6 +18,10 @@ car_setup_weight_mul.sv
 car_setup_weight_wprod.sv
 car_setup_weight.sv
 car_setup.sv
+car_coarse_pkg.sv
+car_coarse_prep.sv
+car_coarse_walk.sv
+car_coarse_test.sv
 car_coarse.sv
 car_fine_pkg.sv
 car_fine_walk.sv

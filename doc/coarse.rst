@@ -1,0 +1,271 @@
+Coarse rasterizer
+=================
+
+``car_coarse`` turns each triangle record into the 8x8-pixel tiles that can hold a covered
+sample. It walks the tile box one tile a cycle on exact integers, tests every visited tile at the
+corners of its sample box, and sends each surviving tile with its quad mask, its trivial-accept
+flag and exact E and A-hat at its origin. Tokens pass through in order.
+
+The unit is a straight pipeline with one loop, the walk. Every stage moves on one enable
+(``advance``), which is low only while the hold register must emit and the output register is
+full. The stages before the walk are elastic, so they keep filling while the walk is busy with a
+large triangle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - file
+     - work
+   * - input
+     - ``car_coarse.sv``
+     - registered skid buffer, ``tri_ready_o`` from a flop
+   * - products
+     - ``car_coarse_prep.sv``
+     - alpha times sample box x0 and x1, beta times y0 and y1
+   * - corners
+     - ``car_coarse_prep.sv``
+     - edge terms at the reject, accept and quad corners, chosen by the signs of alpha and beta
+   * - constants
+     - ``car_coarse_prep.sv``
+     - offsets of E, the accept corner and the four quad rows from the walked value
+   * - start
+     - ``car_coarse_prep.sv``
+     - walked value at the first tile
+   * - walk
+     - ``car_coarse_walk.sv``
+     - one visited tile a cycle
+   * - edge values
+     - ``car_coarse_test.sv``
+     - E and A-hat resolved, accept sums and quad row sums
+   * - quad tests
+     - ``car_coarse_test.sv``
+     - sixteen quad tests per edge, mask and accept
+   * - hold
+     - ``car_coarse.sv``
+     - keeps one item back until its ``last`` flag is known
+   * - output
+     - ``car_coarse.sv``
+     - output register
+
+``car_coarse_pkg.sv`` holds the stage records and the split-accumulator functions. The files
+must be compiled in the order package, prep, walk, test, top.
+
+Walked value
+------------
+
+The walk does not carry E. For each edge it carries the value at the tile's reject corner, with
+the fill-rule bias already taken off:
+
+F_i = E_i + alpha_i ox_i + beta_i oy_i - bias_i
+
+Here (ox_i, oy_i) is the corner of the tile's sample box where E_i is largest (x1 + 1792 for
+alpha > 0, else x0, and likewise in y), and bias_i is 0 for a top-left edge and 1 otherwise. A
+tile is rejected exactly when some F_i is negative, so the reject test inside the loop is the OR
+of three sign bits. A step changes F by the same amount as E, because the corner choice does not
+depend on the tile.
+
+Everything else is a constant offset from F, formed once per triangle in the prep stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - offset added to F
+     - test
+   * - E at the tile origin
+     - bias - reject corner
+     - exact value
+   * - accept, per edge
+     - accept corner - reject corner
+     - sum >= 0
+   * - quad (0, qy), per edge
+     - quad reject corner - tile reject corner + 512 beta qy
+     - sum >= 0
+   * - quad (qx, qy)
+     - the quad (0, qy) sum plus 512 alpha qx
+     - sum >= 0
+
+The quad mask bit 4 qy + qx is the AND of the three edge tests of that quad. For an accepted
+tile the mask is forced to all ones, which the quad tests give anyway. A tile is sent when it is
+not rejected and its mask is not zero. Coarse clips nothing. The tile box already comes from
+the clip rectangle, and fine clips pixels.
+
+Walk order
+----------
+
+Rows are walked from tiles.y0 down to tiles.y1. A row starts at its start column and searches
+left, start tile included, then continues right of the start. The left search stops at tiles.x0
+or at the first tile rejected by an edge with alpha >= 0. The right search stops at tiles.x1 or at
+the first tile rejected by an edge with alpha <= 0. Such an edge only gets worse further that
+way, so every tile beyond the stop is rejected too, and the surviving tiles of a row (one
+interval) are all visited from any start column.
+
+The first row starts at tiles.x0. The next row starts below the first tile of the current row
+that was not rejected. When a row has none, it starts below the end of the longer search, the
+left search counting its start tile and a tie going to the left end.
+
+The walk keeps three sets of F and A-hat: the current tile, the tile right of the start (saved
+while the start tile is visited) and the start of the next row (saved at the first surviving
+tile, or at the end of the left search while the row has none). Each cycle it forms the three
+neighbours of the current tile (left, right, down) and picks the next value from those and the
+two saved sets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - move
+     - next tile
+     - next values
+   * - left
+     - x - 1
+     - F minus the x step
+   * - right
+     - x + 1
+     - F plus the x step (also the jump when the start tile ends the left search)
+   * - jump
+     - start + 1
+     - saved right values
+   * - row, near
+     - (x, y + 1)
+     - F plus the y step
+   * - row, saved
+     - (saved column, y + 1)
+     - saved row values
+   * - done
+     - next triangle
+     - from the prep stages
+
+Cycle accounting
+----------------
+
+A visited tile costs one cycle, including the jump back to the right of the start and the move
+to a new row. The walk takes the next triangle in the cycle after the last visit of the current
+one, so a triangle whose box is one tile costs one walk cycle and a token one cycle. An item
+taken at the input reaches ``tile_o`` about ten cycles later.
+
+On a far-corner triangle every empty row after the first starts where the previous row's
+longer search ended, next to the covered corner. It costs one cycle when the start tile closes
+both searches and two when the other side needs one more tile.
+The figures below were measured by ``make unit UNIT=coarse`` with seed 1, and ``make vunit UNIT=coarse``
+gives the same:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - (2100,-100), (-100,2100), (2100,2100), clip 0 to 1023
+     - 286 cycles from input to the last tile, 128 rows, first row 128 cycles, worst empty row 1
+   * - the same mirrored in x, (-1077,-100), (1123,2100), (-1077,2100)
+     - 281 cycles, first row 2 cycles, worst empty row 2
+   * - (32767,3), (3,32767), (32767,32767), clip 0 to 16383
+     - 4105 cycles, 2048 rows, no tile sent (one end item), worst empty row 1
+   * - 300 one-tile triangles offered back to back, sink always ready
+     - 310 cycles, against the specification's limit of three cycles a triangle
+   * - 300 tokens back to back
+     - 310 cycles
+
+Last flag and end items
+-----------------------
+
+The hold register keeps the newest sent tile of the open triangle. The next sent tile of the
+same triangle pushes it out with ``last`` clear. When the walk's final visit of a triangle is not
+sent, the held tile is marked last in place. When the final visit is sent, it enters the hold
+register already marked. A triangle with no sent tile produces an end item instead (kind
+``CarItemEnd``, its slot, every other field zero, ``last`` clear). Tokens leave with their slot
+and every other field zero. None of this adds a bubble, because the hold register takes a new
+item in the same cycle as it emits the old one.
+
+Accumulators and timing
+-----------------------
+
+The loop path is a sign bit of F, a few gates of move decision and box-edge compares, a six-way
+mux and one add. F is 50 bits and is added in one piece, which the loop is allowed. A-hat is 90
+bits and is kept as a 45-bit low half, a 45-bit high half and one held carry. A step adds the low
+halves and keeps the carry out for the next step, when it enters the high-half add as carry-in.
+A subtract passes the inverted step with carry-in set, so no step is negated. The value is
+resolved (high half plus carry) in the edge-value stage.
+
+Outside the loop no add is wider than 44 bits. E at the tile origin is a 40-bit add whose carry
+selects between two precomputed upper parts. The accept and quad tests only need a sign, and
+every offset added to F is below 2^41 in magnitude, so F is clamped to 43 bits first, which keeps
+the sign of every sum. The prep stages use 25 by 9 bit multiplies and carry-save sums of up to
+five terms ahead of one 40-bit add.
+
+These are structural estimates. The unit has not been through synthesis or static timing yet.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/coarse``) builds triangle records from random snapped vertices with
+its own setup model and checks every output item. Its model tests each tile at all four corners
+of the tile and quad sample boxes, finds the surviving tiles of a row from the three half-lines,
+and compares the two methods on every box of up to 4,096 tiles. It checks:
+
+- the sent tiles are exactly the model's (not rejected, mask not zero), each once,
+- quad mask, accept, E and A-hat exact at each tile origin, and the copied triangle fields,
+- exactly one ``last`` per triangle, or one end item when the model has no tile, and tokens in
+  order,
+- for up to 64 tiles per triangle, every sample: a covered sample implies the tile is sent and
+  its quad bit set, and an accepted tile has every sample covered,
+- output stability under backpressure, a cycle watchdog and a no-progress watchdog,
+- the one-tile and token rates above, and for the review cases a cost of at most 3 cycles for
+  every empty row after the first, read from the walk's row register.
+
+Triangles are small, slivers, larger than the clip, spanning the guard band, one tile, on the
+sample grid (so that E = 0 falls on samples and box corners), in 1x and 4x with random patterns,
+with random input gaps and output backpressure down to 25%.
+
+Runs so far: ``make unit UNIT=coarse`` and ``make vunit UNIT=coarse`` pass, and the simulator
+passed seeds 1 to 5 (``PLUSARGS=+seed=N``) and Verilator seeds 1 to 4. Line and branch coverage
+has not been collected.
+
+The following deliberate test bugs were each applied by hand to a copy of the RTL outside the
+repository and run with seed 1. They are not part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - result
+   * - left search stops on edges that worsen to the right
+     - caught
+   * - quad column 3 offset dropped
+     - caught
+   * - held A-hat carry dropped
+     - caught
+   * - last never marked in place
+     - caught
+   * - fill-rule bias dropped
+     - caught (only after the sample-grid triangles were added)
+   * - next row always below the current tile
+     - caught by the mirrored corner case
+   * - any-sent flag never set
+     - caught
+   * - skid buffer never fills
+     - caught
+   * - jump takes the wrong saved value
+     - caught
+   * - quad row 3 offset wrong
+     - caught
+   * - accept on any edge instead of all
+     - caught
+   * - clamp of F removed
+     - caught (only after the guard-band triangles were added)
+   * - carry of the 40-bit E add dropped
+     - caught
+
+Known limits
+------------
+
+- The sample-level check covers at most 64 tiles of a large triangle (the whole box when
+  smaller), chosen at random plus sent tiles.
+- The row-cost check reads ``u_walk.y_q``, ``u_walk.valid_q`` and ``advance`` by hierarchical
+  name, so it must follow a rename.
+- Every stage from the walk to the output carries a full copy of the per-triangle fields (about
+  1,000 bits), which costs flops.
+- ``advance`` is combinational from ``tile_ready_i`` and enables every stage after the input
+  buffer.
+- Verilator's ``-Wall`` lint reports SYNCASYNCNET on ``rst_ni`` in ``car_coarse`` because of the
+  assertions' ``disable iff``. It is clean with ``SYNTHESIS`` defined.

@@ -1,0 +1,148 @@
+// Stage records and split accumulator arithmetic of the tile walker.
+package car_coarse_pkg;
+
+  import car_pkg::*;
+
+  // WIDTHS
+  localparam int unsigned CarCornerW = 40;  // corner offsets, two terms of alpha times 2047
+  localparam int unsigned CarAccLoW = 45;
+  localparam int unsigned CarAccHiW = CarAhatW - CarAccLoW;
+  localparam int unsigned CarTileStep = 11;  // log2 of 2048 subpixels
+  localparam int unsigned CarQuadStep = 9;  // log2 of 512 subpixels
+  localparam int unsigned CarQuadDim = 4;  // quads along one side of a tile
+
+  localparam int unsigned CarSatW = 43;  // walked value clamped for the sign tests
+  localparam int unsigned CarTestW = CarSatW + 1;
+
+  typedef logic signed [CarCornerW-1:0] car_corner_t;
+  typedef logic signed [CarSatW-1:0] car_sat_t;
+  typedef logic signed [CarTestW-1:0] car_test_t;
+
+  // A-hat split at bit 45. The carry out of the low half is held for one step and added into the
+  // high half on the next, so neither half ripples more than 46 bits inside the walk loop.
+  typedef struct packed {
+    logic [CarAccHiW-1:0] hi;
+    logic                 carry;
+    logic [CarAccLoW-1:0] lo;
+  } car_acc_t;
+
+  // Fields copied from the triangle to each of its tiles
+  typedef struct packed {
+    car_item_e                    kind;
+    car_slot_t                    slot;
+    car_ab_t [2:0]                alpha;
+    car_ab_t [2:0]                beta;
+    car_wab_t [2:0]               walpha;
+    car_wab_t [2:0]               wbeta;
+    logic [2:0]                   top_left;
+    car_pix_box_t                 clip;
+    logic                         msaa4x;
+    car_offset_t [CarSamples-1:0] pattern;
+    logic [1:0]                   nuv;
+  } car_coarse_ctx_t;
+
+  // Offsets from the walked value F = E + reject corner - bias
+  typedef struct packed {
+    car_corner_t [2:0]                 to_edge;    // E at the tile origin
+    car_corner_t [2:0]                 to_accept;  // accept corner, with bias
+    car_corner_t [2:0][CarQuadDim-1:0] to_quad;    // reject corner of quad (0, qy), with bias
+  } car_coarse_const_t;
+
+  // Per-triangle walk state that is not stepped
+  typedef struct packed {
+    car_coarse_ctx_t   ctx;
+    car_coarse_const_t k;
+    car_tile_box_t     tiles;
+    logic [2:0]        worse_left;   // alpha >= 0
+    logic [2:0]        worse_right;  // alpha <= 0
+  } car_coarse_walk_tri_t;
+
+  // Prepared triangle, at tile (x0, y0)
+  typedef struct packed {
+    car_coarse_walk_tri_t shape;
+    car_edge_t [2:0]      f;
+    car_ahat_t [2:0]      ahat;
+  } car_coarse_start_t;
+
+  // One visited tile
+  typedef struct packed {
+    car_coarse_ctx_t   ctx;
+    car_coarse_const_t k;
+    car_tile_coord_t   tile_x;
+    car_tile_coord_t   tile_y;
+    logic              reject;
+    logic              tri_last;  // last visit of the triangle
+    car_edge_t [2:0]   f;
+    car_acc_t [2:0]    acc;
+  } car_coarse_visit_t;
+
+  // Visited tile after the first test stage
+  typedef struct packed {
+    car_coarse_ctx_t                 ctx;
+    car_tile_coord_t                 tile_x;
+    car_tile_coord_t                 tile_y;
+    logic                            reject;
+    logic                            tri_last;
+    logic [2:0]                      accept_edge;
+    car_edge_t [2:0]                 e;
+    car_ahat_t [2:0]                 ahat;
+    car_test_t [2:0][CarQuadDim-1:0] quad_row;     // test value of quad (0, qy)
+  } car_coarse_eval_t;
+
+  // Tile item before the last flag is known
+  typedef struct packed {
+    car_tile_t tile;
+    logic      sent;
+    logic      tri_last;
+  } car_coarse_cand_t;
+
+  // EDGE VALUE ARITHMETIC
+  // Every offset added to a walked value is below 2^41 in magnitude, so clamping the walked value
+  // to 43 bits keeps the sign of each sum and no test outside the walk loop ripples 50 bits.
+  function automatic car_sat_t car_edge_sat(car_edge_t value);
+    logic in_range;
+    in_range = (value[CarEdgeW-1:CarSatW-1] == '0) || (value[CarEdgeW-1:CarSatW-1] == '1);
+    if (in_range) begin
+      return value[CarSatW-1:0];
+    end
+    return {value[CarEdgeW-1], {(CarSatW - 1) {!value[CarEdgeW-1]}}};
+  endfunction
+
+  // Exact sum as a 40-bit add with the upper bits selected by its carry
+  function automatic car_edge_t car_edge_add(car_edge_t value, car_corner_t offset);
+    logic [           CarCornerW:0] lo_sum;
+    logic [CarEdgeW-CarCornerW-1:0] hi_base;
+    logic [CarEdgeW-CarCornerW-1:0] hi_next;
+    lo_sum  = {1'b0, value[CarCornerW-1:0]} + {1'b0, offset};
+    hi_base = value[CarEdgeW-1:CarCornerW] + {(CarEdgeW - CarCornerW) {offset[CarCornerW-1]}};
+    hi_next = hi_base + 1'b1;
+    return {lo_sum[CarCornerW] ? hi_next : hi_base, lo_sum[CarCornerW-1:0]};
+  endfunction
+
+  // SPLIT ACCUMULATOR
+  function automatic car_acc_t car_acc_load(car_ahat_t value);
+    car_acc_t acc;
+    acc.hi    = value[CarAhatW-1:CarAccLoW];
+    acc.carry = 1'b0;
+    acc.lo    = value[CarAccLoW-1:0];
+    return acc;
+  endfunction
+
+  // The step is added as d + carry_in, so a subtract passes ~d with carry_in set
+  function automatic car_acc_t car_acc_add(car_acc_t acc, car_ahat_t step, logic carry_in);
+    car_acc_t               sum;
+    logic     [CarAccLoW:0] lo_sum;
+    lo_sum    = {1'b0, acc.lo} + {1'b0, step[CarAccLoW-1:0]} + (CarAccLoW + 1)'(carry_in);
+    sum.lo    = lo_sum[CarAccLoW-1:0];
+    sum.carry = lo_sum[CarAccLoW];
+    sum.hi    = acc.hi + step[CarAhatW-1:CarAccLoW] + CarAccHiW'(acc.carry);
+    return sum;
+  endfunction
+
+  function automatic car_ahat_t car_acc_resolve(car_acc_t acc);
+    logic [CarAccHiW-1:0] hi;
+    hi = acc.hi + CarAccHiW'(acc.carry);
+    return {hi, acc.lo};
+  endfunction
+
+endpackage

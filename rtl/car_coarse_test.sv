@@ -1,0 +1,140 @@
+// Accept and quad tests of each visited tile, and its exact edge values.
+module car_coarse_test
+  import car_pkg::*;
+  import car_coarse_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              advance_i,
+    input  logic              visit_valid_i,
+    input  car_coarse_visit_t visit_i,
+    output logic              cand_valid_o,
+    output car_coarse_cand_t  cand_o,
+    output logic              busy_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned Quads = CarQuadDim * CarQuadDim;
+
+  logic             eval_valid_q;
+  car_coarse_eval_t eval_d;
+  car_coarse_eval_t eval_q;
+  logic             cand_valid_q;
+  car_coarse_cand_t cand_d;
+  car_coarse_cand_t cand_q;
+
+  // EDGE VALUES AND ROW TESTS
+  always_comb begin
+    car_sat_t  f_sat;
+    car_test_t accept_value;
+
+    eval_d.ctx      = visit_i.ctx;
+    eval_d.tile_x   = visit_i.tile_x;
+    eval_d.tile_y   = visit_i.tile_y;
+    eval_d.reject   = visit_i.reject;
+    eval_d.tri_last = visit_i.tri_last;
+    for (int i = 0; i < 3; i++) begin
+      f_sat                 = car_edge_sat(visit_i.f[i]);
+      accept_value          = car_test_t'(f_sat) + car_test_t'(visit_i.k.to_accept[i]);
+      eval_d.accept_edge[i] = !accept_value[CarTestW-1];
+      eval_d.e[i]           = car_edge_add(visit_i.f[i], visit_i.k.to_edge[i]);
+      eval_d.ahat[i]        = car_acc_resolve(visit_i.acc[i]);
+      for (int qy = 0; qy < CarQuadDim; qy++) begin
+        eval_d.quad_row[i][qy] = car_test_t'(f_sat) + car_test_t'(visit_i.k.to_quad[i][qy]);
+      end
+    end
+  end
+
+  // QUAD TESTS
+  logic [Quads-1:0] quad_pass;
+  logic             accept;
+
+  always_comb begin
+    car_test_t alpha_w;
+    car_test_t quad_value;
+
+    quad_pass = '1;
+    for (int i = 0; i < 3; i++) begin
+      alpha_w = car_test_t'(eval_q.ctx.alpha[i]);
+      for (int qy = 0; qy < CarQuadDim; qy++) begin
+        for (int qx = 0; qx < CarQuadDim; qx++) begin
+          unique case (qx)
+            0: quad_value = eval_q.quad_row[i][qy];
+            1: quad_value = eval_q.quad_row[i][qy] + (alpha_w <<< CarQuadStep);
+            2: quad_value = eval_q.quad_row[i][qy] + (alpha_w <<< (CarQuadStep + 1));
+            default: begin
+              quad_value = eval_q.quad_row[i][qy] + (alpha_w <<< (CarQuadStep + 1)) +
+                  (alpha_w <<< CarQuadStep);
+            end
+          endcase
+          if (quad_value[CarTestW-1]) begin
+            quad_pass[CarQuadDim*qy+qx] = 1'b0;
+          end
+        end
+      end
+    end
+    accept = !eval_q.reject && (&eval_q.accept_edge);
+  end
+
+  // TILE ITEM
+  // Token items leave with zero payload so that no stale triangle fields reach fine.
+  always_comb begin
+    cand_d.tile      = '0;
+    cand_d.tile.kind = eval_q.ctx.kind;
+    cand_d.tile.slot = eval_q.ctx.slot;
+    cand_d.sent      = 1'b0;
+    cand_d.tri_last  = eval_q.tri_last;
+    if (eval_q.ctx.kind == CarItemPrim) begin
+      cand_d.sent           = !eval_q.reject && (quad_pass != '0);
+      cand_d.tile.accept    = accept;
+      cand_d.tile.quad_mask = accept ? '1 : quad_pass;
+      cand_d.tile.tile_x    = eval_q.tile_x;
+      cand_d.tile.tile_y    = eval_q.tile_y;
+      cand_d.tile.e         = eval_q.e;
+      cand_d.tile.ahat      = eval_q.ahat;
+      cand_d.tile.alpha     = eval_q.ctx.alpha;
+      cand_d.tile.beta      = eval_q.ctx.beta;
+      cand_d.tile.walpha    = eval_q.ctx.walpha;
+      cand_d.tile.wbeta     = eval_q.ctx.wbeta;
+      cand_d.tile.top_left  = eval_q.ctx.top_left;
+      cand_d.tile.clip      = eval_q.ctx.clip;
+      cand_d.tile.msaa4x    = eval_q.ctx.msaa4x;
+      cand_d.tile.pattern   = eval_q.ctx.pattern;
+      cand_d.tile.nuv       = eval_q.ctx.nuv;
+    end
+  end
+
+  // VALIDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_valid_q <= 1'b0;
+      cand_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      eval_valid_q <= visit_valid_i;
+      cand_valid_q <= eval_valid_q;
+    end
+  end
+
+  // DATA
+  always_ff @(posedge clk_i) begin
+    if (advance_i && visit_valid_i) begin
+      eval_q <= eval_d;
+    end
+    if (advance_i && eval_valid_q) begin
+      cand_q <= cand_d;
+    end
+  end
+
+  assign cand_valid_o = cand_valid_q;
+  assign cand_o       = cand_q;
+  assign busy_o       = eval_valid_q || cand_valid_q;
+
+  // ASSERTIONS
+  `CAR_ASSERT_KNOWN(CandValidKnown, cand_valid_q)
+  `CAR_ASSERT(AcceptNotRejected, cand_valid_q && cand_q.tile.accept |-> cand_q.sent)
+  `CAR_COVER(
+      CoverMaskEmpty,
+      eval_valid_q && advance_i && eval_q.ctx.kind == CarItemPrim && !eval_q.reject && quad_pass == '0)
+
+endmodule

@@ -1,0 +1,9 @@
+package car_ref_pkg;
+  import car_pkg::*;
+
+  `include "car_ref_util.svh"
+  `include "car_ref_prim.svh"
+  `include "car_ref_model.svh"
+  `include "car_ref_scoreboard.svh"
+
+endpackage

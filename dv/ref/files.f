@@ -1,0 +1,2 @@
++incdir+.
+car_ref_pkg.sv

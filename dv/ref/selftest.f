@@ -1,0 +1,4 @@
++incdir+.
+../../rtl/car_pkg.sv
+car_ref_pkg.sv
+car_ref_selftest.sv

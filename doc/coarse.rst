@@ -86,6 +86,11 @@ Everything else is a constant offset from F, formed once per triangle in the pre
      - the quad (0, qy) sum plus 512 alpha qx
      - sum >= 0
 
+The quad reject corner lies 1536 subpixels (six pixels) before the tile reject corner on an edge
+whose coefficient is positive, and on it otherwise. The corner stage therefore forms the quad
+offsets from the signs and from 512 times -3 to 3 of alpha and beta, and the constants stage only
+adds an x part to a y part.
+
 The quad mask bit 4 qy + qx is the AND of the three edge tests of that quad. For an accepted
 tile the mask is forced to all ones, which the quad tests give anyway. A tile is sent when it is
 not rejected and its mask is not zero. Coarse clips nothing. The tile box already comes from
@@ -181,19 +186,45 @@ Accumulators and timing
 -----------------------
 
 The loop path is a sign bit of F, a few gates of move decision and box-edge compares, a six-way
-mux and one add. F is 50 bits and is added in one piece, which the loop is allowed. A-hat is 90
-bits and is kept as a 45-bit low half, a 45-bit high half and one held carry. A step adds the low
-halves and keeps the carry out for the next step, when it enters the high-half add as carry-in.
-A subtract passes the inverted step with carry-in set, so no step is negated. The value is
-resolved (high half plus carry) in the edge-value stage.
+mux and one add. F is 50 bits and is added in one piece. A-hat is 90 bits and is kept as three
+30-bit parts with a held carry into each of the upper two. A step adds each part with the carry
+held from the part below on the previous step, and keeps its own carry out for the next step. A
+subtract passes the inverted step with carry-in set on the lowest part, so no step is negated.
+The value is resolved in the edge-value stage.
 
 Outside the loop no add is wider than 44 bits. E at the tile origin is a 40-bit add whose carry
 selects between two precomputed upper parts. The accept and quad tests only need a sign, and
-every offset added to F is below 2^41 in magnitude, so F is clamped to 43 bits first, which keeps
-the sign of every sum. The prep stages use 25 by 9 bit multiplies and carry-save sums of up to
-five terms ahead of one 40-bit add.
+every offset added to F is below 2^41 in magnitude. The edge-value stage adds each offset to the
+low 43 bits of F and checks the range of F beside the add. When F is out of range the stage
+keeps the clamp value itself in place of the sum, which has the same sign at every later test.
+The prep stages use 25 by 9 bit multiplies and sums of up to four terms ahead of one 40-bit add.
 
-These are structural estimates. The unit has not been through synthesis or static timing yet.
+Timing was measured at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock) with
+``make synth SYNTH_TOP=car_coarse``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+   * - before the changes above
+     - -47.1
+     - -465.1
+     - 9,632.8
+   * - current RTL
+     - -51.0
+     - -381.0
+     - 9,573.8
+
+The unit does not meet the specification's clock yet. The sum stage, the walk loop and the
+edge-value stage no longer appear among the ten worst endpoints. The worst paths now are the
+product stage (``in_q`` to ``u_prep.prod_q``, the 25 by 9 bit multiply) and the start stage
+(``u_prep.sum_q`` to ``u_prep.start_q``, the 40-bit add of E). Synthesis trades spare time for
+area until its own layout estimate just meets the clock (it reports 22 ps to spare). The
+timing report uses ideal clocks and wires by fan-out, and puts the high-fan-out operand nets of
+these paths about 50 ps later.
 
 Verification
 ------------
@@ -217,12 +248,14 @@ Triangles are small, slivers, larger than the clip, spanning the guard band, one
 sample grid (so that E = 0 falls on samples and box corners), in 1x and 4x with random patterns,
 with random input gaps and output backpressure down to 25%.
 
-Runs so far: ``make unit UNIT=coarse`` and ``make vunit UNIT=coarse`` pass, and the simulator
-passed seeds 1 to 5 (``PLUSARGS=+seed=N``) and Verilator seeds 1 to 4. Line and branch coverage
-has not been collected.
+Runs so far: ``make unit UNIT=coarse`` and ``make vunit UNIT=coarse`` pass on the current RTL
+with seed 1. Seeds 2 to 5 passed on the RTL before the timing changes (three-part accumulator,
+quad offsets from the signs, range check after the add) and have not been rerun since. Line and
+branch coverage has not been collected.
 
 The following deliberate test bugs were each applied by hand to a copy of the RTL outside the
-repository and run with seed 1. They are not part of the design.
+repository and run with seed 1. They are not part of the design. They were run on the RTL before
+the timing changes, so the held-carry bug refers to the former two-part accumulator.
 
 .. list-table::
    :header-rows: 1
@@ -267,5 +300,6 @@ Known limits
   1,000 bits), which costs flops.
 - ``advance`` is combinational from ``tile_ready_i`` and enables every stage after the input
   buffer.
+- The unit misses the 2,500 ps clock by 51 ps (see "Accumulators and timing").
 - Verilator's ``-Wall`` lint reports SYNCASYNCNET on ``rst_ni`` in ``car_coarse`` because of the
   assertions' ``disable iff``. It is clean with ``SYNTHESIS`` defined.

@@ -20,6 +20,9 @@ Pipeline
    * - input
      - ``in_q``, ``spare_q``
      - skid buffer, ``tile_ready_o`` from a flop
+   * - products
+     - ``u_walk.prep_q``
+     - coefficient times the four sample offsets, in two parts split at bit 13
    * - walk
      - ``u_walk`` tile register
      - per-tile offset tables and clip masks on load, then one step a cycle
@@ -58,6 +61,11 @@ step, and the same for oy. On tile load the walk forms:
 
 - eight column offsets alpha_i dx_k and eight row offsets beta_i dy_k per edge,
 - four column bases 512 c alpha_i and four row bases E_i - bias_i + 512 r beta_i per edge.
+
+The products stage forms alpha_i and beta_i times the four offsets m_b (dx_k without its
+pixel-pair term, below) in two parts, the low 13 bits of the coefficient unsigned and the rest
+signed, so that no product has a long carry chain. On load the tile register adds the two parts
+and the pixel-pair term.
 
 On each step the walk adds the base of the step row to the eight row offsets, and the base of
 the step column to the eight column offsets. The test stage then makes one add and looks at the
@@ -147,8 +155,9 @@ With ``quad_ready_i`` high:
    * - change of tile or primitive
      - none
 
-A quad passes seven registers, from ``in_q`` to ``out_q``, and may wait in the hold register
-for the next item.
+A quad passes eight registers, from ``in_q`` to ``out_q``, and may wait in the hold register
+for the next item. The product register is an elastic stage, so the walk loads the next tile in
+the cycle after the last step of the current one, as before.
 
 Verification
 ------------
@@ -191,6 +200,36 @@ For fans and sliver pairs the testbench counts the coverage of every sample over
 sample may be covered twice, and the shared vertex and every sample on a shared edge must be
 covered once.
 
+Timing
+------
+
+Timing was measured at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock) with
+``make synth SYNTH_TOP=car_fine``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+   * - before the products stage
+     - -150.1
+     - -474.8
+     - 10,063.9
+   * - current RTL
+     - -51.5
+     - -728.5
+     - 10,030.8
+
+The unit does not meet the specification's clock yet. The tile-load multiply is off the list of
+worst endpoints, and the hold stage no longer gates its A-hat add because the emit stage zeroes
+the terms of items that are not quads. The worst paths now run from ``u_walk.row_base_q`` through
+the row select by the step position and the 52-bit add into ``u_test.step_q``, and from
+``u_walk.prep_q`` into ``u_walk.row_base_q``. Synthesis trades spare time for area until its own
+layout estimate just meets the clock (it reports 45 ps to spare), and the timing report puts the
+high-fan-out select nets of these paths about 50 ps later.
+
 Known gaps:
 
 - Because ``accept`` is only set where it is true, the testbench cannot tell an accepted tile
@@ -198,5 +237,6 @@ Known gaps:
 - A quad outside ``quad_mask`` never holds a covered sample in this stimulus, so dropping the
   mask from the test enables goes unnoticed.
 - Reset in mid-traffic and a random initial state are not run by this testbench.
+- The unit misses the 2,500 ps clock by 52 ps (see "Timing").
 - The rate phase measures fully covered tiles only. The rate on partly covered triangles is left
   to the top-level performance tests.

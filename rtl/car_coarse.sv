@@ -201,17 +201,17 @@ module car_coarse
       hold_valid_q || out_valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_KNOWN(TriReadyKnown, tri_ready_o)
-  `CAR_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
-  `CAR_ASSERT_KNOWN(BusyKnown, busy_o)
-  `CAR_ASSERT(TileKnown, tile_valid_o |-> !$isunknown(tile_o))
-  `CAR_ASSERT(TriHeld, tri_valid_i && !tri_ready_o |=> tri_valid_i && $stable(tri_i))
-  `CAR_ASSERT(TriKind, tri_valid_i |-> tri_i.kind inside {CarItemPrim, CarItemToken})
-  `CAR_ASSERT(TileHeld, tile_valid_o && !tile_ready_i |=> tile_valid_o && $stable(tile_o))
-  `CAR_ASSERT(MarkNeedsHold, cand_valid && mark_last |-> hold_valid_q && !hold_final_q)
-  `CAR_ASSERT(NoSkidOverrun, skid_valid_q |-> !(tri_valid_i && tri_ready_o))
-  `CAR_COVER(CoverBackpressure, tile_valid_o && !tile_ready_i)
-  `CAR_COVER(CoverEnd, tile_valid_o && tile_ready_i && tile_o.kind == CarItemEnd)
+  `CAR_ASSERT_KNOWN(tri_ready_known_a, tri_ready_o)
+  `CAR_ASSERT_KNOWN(tile_valid_known_a, tile_valid_o)
+  `CAR_ASSERT_KNOWN(busy_known_a, busy_o)
+  `CAR_ASSERT(tile_known_a, tile_valid_o |-> !$isunknown(tile_o))
+  `CAR_ASSERT(tri_held_a, tri_valid_i && !tri_ready_o |=> tri_valid_i && $stable(tri_i))
+  `CAR_ASSERT(tri_kind_a, tri_valid_i |-> tri_i.kind inside {CarItemPrim, CarItemToken})
+  `CAR_ASSERT(tile_held_a, tile_valid_o && !tile_ready_i |=> tile_valid_o && $stable(tile_o))
+  `CAR_ASSERT(mark_needs_hold_a, cand_valid && mark_last |-> hold_valid_q && !hold_final_q)
+  `CAR_ASSERT(no_skid_overrun_a, skid_valid_q |-> !(tri_valid_i && tri_ready_o))
+  `CAR_COVER(backpressure_c, tile_valid_o && !tile_ready_i)
+  `CAR_COVER(end_item_c, tile_valid_o && tile_ready_i && tile_o.kind == CarItemEnd)
 
 `ifndef SYNTHESIS
   // Triangles in, last tiles and end items out
@@ -236,9 +236,9 @@ module car_coarse
     end
   end
 
-  `CAR_ASSERT(LastHasTriangle, tri_closed |-> open_tris_q != 0)
-  `CAR_ASSERT(NoOpenAtBoundary, tile_valid_o && tile_o.kind != CarItemPrim |-> !out_open_q)
-  `CAR_ASSERT(IdleClosed, !busy_o |-> open_tris_q == 0 && !out_open_q)
+  `CAR_ASSERT(last_has_triangle_a, tri_closed |-> open_tris_q != 0)
+  `CAR_ASSERT(no_open_at_boundary_a, tile_valid_o && tile_o.kind != CarItemPrim |-> !out_open_q)
+  `CAR_ASSERT(idle_closed_a, !busy_o |-> open_tris_q == 0 && !out_open_q)
 `endif
 
 endmodule

@@ -5,8 +5,8 @@ package car_coarse_pkg;
 
   // WIDTHS
   localparam int unsigned CarCornerW = 40;  // corner offsets, two terms of alpha times 2047
-  localparam int unsigned CarAccLoW = 45;
-  localparam int unsigned CarAccHiW = CarAhatW - CarAccLoW;
+  localparam int unsigned CarAccPartW = 30;  // A-hat accumulator part
+  localparam int unsigned CarAccParts = CarAhatW / CarAccPartW;
   localparam int unsigned CarTileStep = 11;  // log2 of 2048 subpixels
   localparam int unsigned CarQuadStep = 9;  // log2 of 512 subpixels
   localparam int unsigned CarQuadDim = 4;  // quads along one side of a tile
@@ -18,12 +18,13 @@ package car_coarse_pkg;
   typedef logic signed [CarSatW-1:0] car_sat_t;
   typedef logic signed [CarTestW-1:0] car_test_t;
 
-  // A-hat split at bit 45. The carry out of the low half is held for one step and added into the
-  // high half on the next, so neither half ripples more than 46 bits inside the walk loop.
+  // A-hat in three 30-bit parts. The carry out of each part is held for one step and added into
+  // the next part up on the following step, so no add inside the walk loop is wider than 31 bits.
+  typedef logic [CarAccPartW-1:0] car_acc_part_t;
+
   typedef struct packed {
-    logic [CarAccHiW-1:0] hi;
-    logic                 carry;
-    logic [CarAccLoW-1:0] lo;
+    car_acc_part_t [CarAccParts-1:0] part;
+    logic [CarAccParts-1:1]          carry;  // into part i, held from part i-1
   } car_acc_t;
 
   // Fields copied from the triangle to each of its tiles
@@ -97,15 +98,14 @@ package car_coarse_pkg;
   } car_coarse_cand_t;
 
   // EDGE VALUE ARITHMETIC
-  // Every offset added to a walked value is below 2^41 in magnitude, so clamping the walked value
-  // to 43 bits keeps the sign of each sum and no test outside the walk loop ripples 50 bits.
-  function automatic car_sat_t car_edge_sat(car_edge_t value);
-    logic in_range;
-    in_range = (value[CarEdgeW-1:CarSatW-1] == '0) || (value[CarEdgeW-1:CarSatW-1] == '1);
-    if (in_range) begin
-      return value[CarSatW-1:0];
-    end
-    return {value[CarEdgeW-1], {(CarSatW - 1) {!value[CarEdgeW-1]}}};
+  // Every offset added to a walked value is below 2^41 in magnitude, so a walked value clamped to
+  // 43 bits keeps the sign of each sum and no test outside the walk loop ripples 50 bits.
+  function automatic logic car_edge_in_range(logic [CarEdgeW-CarSatW:0] top);
+    return (top == '0) || (top == '1);
+  endfunction
+
+  function automatic car_sat_t car_edge_clamp(logic negative);
+    return {negative, {(CarSatW - 1) {!negative}}};
   endfunction
 
   // Exact sum as a 40-bit add with the upper bits selected by its carry
@@ -122,27 +122,42 @@ package car_coarse_pkg;
   // SPLIT ACCUMULATOR
   function automatic car_acc_t car_acc_load(car_ahat_t value);
     car_acc_t acc;
-    acc.hi    = value[CarAhatW-1:CarAccLoW];
-    acc.carry = 1'b0;
-    acc.lo    = value[CarAccLoW-1:0];
+    acc.part  = value;
+    acc.carry = '0;
     return acc;
   endfunction
 
   // The step is added as d + carry_in, so a subtract passes ~d with carry_in set
   function automatic car_acc_t car_acc_add(car_acc_t acc, car_ahat_t step, logic carry_in);
-    car_acc_t               sum;
-    logic     [CarAccLoW:0] lo_sum;
-    lo_sum    = {1'b0, acc.lo} + {1'b0, step[CarAccLoW-1:0]} + (CarAccLoW + 1)'(carry_in);
-    sum.lo    = lo_sum[CarAccLoW-1:0];
-    sum.carry = lo_sum[CarAccLoW];
-    sum.hi    = acc.hi + step[CarAhatW-1:CarAccLoW] + CarAccHiW'(acc.carry);
+    car_acc_t                   sum;
+    car_acc_part_t [CarAccParts-1:0] step_part;
+    logic [CarAccParts-1:0]     part_in;
+    logic [CarAccPartW:0]       part_sum;
+    step_part = step;
+    part_in   = {acc.carry, carry_in};
+    for (int p = 0; p < CarAccParts; p++) begin
+      part_sum = {1'b0, acc.part[p]} + {1'b0, step_part[p]} + (CarAccPartW + 1)'(part_in[p]);
+      sum.part[p] = part_sum[CarAccPartW-1:0];
+      if (p < CarAccParts - 1) begin
+        sum.carry[p+1] = part_sum[CarAccPartW];
+      end
+    end
     return sum;
   endfunction
 
   function automatic car_ahat_t car_acc_resolve(car_acc_t acc);
-    logic [CarAccHiW-1:0] hi;
-    hi = acc.hi + CarAccHiW'(acc.carry);
-    return {hi, acc.lo};
+    car_acc_part_t [CarAccParts-1:0] value;
+    logic [CarAccPartW:0]            part_sum;
+    logic                            carry_out;
+    value[0]  = acc.part[0];
+    carry_out = 1'b0;
+    for (int p = 1; p < CarAccParts; p++) begin
+      part_sum  = {1'b0, acc.part[p]} + (CarAccPartW + 1)'(acc.carry[p]) +
+          (CarAccPartW + 1)'(carry_out);
+      value[p]  = part_sum[CarAccPartW-1:0];
+      carry_out = part_sum[CarAccPartW];
+    end
+    return value;
   endfunction
 
 endpackage

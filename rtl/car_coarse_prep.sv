@@ -29,15 +29,15 @@ module car_coarse_prep
     product_t [2:0] by1;
   } prod_stage_t;
 
-  // Edge terms at the reject, accept and quad corners
+  // Edge terms at the reject and accept corners, and quad corners less the reject corner
   typedef struct packed {
-    car_tri_t          rec;
-    car_corner_t [2:0] x_reject;
-    car_corner_t [2:0] x_accept;
-    car_corner_t [2:0] x_quad;
-    car_corner_t [2:0] y_reject;
-    car_corner_t [2:0] y_accept;
-    car_corner_t [2:0] y_quad;
+    car_tri_t                          rec;
+    car_corner_t [2:0]                 x_reject;
+    car_corner_t [2:0]                 x_accept;
+    car_corner_t [2:0]                 x_quad;
+    car_corner_t [2:0]                 y_reject;
+    car_corner_t [2:0]                 y_accept;
+    car_corner_t [2:0][CarQuadDim-1:0] y_quad;   // quad row qy
   } corner_stage_t;
 
   // Constants of the walk, with the reject corner offset still to be added to E
@@ -88,14 +88,14 @@ module car_coarse_prep
 
   // CORNER SELECTION
   // The far sample box edge sits 1792 subpixels (seven pixels) from the near one for a tile and
-  // 256 subpixels for a quad.
+  // 256 subpixels for a quad. A quad corner therefore lies 1536 subpixels before the tile's
+  // reject corner on an edge whose coefficient is positive, and on it otherwise, which takes the
+  // quad offsets out of the sums of the next stage.
   always_comb begin
     car_corner_t alpha_w;
     car_corner_t beta_w;
     car_corner_t x_far;
-    car_corner_t x_quad_far;
     car_corner_t y_far;
-    car_corner_t y_quad_far;
     logic        alpha_pos;
     logic        beta_pos;
 
@@ -106,25 +106,24 @@ module car_coarse_prep
       alpha_pos            = !prod_q.rec.alpha[i][CarAbW-1] && (prod_q.rec.alpha[i] != '0);
       beta_pos             = !prod_q.rec.beta[i][CarAbW-1] && (prod_q.rec.beta[i] != '0);
       x_far                = car_corner_t'(prod_q.ax1[i]) + (alpha_w <<< 11) - (alpha_w <<< 8);
-      x_quad_far           = car_corner_t'(prod_q.ax1[i]) + (alpha_w <<< 8);
       y_far                = car_corner_t'(prod_q.by1[i]) + (beta_w <<< 11) - (beta_w <<< 8);
-      y_quad_far           = car_corner_t'(prod_q.by1[i]) + (beta_w <<< 8);
 
       corner_d.x_reject[i] = alpha_pos ? x_far : car_corner_t'(prod_q.ax0[i]);
       corner_d.x_accept[i] = alpha_pos ? car_corner_t'(prod_q.ax0[i]) : x_far;
-      corner_d.x_quad[i]   = alpha_pos ? x_quad_far : car_corner_t'(prod_q.ax0[i]);
+      corner_d.x_quad[i]   = alpha_pos ? (alpha_w * car_corner_t'(-3)) <<< CarQuadStep : '0;
       corner_d.y_reject[i] = beta_pos ? y_far : car_corner_t'(prod_q.by0[i]);
       corner_d.y_accept[i] = beta_pos ? car_corner_t'(prod_q.by0[i]) : y_far;
-      corner_d.y_quad[i]   = beta_pos ? y_quad_far : car_corner_t'(prod_q.by0[i]);
+      for (int qy = 0; qy < CarQuadDim; qy++) begin
+        corner_d.y_quad[i][qy] = beta_pos ? (beta_w * (car_corner_t'(qy) - car_corner_t'(3))) <<< CarQuadStep :
+            (beta_w * car_corner_t'(qy)) <<< CarQuadStep;
+      end
     end
   end
 
   // WALK CONSTANTS
   always_comb begin
     car_corner_t bias;
-    car_corner_t beta_w;
     car_corner_t reject_sum;
-    car_corner_t quad_base;
     // The sample box was used up by the products
     // verilator lint_off UNUSEDSIGNAL
     car_tri_t    rec;
@@ -148,17 +147,14 @@ module car_coarse_prep
 
     for (int i = 0; i < 3; i++) begin
       bias = rec.top_left[i] ? car_corner_t'(0) : car_corner_t'(1);
-      beta_w = car_corner_t'(rec.beta[i]);
       reject_sum = corner_q.x_reject[i] + corner_q.y_reject[i];
-      quad_base = corner_q.x_quad[i] + corner_q.y_quad[i] - reject_sum;
 
       sum_d.to_reject[i] = reject_sum - bias;
       sum_d.shape.k.to_edge[i] = bias - reject_sum;
       sum_d.shape.k.to_accept[i] = corner_q.x_accept[i] + corner_q.y_accept[i] - reject_sum;
-      sum_d.shape.k.to_quad[i][0] = quad_base;
-      sum_d.shape.k.to_quad[i][1] = quad_base + (beta_w <<< 9);
-      sum_d.shape.k.to_quad[i][2] = quad_base + (beta_w <<< 10);
-      sum_d.shape.k.to_quad[i][3] = quad_base + (beta_w <<< 10) + (beta_w <<< 9);
+      for (int qy = 0; qy < CarQuadDim; qy++) begin
+        sum_d.shape.k.to_quad[i][qy] = corner_q.x_quad[i] + corner_q.y_quad[i][qy];
+      end
       sum_d.shape.worse_left[i] = !rec.alpha[i][CarAbW-1];
       sum_d.shape.worse_right[i] = rec.alpha[i][CarAbW-1] || (rec.alpha[i] == '0);
     end
@@ -217,7 +213,7 @@ module car_coarse_prep
   assign busy_o        = prod_valid_q || corner_valid_q || sum_valid_q || start_valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_KNOWN(StartValidKnown, start_valid_o)
-  `CAR_ASSERT(StartHeld, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o))
+  `CAR_ASSERT_KNOWN(start_valid_known_a, start_valid_o)
+  `CAR_ASSERT(start_held_a, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o))
 
 endmodule

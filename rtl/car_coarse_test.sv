@@ -25,9 +25,15 @@ module car_coarse_test
   car_coarse_cand_t cand_q;
 
   // EDGE VALUES AND ROW TESTS
+  // The range check of F runs beside the adds and picks the clamp afterwards. An out-of-range F
+  // gives the clamp itself rather than clamp plus offset, which has the same sign at every later
+  // test because each offset is below 2^41.
   always_comb begin
-    car_sat_t  f_sat;
+    logic      in_range;
+    car_test_t f_low;
+    car_test_t f_clamp;
     car_test_t accept_value;
+    car_test_t quad_value;
 
     eval_d.ctx      = visit_i.ctx;
     eval_d.tile_x   = visit_i.tile_x;
@@ -35,13 +41,16 @@ module car_coarse_test
     eval_d.reject   = visit_i.reject;
     eval_d.tri_last = visit_i.tri_last;
     for (int i = 0; i < 3; i++) begin
-      f_sat                 = car_edge_sat(visit_i.f[i]);
-      accept_value          = car_test_t'(f_sat) + car_test_t'(visit_i.k.to_accept[i]);
-      eval_d.accept_edge[i] = !accept_value[CarTestW-1];
+      in_range              = car_edge_in_range(visit_i.f[i][CarEdgeW-1:CarSatW-1]);
+      f_low                 = car_test_t'($signed(visit_i.f[i][CarSatW-1:0]));
+      f_clamp               = car_test_t'(car_edge_clamp(visit_i.f[i][CarEdgeW-1]));
+      accept_value          = f_low + car_test_t'(visit_i.k.to_accept[i]);
+      eval_d.accept_edge[i] = in_range ? !accept_value[CarTestW-1] : !visit_i.f[i][CarEdgeW-1];
       eval_d.e[i]           = car_edge_add(visit_i.f[i], visit_i.k.to_edge[i]);
       eval_d.ahat[i]        = car_acc_resolve(visit_i.acc[i]);
       for (int qy = 0; qy < CarQuadDim; qy++) begin
-        eval_d.quad_row[i][qy] = car_test_t'(f_sat) + car_test_t'(visit_i.k.to_quad[i][qy]);
+        quad_value             = f_low + car_test_t'(visit_i.k.to_quad[i][qy]);
+        eval_d.quad_row[i][qy] = in_range ? quad_value : f_clamp;
       end
     end
   end
@@ -131,10 +140,10 @@ module car_coarse_test
   assign busy_o       = eval_valid_q || cand_valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_KNOWN(CandValidKnown, cand_valid_q)
-  `CAR_ASSERT(AcceptNotRejected, cand_valid_q && cand_q.tile.accept |-> cand_q.sent)
+  `CAR_ASSERT_KNOWN(cand_valid_known_a, cand_valid_q)
+  `CAR_ASSERT(accept_not_rejected_a, cand_valid_q && cand_q.tile.accept |-> cand_q.sent)
   `CAR_COVER(
-      CoverMaskEmpty,
+      mask_empty_c,
       eval_valid_q && advance_i && eval_q.ctx.kind == CarItemPrim && !eval_q.reject && quad_pass == '0)
 
 endmodule

@@ -252,18 +252,18 @@ module car_coarse_walk
   assign busy_o        = valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_KNOWN(WalkValidKnown, valid_q)
+  `CAR_ASSERT_KNOWN(walk_valid_known_a, valid_q)
   `CAR_ASSERT(
-      StartBoxOrdered,
+      start_box_ordered_a,
       start_valid_i && start_ready_o && start_i.shape.ctx.kind == CarItemPrim |-> start_i.shape.tiles.x0 <= start_i.shape.tiles.x1 && start_i.shape.tiles.y0 <= start_i.shape.tiles.y1)
   `CAR_ASSERT(
-      WalkInsideBox,
+      walk_inside_box_a,
       valid_q && is_prim |-> x_q >= tri_q.tiles.x0 && x_q <= tri_q.tiles.x1 && y_q >= tri_q.tiles.y0 && y_q <= tri_q.tiles.y1)
-  `CAR_ASSERT(StartInsideBox,
+  `CAR_ASSERT(start_inside_box_a,
               valid_q && is_prim |-> start_x_q >= tri_q.tiles.x0 && start_x_q <= tri_q.tiles.x1)
-  `CAR_ASSERT(WalkFieldsKnown, valid_q && is_prim |-> !$isunknown({x_q, y_q, f_q, move}))
-  `CAR_COVER(CoverJump, valid_q && advance_i && move == MoveJump)
-  `CAR_COVER(CoverRowSaved, valid_q && advance_i && move == MoveRowSaved)
-  `CAR_COVER(CoverStopLeft, valid_q && advance_i && leftward_q && stop_left && !at_x0)
+  `CAR_ASSERT(walk_fields_known_a, valid_q && is_prim |-> !$isunknown({x_q, y_q, f_q, move}))
+  `CAR_COVER(jump_c, valid_q && advance_i && move == MoveJump)
+  `CAR_COVER(row_saved_c, valid_q && advance_i && move == MoveRowSaved)
+  `CAR_COVER(stop_left_c, valid_q && advance_i && leftward_q && stop_left && !at_x0)
 
 endmodule

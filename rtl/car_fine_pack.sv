@@ -155,13 +155,15 @@ module car_fine_pack
                   (qy[0] ? beta9 : '0) + (qy[1] ? (beta9 <<< 1) : '0);
 
       // A-hat in carry-save form, low half resolved here
+      // Items other than quads get zero terms here, so that the hold stage needs no gate after its
+      // add.
       walpha9 = car_ahat_t'($signed(main_q.ctx.walpha[i])) <<< 9;
       wbeta9 = car_ahat_t'($signed(main_q.ctx.wbeta[i])) <<< 9;
-      term[0] = main_q.ctx.ahat[i];
-      term[1] = qx[0] ? walpha9 : '0;
-      term[2] = qx[1] ? (walpha9 <<< 1) : '0;
-      term[3] = qy[0] ? wbeta9 : '0;
-      term[4] = qy[1] ? (wbeta9 <<< 1) : '0;
+      term[0] = is_quads ? main_q.ctx.ahat[i] : '0;
+      term[1] = (is_quads && qx[0]) ? walpha9 : '0;
+      term[2] = (is_quads && qx[1]) ? (walpha9 <<< 1) : '0;
+      term[3] = (is_quads && qy[0]) ? wbeta9 : '0;
+      term[4] = (is_quads && qy[1]) ? (wbeta9 <<< 1) : '0;
       s1 = term[0] ^ term[1] ^ term[2];
       c1 = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) <<< 1;
       s2 = s1 ^ c1 ^ term[3];
@@ -217,12 +219,12 @@ module car_fine_pack
       hold_d.coverage = emit_q.coverage;
       hold_d.eval     = emit_q.eval;
       hold_d.e        = emit_q.e;
-      for (int i = 0; i < 3; i++) begin
-        hold_d.ahat[i] = {
-          emit_q.ahat_sum[i] + emit_q.ahat_cy[i] + CarFineHighW'(emit_q.ahat_carry[i]),
-          emit_q.ahat_low[i]
-        };
-      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      hold_d.ahat[i] = {
+        emit_q.ahat_sum[i] + emit_q.ahat_cy[i] + CarFineHighW'(emit_q.ahat_carry[i]),
+        emit_q.ahat_low[i]
+      };
     end
   end
 

@@ -5,14 +5,26 @@ package car_fine_pkg;
 
   // WIDTHS
   localparam int unsigned CarFineSlots = 8;  // row or column offsets of one step
-  localparam int unsigned CarFineOffW = 10;  // sample offset inside a step
   localparam int unsigned CarFineSumW = CarEdgeW + 2;  // partial and full sample sums
   localparam int unsigned CarFineColW = CarAbW + 13;  // alpha or beta times an offset
   localparam int unsigned CarFineLowW = CarAhatW / 2;  // low half of the A-hat add
   localparam int unsigned CarFineHighW = CarAhatW - CarFineLowW;
+  localparam int unsigned CarFineMulW = 9;  // sample offset without the pixel-pair bit
+  localparam int unsigned CarFineSplitW = 13;  // low part of alpha or beta, unsigned
+  localparam int unsigned CarFinePartLoW = CarFineSplitW + CarFineMulW;
+  localparam int unsigned CarFinePartHiW = CarAbW - CarFineSplitW + CarFineMulW;
 
   typedef logic signed [CarFineSumW-1:0] car_fine_sum_t;
   typedef logic signed [CarFineColW-1:0] car_fine_col_t;
+  typedef logic [CarFinePartLoW-1:0] car_fine_part_lo_t;
+  typedef logic signed [CarFinePartHiW-1:0] car_fine_part_hi_t;
+  typedef logic [CarFineMulW-1:0] car_fine_mul_t;
+
+  // Coefficient times a sample offset, as two products on either side of bit 13
+  typedef struct packed {
+    car_fine_part_hi_t hi;
+    car_fine_part_lo_t lo;
+  } car_fine_part_t;
 
   // Quad inside the tile
   typedef struct packed {

@@ -18,6 +18,16 @@ module car_fine_walk
 
   localparam int unsigned Quads = 16;
 
+  // PRODUCT REGISTER
+  logic prep_valid_q;
+  car_tile_t prep_q;
+  car_fine_part_t [2:0][CarSamples-1:0] col_part_q;  // alpha times the column offset of slot b
+  car_fine_part_t [2:0][CarSamples-1:0] row_part_q;
+  car_fine_part_t [2:0][CarSamples-1:0] col_part;
+  car_fine_part_t [2:0][CarSamples-1:0] row_part;
+  logic prep_ready;
+  logic load_ready;
+
   // TILE REGISTER
   logic valid_q;
   car_item_e kind_q;
@@ -52,18 +62,65 @@ module car_fine_walk
   logic load;
   car_fine_qpos_t pos;
 
+  // PRODUCTS
+  // The offset of slot 4a+b is split as m_b plus the pixel-pair bit a, and each coefficient as a
+  // 13-bit low part and a signed high part, so that no product has a long carry chain. The tile
+  // register adds the pieces.
+  always_comb begin
+    for (int b = 0; b < CarSamples; b++) begin
+      car_fine_mul_t mx;
+      car_fine_mul_t my;
+      if (tile_i.msaa4x) begin
+        mx = {1'b0, tile_i.pattern[b].x};
+        my = {1'b0, tile_i.pattern[b].y};
+      end else begin
+        mx = {1'(b % 2), CarPixelCenter.x};
+        my = {1'((b >> 1) % 2), CarPixelCenter.y};
+      end
+      for (int i = 0; i < 3; i++) begin
+        col_part[i][b].lo = car_fine_part_lo_t'(tile_i.alpha[i][CarFineSplitW-1:0]) *
+            car_fine_part_lo_t'(mx);
+        col_part[i][b].hi = car_fine_part_hi_t'($signed(tile_i.alpha[i][CarAbW-1:CarFineSplitW])) *
+            car_fine_part_hi_t'($signed({1'b0, mx}));
+        row_part[i][b].lo = car_fine_part_lo_t'(tile_i.beta[i][CarFineSplitW-1:0]) *
+            car_fine_part_lo_t'(my);
+        row_part[i][b].hi = car_fine_part_hi_t'($signed(tile_i.beta[i][CarAbW-1:CarFineSplitW])) *
+            car_fine_part_hi_t'($signed({1'b0, my}));
+      end
+    end
+  end
+
+  assign prep_ready   = !prep_valid_q || load_ready;
+  assign tile_ready_o = prep_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_valid_q <= 1'b0;
+    end else if (prep_ready) begin
+      prep_valid_q <= tile_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_ready && tile_valid_i) begin
+      prep_q     <= tile_i;
+      col_part_q <= col_part;
+      row_part_q <= row_part;
+    end
+  end
+
   // STEP MASK
   // A 1x step is a 4x4-pixel block, named by its top-left quad.
   always_comb begin
     steps = '0;
-    if (tile_i.kind == CarItemPrim) begin
-      if (tile_i.msaa4x) begin
-        steps = tile_i.quad_mask;
+    if (prep_q.kind == CarItemPrim) begin
+      if (prep_q.msaa4x) begin
+        steps = prep_q.quad_mask;
       end else begin
         for (int by = 0; by < 2; by++) begin
           for (int bx = 0; bx < 2; bx++) begin
-            steps[8*by+2*bx] = tile_i.quad_mask[8*by+2*bx] | tile_i.quad_mask[8*by+2*bx+1] |
-                               tile_i.quad_mask[8*by+2*bx+4] | tile_i.quad_mask[8*by+2*bx+5];
+            steps[8*by+2*bx] = prep_q.quad_mask[8*by+2*bx] | prep_q.quad_mask[8*by+2*bx+1] |
+                               prep_q.quad_mask[8*by+2*bx+4] | prep_q.quad_mask[8*by+2*bx+5];
           end
         end
       end
@@ -73,10 +130,10 @@ module car_fine_walk
   // CLIP MASKS
   always_comb begin
     for (int c = 0; c < CarTileDim; c++) begin
-      col_ok[c] = ({tile_i.tile_x, 3'(c)} >= tile_i.clip.x0) &&
-                  ({tile_i.tile_x, 3'(c)} <= tile_i.clip.x1);
-      row_ok[c] = ({tile_i.tile_y, 3'(c)} >= tile_i.clip.y0) &&
-                  ({tile_i.tile_y, 3'(c)} <= tile_i.clip.y1);
+      col_ok[c] = ({prep_q.tile_x, 3'(c)} >= prep_q.clip.x0) &&
+                  ({prep_q.tile_x, 3'(c)} <= prep_q.clip.x1);
+      row_ok[c] = ({prep_q.tile_y, 3'(c)} >= prep_q.clip.y0) &&
+                  ({prep_q.tile_y, 3'(c)} <= prep_q.clip.y1);
     end
   end
 
@@ -86,42 +143,43 @@ module car_fine_walk
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       for (int k = 0; k < CarFineSlots; k++) begin
-        logic [CarFineOffW-1:0] dx;
-        logic [CarFineOffW-1:0] dy;
-        if (tile_i.msaa4x) begin
-          dx = {1'b0, 1'(k >> 2), tile_i.pattern[k%4].x};
-          dy = {1'b0, 1'(k >> 2), tile_i.pattern[k%4].y};
-        end else begin
-          dx = {1'(k >> 2), 1'(k % 2), CarPixelCenter.x};
-          dy = {1'(k >> 2), 1'((k >> 1) % 2), CarPixelCenter.y};
+        car_fine_col_t col_pair;
+        car_fine_col_t row_pair;
+        col_pair = '0;
+        row_pair = '0;
+        if (k >= CarSamples) begin
+          col_pair = car_fine_col_t'($signed(prep_q.alpha[i])) <<< (prep_q.msaa4x ? 8 : 9);
+          row_pair = car_fine_col_t'($signed(prep_q.beta[i])) <<< (prep_q.msaa4x ? 8 : 9);
         end
-        col_off[i][k] = car_fine_col_t'($signed(tile_i.alpha[i])) * car_fine_col_t'({1'b0, dx});
-        row_off[i][k] = car_fine_col_t'($signed(tile_i.beta[i])) * car_fine_col_t'({1'b0, dy});
+        col_off[i][k] = car_fine_col_t'(col_part_q[i][k%4].lo) +
+            (car_fine_col_t'(col_part_q[i][k%4].hi) <<< CarFineSplitW) + col_pair;
+        row_off[i][k] = car_fine_col_t'(row_part_q[i][k%4].lo) +
+            (car_fine_col_t'(row_part_q[i][k%4].hi) <<< CarFineSplitW) + row_pair;
       end
 
       // The non-top-left edges are biased by -1 so that every test is a sign check.
       for (int r = 0; r < 4; r++) begin
-        row_base[i][r] = car_fine_sum_t'($signed(tile_i.e[i])) - car_fine_sum_t'(!tile_i.top_left[i]
-            ) + car_fine_sum_t'($signed(tile_i.beta[i])) * car_fine_sum_t'(512 * r);
-        col_base[i][r] = car_fine_col_t'($signed(tile_i.alpha[i])) * car_fine_col_t'(512 * r);
+        row_base[i][r] = car_fine_sum_t'($signed(prep_q.e[i])) - car_fine_sum_t'(!prep_q.top_left[i]
+            ) + car_fine_sum_t'($signed(prep_q.beta[i])) * car_fine_sum_t'(512 * r);
+        col_base[i][r] = car_fine_col_t'($signed(prep_q.alpha[i])) * car_fine_col_t'(512 * r);
       end
     end
   end
 
   always_comb begin
     ctx         = '0;
-    ctx.slot    = tile_i.slot;
-    ctx.nuv     = tile_i.nuv;
-    ctx.msaa4x  = tile_i.msaa4x;
-    ctx.pattern = tile_i.pattern;
-    ctx.tile_x  = tile_i.tile_x;
-    ctx.tile_y  = tile_i.tile_y;
-    ctx.e       = tile_i.e;
-    ctx.ahat    = tile_i.ahat;
-    ctx.alpha   = tile_i.alpha;
-    ctx.beta    = tile_i.beta;
-    ctx.walpha  = tile_i.walpha;
-    ctx.wbeta   = tile_i.wbeta;
+    ctx.slot    = prep_q.slot;
+    ctx.nuv     = prep_q.nuv;
+    ctx.msaa4x  = prep_q.msaa4x;
+    ctx.pattern = prep_q.pattern;
+    ctx.tile_x  = prep_q.tile_x;
+    ctx.tile_y  = prep_q.tile_y;
+    ctx.e       = prep_q.e;
+    ctx.ahat    = prep_q.ahat;
+    ctx.alpha   = prep_q.alpha;
+    ctx.beta    = prep_q.beta;
+    ctx.walpha  = prep_q.walpha;
+    ctx.wbeta   = prep_q.wbeta;
   end
 
   // STEP SEQUENCE
@@ -130,10 +188,10 @@ module car_fine_walk
   assign rest         = remain_q & ~(Quads'(1) << pick_q);
   assign tile_done    = (kind_q != CarItemPrim) || (rest == '0);
   assign advance      = valid_q && step_ready_i;
-  assign load         = tile_valid_i && tile_ready_o;
+  assign load         = prep_valid_q && load_ready;
   assign pos          = car_fine_qpos_t'(pick_q);
 
-  assign tile_ready_o = !valid_q || (step_ready_i && tile_done);
+  assign load_ready   = !valid_q || (step_ready_i && tile_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,10 +211,10 @@ module car_fine_walk
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      kind_q      <= tile_i.kind;
-      last_q      <= tile_i.last;
-      accept_q    <= tile_i.accept;
-      quad_mask_q <= tile_i.quad_mask;
+      kind_q      <= prep_q.kind;
+      last_q      <= prep_q.last;
+      accept_q    <= prep_q.accept;
+      quad_mask_q <= prep_q.quad_mask;
       col_ok_q    <= col_ok;
       row_ok_q    <= row_ok;
       ctx_q       <= ctx;
@@ -206,7 +264,7 @@ module car_fine_walk
   end
 
   assign step_valid_o = valid_q;
-  assign busy_o       = valid_q;
+  assign busy_o       = prep_valid_q || valid_q;
 
   // CHECKS
   `CAR_ASSERT_KNOWN(walk_valid_known_a, valid_q)

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Draws mutant lines from the RTL with shuf and appends rows to mutants.tsv; existing rows stay."""
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+
+# Unit, its files, and the test that must catch a fault in it
+UNITS = {
+    "setup": (["car_setup.sv", "car_setup_front.sv", "car_setup_vertex.sv", "car_setup_edge.sv",
+               "car_setup_weight.sv", "car_setup_weight_mul.sv", "car_setup_weight_csa.sv",
+               "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv"], None),
+    "coarse": (["car_coarse.sv", "car_coarse_pkg.sv", "car_coarse_prep.sv", "car_coarse_walk.sv",
+                "car_coarse_test.sv"], "unit:coarse"),
+    "fine": (["car_fine.sv", "car_fine_pkg.sv", "car_fine_walk.sv", "car_fine_test.sv",
+              "car_fine_pack.sv"], "unit:fine"),
+    "order": (["car_order.sv", "car_issue.sv", "car_fifo.sv"], "unit:order"),
+    "recip": (["car_recip.sv", "car_fp_mul.sv", "car_fp_add.sv", "car_int2fp.sv"], "unit:recip"),
+    "bary": (["car_bary.sv", "car_bary_pixel.sv", "car_bary_eval.sv", "car_bary_add3.sv",
+              "car_bary_delay.sv"], "unit:bary"),
+    "lod": (["car_lod.sv", "car_lod_level.sv", "car_lod_delay.sv"], "unit:lod"),
+    "regs": (["car_regs.sv"], "top:regs"),
+}
+
+# Files whose faults another testbench catches
+FILE_TESTS = {
+    "car_setup_front.sv": "unit:setup_front",
+    "car_setup_vertex.sv": "unit:setup_front",
+    "car_setup_edge.sv": "unit:setup_front",
+    "car_setup.sv": "top:smoke",
+    "car_setup_weight.sv": "unit:setup_weight",
+    "car_setup_weight_mul.sv": "unit:setup_weight",
+    "car_setup_weight_csa.sv": "unit:setup_weight",
+    "car_setup_weight_cpa.sv": "unit:setup_weight",
+    "car_setup_weight_wprod.sv": "unit:setup_weight",
+    "car_fp_mul.sv": "unit:fp",
+    "car_fp_add.sv": "unit:fp",
+    "car_int2fp.sv": "unit:fp",
+    "car_fifo.sv": "unit:fifo",
+}
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|last|state|count|ptr|free|pop|push|busy|kind|gap|fire|stall|hold|"
+    r"empty|full|start|done|rst_ni|advance|enable|\ben\b|pending|accept|reject|mask|sel")
+
+# Fault operators, tried in a fixed order rotated per line
+OPERATORS = [
+    ("&&", "||"), ("||", "&&"), ("==", "!="), ("!=", "=="), (">=", ">"), ("<=", "<"),
+    (" < ", " <= "), (" > ", " >= "), (" + ", " - "), (" - ", " + "), ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"), (" & ", " | "), (" | ", " & "), (" ^ ", " & "), ("<<", ">>"),
+    (">>", "<<"), ("!", ""), ("~", ""),
+]
+
+STATEMENT = re.compile(r"(\bassign\b.*=|<=|^\s*[A-Za-z_][\w\.\[\]:+\-]*\s*=[^=]|\bif\s*\(|\?)")
+
+
+def candidates(path):
+    rows = []
+    in_assert = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            body = text.split("//")[0]
+            stripped = body.strip()
+            if "CAR_ASSERT" in body or "CAR_COVER" in body or "assert property" in body:
+                in_assert = True
+            if in_assert:
+                if stripped.endswith(")") or stripped.endswith(";"):
+                    in_assert = False
+                continue
+            if not stripped or stripped.startswith(("`", "localparam", "parameter", "import",
+                                                     "typedef", "module", "input", "output")):
+                continue
+            if "<=" in body and "if" not in body and "assign" not in body and "=" not in body.replace("<=", ""):
+                pass
+            if not STATEMENT.search(body):
+                continue
+            if "rst_ni" in body:
+                continue
+            if mutate(text.rstrip("\n"), "probe") is None:
+                continue
+            rows.append((number, text.rstrip("\n")))
+    return rows
+
+
+def mutate(text, key):
+    start = int(hashlib.sha256(key.encode()).hexdigest(), 16) % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        body, _, comment = text.partition("//")
+        if old == "!" and "!=" in body and body.count("!") == body.count("!="):
+            continue
+        if old in body:
+            index = body.index(old)
+            if old == "<=" and re.match(r"^\s*[\w\.\[\]:+\-]+\s*$", body[:index]):
+                continue
+            mutated = body[:index] + new + body[index + len(old):]
+            return mutated + ("//" + comment if comment else "")
+    return None
+
+
+def shuf(items, count, seed):
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        block = hashlib.sha256(str(seed).encode()).digest()
+        handle.write(block * 4096)
+    text = "\n".join(items) + "\n"
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                            input=text, capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--units", default=",".join(UNITS))
+    args = parser.parse_args()
+
+    existing = set()
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                rows.append(fields)
+                existing.add((fields[2], fields[3]))
+
+    control, data = [], []
+    for unit in args.units.split(","):
+        files, test = UNITS[unit]
+        for name in files:
+            path = os.path.join(ROOT, "rtl", name)
+            if not os.path.exists(path):
+                continue
+            for number, text in candidates(path):
+                if (name, str(number)) in existing:
+                    continue
+                entry = f"{unit}|{name}|{number}"
+                (control if CONTROL_WORDS.search(text.split("//")[0]) else data).append(entry)
+
+    half = args.count // 2
+    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    next_id = len(rows) + 1
+    with open(TABLE, "a") as handle:
+        if not rows:
+            handle.write("# Deliberate test bugs. Each row is applied to a copy of the RTL by run.sh, never to "
+                         "the product.\n")
+            handle.write("# id\tunit\tfile\tline\tclass\told\tnew\ttest\tresult\n")
+        for entry in picked:
+            unit, name, number = entry.split("|")
+            with open(os.path.join(ROOT, "rtl", name)) as source:
+                text = source.read().split("\n")[int(number) - 1]
+            new = mutate(text, entry)
+            if new is None:
+                continue
+            test = FILE_TESTS.get(name, UNITS[unit][1])
+            kind = "control" if entry in control else "data"
+            handle.write("\t".join([f"M{next_id:02d}", unit, name, number, kind, text.strip(),
+                                    new.strip(), test, "not run"]) + "\n")
+            next_id += 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -23,25 +23,33 @@ and 0 * inf give the quiet NaN ``0x7fc00000``. An exact cancellation in the adde
      - latency
      - stages
    * - ``car_fp_mul``
-     - ``CarFmulLat`` = 3
-     - four mantissa partial products (16x16, 16x8, 8x16, 8x8); one three-operand 32-bit add
-       for product bits 47:16; normalize, round and pack
+     - ``CarFmulLat`` = 5
+     - operand register and classification; nine 8x8 mantissa partial products; the products
+       as five rows, lower 24 bits added; upper 24 bits added with the lower carry, exponent
+       prepared for each normalize and rounding carry; normalize, round and pack
    * - ``car_fp_add``
-     - ``CarFaddLat`` = 4
-     - magnitude compare and swap; alignment shift with sticky; 28-bit add or subtract;
-       leading-zero count, normalize, round and pack
+     - ``CarFaddLat`` = 5
+     - magnitude compare and both exponent differences; swap and alignment shift with sticky;
+       28-bit add or subtract as two carry-selected halves; leading-zero count, normalize and
+       exponent with and without the rounding carry; round and pack
    * - ``car_int2fp``
      - ``CarI2fLat`` = 4
-     - magnitude; leading-zero count; normalizing shift with guard and sticky; round and pack
+     - magnitude, negated in carry-selected 24-bit segments; leading-zero count; normalizing
+       shift with guard and sticky; round and pack
    * - ``car_recip``
-     - ``CarRecipLat`` = 10
+     - ``CarRecipLat`` = 11
      - see below
 
-In the multiplier the high-high product and the top half of the low-low product do not
-overlap, so they are concatenated and only the two cross products are added to them. The
-adder only shifts left by more than one bit after a near cancellation, where the aligned
-operand has no bits below its guard bit, so that shift is exact. ``car_int2fp`` takes a
-signed input of ``InW`` bits, from 2 to 128, and is used at 50, 90 and 92 bits.
+In the multiplier, products whose weights differ by 16 bits do not overlap, so the nine
+partial products are concatenated into five rows. The adder only shifts left by more than one
+bit after a near cancellation, where the aligned operand has no bits below its guard bit, so
+that shift is exact. ``car_int2fp`` takes a signed input of ``InW`` bits, from 2 to 128, and is
+used at 50, 90 and 92 bits.
+
+The rounding stage of the multiplier and the adder only selects among exponents that the stage
+before has formed, together with their overflow and underflow flags, so the rounding increment
+is the only carry chain in it. Every operand of a block is registered before the first wide
+product or compare that it drives.
 
 Reciprocal
 ----------
@@ -51,7 +59,8 @@ from a constant table of 256 entries of 12 bits, indexed by the top 8 fraction b
 is 2 / (m_lo + m_hi) for its segment, which balances the relative error at both ends, so
 \|1 - m y0\| < 2^-8. The table is written by ``rtl/gen/recip_table.py``.
 
-Two Newton-Raphson steps follow, each written as e = 1 - m y and y' = y + y e:
+Two Newton-Raphson steps follow, each written as e = 1 - m y and y' = y + y e. Products are
+split so that no stage holds more than a 12x12 or a 16x8 product:
 
 .. list-table::
    :header-rows: 1
@@ -61,23 +70,28 @@ Two Newton-Raphson steps follow, each written as e = 1 - m y and y' = y + y e:
    * - 1
      - table read, operand classification, result exponent 253 - E
    * - 2
-     - M y0 as two products (16x12 and 8x12)
+     - M y0, low 28 bits only, as two 12x12 products
    * - 3
-     - e0 from the low 32 bits of M y0, which is within 2^-8 of one
+     - e0 from bits 27:12 of the negated product, which is within 2^-8 of one
    * - 4
-     - y0 e0 (12x16)
+     - y0 e0 as two 12x8 products, one for each byte of e0
    * - 5
      - y1 = y0 + y0 e0, kept to 2^-24
    * - 6
-     - M y1, low 32 bits only, from three 16-bit products
+     - M y1, low 32 bits only, from four 12x12 products
    * - 7
      - e1, kept to 2^-31
    * - 8
-     - y1 e1 (16x16)
+     - y1 e1 as two 16x8 products, one for each byte of e1
    * - 9
-     - y2 = y1 + y1 e1, kept to 2^-30
+     - y1 e1 shifted down by 8
    * - 10
+     - y2 = y1 + y1 e1, kept to 2^-30
+   * - 11
      - round to 24 bits, specials, underflow to signed zero
+
+The shift by 16 of y1 e1 is split over stages 9 and 10. Because the low byte is dropped before
+the second shift, the floor is the same as that of a single shift.
 
 Before rounding, y2 is within 1.7 * 2^-30 of 1/m, so the rounded result is within 0.525 ulp
 of the exact reciprocal, and 1/(1.0) comes out exact through the rounding carry. The
@@ -89,13 +103,13 @@ Barycentrics and depth
 ----------------------
 
 ``car_bary`` reads the slot RAM in the issue cycle and starts the four pixel datapaths
-(``car_bary_pixel``) one cycle later. Every item leaves 25 cycles after it was issued, and
+(``car_bary_pixel``) one cycle later. Every item leaves 30 cycles after it was issued, and
 tokens, end items and idle cycles feed zeros to the datapath so that unwritten slot entries
 never reach the arithmetic. The weighted and edge terms are evaluated exactly in
-``car_bary_eval``. It splits W alpha and W beta into 16-bit chunks times the 9-bit position,
+``car_bary_eval``. It splits W alpha and W beta into 12-bit chunks times the 9-bit position,
 adds the alpha and beta chunk products, joins the even and the odd chunks into one row each,
 and adds the two rows and the quad-origin value in ``car_bary_add3``. That adder compresses
-three rows in carry-save form, adds each 32-bit segment with carry-in zero and one, and
+three rows in carry-save form, adds each 24-bit segment with carry-in zero and one, and
 selects on the segment carries in the next cycle. S is formed from the three A-hat values by
 the same adder.
 
@@ -110,16 +124,18 @@ the same adder.
      - S (92 bits) and its sign
    * - 8
      - FP32(A-hat_i) and FP32(E_i)
-   * - 11
+   * - 13
      - e_i = FP32(E_i) * 1/(2A)
-   * - 20
+   * - 21
      - recip(FP32(S))
-   * - 22
-     - depth, (z0 + e1 dz1) + e2 dz2
-   * - 23
+   * - 26
      - FP32(A-hat_i) * recip(FP32(S))
-   * - 24
+   * - 28
+     - depth, (z0 + e1 dz1) + e2 dz2
+   * - 29
      - b_i and 1/S selected on S > 0, registered
+
+The depth is the later of the two results, so the barycentrics wait two cycles for it.
 
 The error budget of a perspective-correct barycentric at a covered pixel is the sum of the
 relative errors of the rounded A-hat_i, of the rounded S, of the reciprocal and of the final
@@ -159,5 +175,94 @@ Verification
      - 0 errors, worst barycentric error 1.6e-7, worst depth error 1.6e-7 of max \|z_i\|
 
 All three also run under Verilator (``make vunit``). The bounds in the bary testbench are the
-specification's. Synthesis and timing of these blocks have not been run, so the stage split
-above is an estimate against the 2.5 ns budget and not a measured result.
+specification's.
+
+The pipelines compute the same bits as the versions with ``CarFmulLat`` = 3, ``CarFaddLat`` = 4,
+``CarI2fLat`` = 4 and ``CarRecipLat`` = 10 that they replace. No rounding was changed. We
+checked this by simulating old and new RTL side by side under Verilator, with the outputs
+aligned by the latency difference: all 2^23 mantissas at exponent 127 for the reciprocal, with
+random second operands for the multiplier and adder, then 4,000,000 random operand sets that
+favour special exponents, near cancellations and all-ones fractions, and random integers of
+every length at 92, 90 and 50 bits for the conversion. No output differed. That testbench
+compares against the previous RTL, so it is not part of the repository.
+
+Synthesis
+---------
+
+Each block was synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps
+clock, ports at 500 ps). The specification's clock is 400 MHz. The report gives WNS and TNS as
+zero once every path meets the clock, so the last column gives the slack of the worst
+endpoint in the same report. The added stages raise the area of ``car_bary`` by about a fifth,
+almost all of it in registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+     - worst slack (ps)
+   * - ``make synth SYNTH_TOP=car_bary``
+     - 0.00
+     - 0.00
+     - 40,685.5
+     - 116.49
+   * - ``make synth SYNTH_TOP=car_fp_add``
+     - 0.00
+     - 0.00
+     - 224.3
+     - 560.09
+   * - ``make synth SYNTH_TOP=car_fp_mul``
+     - 0.00
+     - 0.00
+     - 415.8
+     - 198.25
+   * - ``make synth SYNTH_TOP=car_int2fp``
+     - 0.00
+     - 0.00
+     - 251.3
+     - 73.79
+   * - ``make synth SYNTH_TOP=car_recip``
+     - 0.00
+     - 0.00
+     - 712.7
+     - 188.00
+
+Before this pipelining the same targets gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+   * - ``make synth SYNTH_TOP=car_bary``
+     - -270.87
+     - -32,331.39
+     - 33,963.0
+   * - ``make synth SYNTH_TOP=car_fp_add``
+     - -107.06
+     - -2,724.72
+     - 187.8
+   * - ``make synth SYNTH_TOP=car_fp_mul``
+     - -25.77
+     - -66.65
+     - 263.6
+   * - ``make synth SYNTH_TOP=car_int2fp``
+     - -56.78
+     - -188.96
+     - 241.5
+   * - ``make synth SYNTH_TOP=car_recip``
+     - -65.65
+     - -140.94
+     - 639.0
+
+The synthesis report does not buffer a net with many loads, while the synthesizer plans as if
+it were buffered. A product that is driven straight from an input port therefore fails in the
+report even where it fits, so the multiplier registers its operands first. The
+slack of a stage is also spent on area until the synthesizer's own estimate is close to zero,
+so the figures above measure the margin that is left and not the depth of the logic. Within
+``car_bary`` the worst paths are the byte products of the depth multipliers and the 12x12
+products of the reciprocal. The place and route flow has not been run on these blocks.

@@ -25,7 +25,7 @@ module car_bary
 
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned PosW = CarOffW + 1;
-  localparam int unsigned PixelLat = 24;  // car_bary_pixel, inputs to outputs
+  localparam int unsigned PixelLat = 29;  // car_bary_pixel, inputs to outputs
   localparam int unsigned Latency = PixelLat + 1;  // slot read ahead of the pixels
   localparam int unsigned CountW = $clog2(Latency + 2);
 

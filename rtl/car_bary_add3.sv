@@ -1,4 +1,4 @@
-// Three-operand adder: carry-save compression, then a carry-select add in 32-bit segments.
+// Three-operand adder: carry-save compression, then a carry-select add in 24-bit segments.
 module car_bary_add3 #(
     parameter int unsigned Width = 92
 ) (
@@ -10,7 +10,7 @@ module car_bary_add3 #(
     output logic [Width-1:0] s_o
 );
 
-  localparam int unsigned SegW = 32;
+  localparam int unsigned SegW = 24;
   localparam int unsigned Segments = (Width + SegW - 1) / SegW;
   localparam int unsigned PadW = Segments * SegW;
 

@@ -9,21 +9,29 @@ module car_bary_delay #(
     output logic [Width-1:0] q_o
 );
 
-  logic [Width-1:0] stage_q[Cycles];
+  // A delay of zero cycles is a wire.
+  if (Cycles == 0) begin : gen_wire
+    logic unused_clock;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Cycles; i++) begin
-        stage_q[i] <= '0;
-      end
-    end else begin
-      stage_q[0] <= d_i;
-      for (int i = 1; i < Cycles; i++) begin
-        stage_q[i] <= stage_q[i-1];
+    assign unused_clock = clk_i ^ rst_ni;
+    assign q_o          = d_i;
+  end else begin : gen_stages
+    logic [Width-1:0] stage_q[Cycles];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int i = 0; i < Cycles; i++) begin
+          stage_q[i] <= '0;
+        end
+      end else begin
+        stage_q[0] <= d_i;
+        for (int i = 1; i < Cycles; i++) begin
+          stage_q[i] <= stage_q[i-1];
+        end
       end
     end
-  end
 
-  assign q_o = stage_q[Cycles-1];
+    assign q_o = stage_q[Cycles-1];
+  end
 
 endmodule

@@ -17,7 +17,7 @@ module car_bary_eval #(
 
   `include "car_assert.svh"
 
-  localparam int unsigned ChunkW = 16;
+  localparam int unsigned ChunkW = 12;
   localparam int unsigned Chunks = (SlopeW + ChunkW - 1) / ChunkW;
   localparam int unsigned ProdW = ChunkW + PosW + 2;  // signed chunk product and sum of two
 

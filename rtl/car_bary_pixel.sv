@@ -35,7 +35,8 @@ module car_bary_pixel
   localparam int unsigned EdgeFpAt = AhatAt + CarI2fLat;
   localparam int unsigned ScreenAt = EdgeFpAt + CarFmulLat;
   localparam int unsigned DepthAt = ScreenAt + CarFmulLat + 2 * CarFaddLat;
-  localparam int unsigned Latency = PerspAt + 1;
+  localparam int unsigned SelectAt = (DepthAt > PerspAt) ? DepthAt : PerspAt;
+  localparam int unsigned Latency = SelectAt + 1;
 
   // EXACT WEIGHTED AND EDGE TERMS
   car_ahat_t [2:0] ahat;
@@ -269,14 +270,25 @@ module car_bary_pixel
   );
 
   // ALIGN AND SELECT
+  car_fp_t [2:0] persp_late;
   car_fp_t [2:0] screen_late;
   car_fp_t       inv_sum_late;
   car_fp_t       depth_late;
   logic          positive_late;
 
   car_bary_delay #(
+      .Width ($bits(persp)),
+      .Cycles(SelectAt - PerspAt)
+  ) u_persp_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (persp),
+      .q_o   (persp_late)
+  );
+
+  car_bary_delay #(
       .Width ($bits(screen)),
-      .Cycles(PerspAt - ScreenAt)
+      .Cycles(SelectAt - ScreenAt)
   ) u_screen_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -286,7 +298,7 @@ module car_bary_pixel
 
   car_bary_delay #(
       .Width ($bits(car_fp_t)),
-      .Cycles(PerspAt - RecipAt)
+      .Cycles(SelectAt - RecipAt)
   ) u_recip_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -296,7 +308,7 @@ module car_bary_pixel
 
   car_bary_delay #(
       .Width ($bits(car_fp_t)),
-      .Cycles(PerspAt - DepthAt)
+      .Cycles(SelectAt - DepthAt)
   ) u_depth_out_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -306,7 +318,7 @@ module car_bary_pixel
 
   car_bary_delay #(
       .Width (1),
-      .Cycles(PerspAt - SumAt)
+      .Cycles(SelectAt - SumAt)
   ) u_positive_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -324,7 +336,7 @@ module car_bary_pixel
       inv_s_q <= '0;
       depth_q <= '0;
     end else begin
-      b_q     <= positive_late ? persp : screen_late;
+      b_q     <= positive_late ? persp_late : screen_late;
       inv_s_q <= positive_late ? inv_sum_late : CarFpZero;
       depth_q <= depth_late;
     end
@@ -335,7 +347,6 @@ module car_bary_pixel
   assign depth_o = depth_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_INIT(DepthBeforeBarycentrics, DepthAt < PerspAt)
-  `CAR_ASSERT_INIT(LatencyMatchesBary, Latency == 24)
+  `CAR_ASSERT_INIT(latency_matches_bary_a, Latency == 29)
 
 endmodule

@@ -19,12 +19,40 @@ module car_int2fp
   localparam int unsigned PadW = InW + ManW + 1;  // room for a short input to reach the guard bit
   localparam int unsigned LzW = $clog2(InW + 1);
   localparam int unsigned Bias = 127;
+  localparam int unsigned SegW = 24;  // carry-select segment of the negation
+  localparam int unsigned Segments = (InW + SegW - 1) / SegW;
+  localparam int unsigned SegPadW = Segments * SegW;
+  localparam int unsigned Stages = 4;
 
   // STAGE 1: MAGNITUDE
+  // The negation adds one to the inverted input. Each segment is incremented on its own and
+  // takes the increment only while every segment below it is all ones.
   logic sign_q1, sign_q2, sign_q3;
+  logic [InW-1:0] inverted;
+  logic [SegPadW-1:0] inverted_pad;
+  logic [SegPadW-1:0] incremented;
   logic [InW-1:0] mag_d, mag_q1, mag_q2;
 
-  assign mag_d = a_i[InW-1] ? (~a_i + 1'b1) : a_i;
+  assign inverted     = a_i[InW-1] ? ~a_i : a_i;
+  assign inverted_pad = SegPadW'(inverted);
+
+  always_comb begin
+    logic carry;
+    carry = a_i[InW-1];
+    for (int j = 0; j < Segments; j++) begin
+      incremented[j*SegW+:SegW] = carry ? inverted_pad[j*SegW+:SegW] + 1'b1
+                                         : inverted_pad[j*SegW+:SegW];
+      carry = carry && (&inverted_pad[j*SegW+:SegW]);
+    end
+  end
+
+  assign mag_d = incremented[InW-1:0];
+
+  if (SegPadW > InW) begin : gen_pad
+    logic unused_pad;
+
+    assign unused_pad = ^incremented[SegPadW-1:InW];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,8 +139,8 @@ module car_int2fp
   assign f_o = f_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_INIT(LatencyMatchesPackage, CarI2fLat == 4)
-  `CAR_ASSERT_INIT(WidthFitsExponent, (InW >= 2) && (InW <= 128))
-  `CAR_ASSERT_KNOWN(ResultKnown, f_o)
+  `CAR_ASSERT_INIT(latency_matches_package_a, CarI2fLat == Stages)
+  `CAR_ASSERT_INIT(width_fits_exponent_a, (InW >= 2) && (InW <= 128))
+  `CAR_ASSERT_KNOWN(result_known_a, f_o)
 
 endmodule

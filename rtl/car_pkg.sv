@@ -49,10 +49,10 @@ package car_pkg;
   localparam int unsigned CarSlotW           = 5;  // log2 of the largest slot count
 
   // ARITHMETIC LATENCIES, IN CYCLES
-  localparam int unsigned CarFmulLat  = 3;
-  localparam int unsigned CarFaddLat  = 4;
+  localparam int unsigned CarFmulLat  = 5;
+  localparam int unsigned CarFaddLat  = 5;
   localparam int unsigned CarI2fLat   = 4;
-  localparam int unsigned CarRecipLat = 10;
+  localparam int unsigned CarRecipLat = 11;
 
   // FP32 CONSTANTS
   localparam logic [CarFpW-1:0] CarFpZero   = 32'h0000_0000;

@@ -3,7 +3,7 @@ module car_bary_tb;
   import car_pkg::*;
 
   localparam int unsigned Slots      = CarSlotsDefault;
-  localparam int unsigned Latency    = 25;
+  localparam int unsigned Latency    = 30;
   localparam int unsigned Triangles  = 3000;
   localparam real         BaryBound  = 2.0 ** -18;
   localparam real         DepthBound = 2.0 ** -18;

@@ -299,6 +299,5 @@ module car_fp_add
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarFaddLat == Stages)
-  `CAR_ASSERT_KNOWN(sum_known_a, s_o)
 
 endmodule

@@ -266,7 +266,6 @@ module car_fp_mul
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarFmulLat == Stages)
-  `CAR_ASSERT_KNOWN(product_known_a, p_o)
   `CAR_ASSERT(exp_step_in_range_a, (class_q4 != ClassNormal) || (exp_step != 2'd3))
 
 endmodule

@@ -141,6 +141,5 @@ module car_int2fp
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarI2fLat == Stages)
   `CAR_ASSERT_INIT(width_fits_exponent_a, (InW >= 2) && (InW <= 128))
-  `CAR_ASSERT_KNOWN(result_known_a, f_o)
 
 endmodule

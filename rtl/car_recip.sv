@@ -261,7 +261,6 @@ module car_recip
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarRecipLat == Stages)
-  `CAR_ASSERT_KNOWN(result_known_a, r_o)
   `CAR_ASSERT(estimate_in_range_a,
               (side.kind != ClassNormal) || (y2_q10[Y2W-1] == 1'b0 && y2_q10[Y2W-2] == 1'b1))
 

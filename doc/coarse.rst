@@ -226,6 +226,40 @@ area until its own layout estimate just meets the clock (it reports 22 ps to spa
 timing report uses ideal clocks and wires by fan-out, and puts the high-fan-out operand nets of
 these paths about 50 ps later.
 
+We tried three restructurings of the prep stages, each measured with the same target and then
+taken out again:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+   * - products split at bit 13 of the coefficient, 1792 alpha formed beside them, low 25 bits of
+       F summed in the sum stage with a carry of up to 3
+     - -129.1
+     - -1,230.4
+     - 9,830.0
+   * - products split as above, and F added over two stages (low 25 bits, then the high 25 bits
+       with the carry)
+     - -117.7
+     - -1,393.7
+     - 10,535.2
+   * - F added over two stages only
+     - -96.1
+     - -1,493.7
+     - 10,346.2
+
+Each removed the paths it aimed at from the worst endpoints. In their place the 40-bit sums of
+the sum stage (``u_prep.corner_q`` to ``u_prep.sum_q``, the accept offset first) came out as
+long ripple chains between 96 and 129 ps late, and the walk loop (``u_walk.f_q``) and the
+edge-value stage (``u_walk.f_q`` to ``u_test.eval_q``) came out near -50 to -62 ps. We read this
+as synthesis spending the time freed in one stage on area, with the timing report placing
+ripple chains later than the layout estimate does. A fix for this unit must therefore shorten the
+sum stage, the walk loop and the edge-value stage as well, so that their smallest form fits the
+clock.
+
 Verification
 ------------
 
@@ -249,9 +283,8 @@ sample grid (so that E = 0 falls on samples and box corners), in 1x and 4x with 
 with random input gaps and output backpressure down to 25%.
 
 Runs so far: ``make unit UNIT=coarse`` and ``make vunit UNIT=coarse`` pass on the current RTL
-with seed 1. Seeds 2 to 5 passed on the RTL before the timing changes (three-part accumulator,
-quad offsets from the signs, range check after the add) and have not been rerun since. Line and
-branch coverage has not been collected.
+with seed 1, and ``make unit UNIT=coarse SIM_SEED=n`` passes for seeds 2 to 5 with the cycle
+figures above. Line and branch coverage has not been collected.
 
 The following deliberate test bugs were each applied by hand to a copy of the RTL outside the
 repository and run with seed 1. They are not part of the design. They were run on the RTL before
@@ -300,6 +333,7 @@ Known limits
   1,000 bits), which costs flops.
 - ``advance`` is combinational from ``tile_ready_i`` and enables every stage after the input
   buffer.
-- The unit misses the 2,500 ps clock by 51 ps (see "Accumulators and timing").
+- The unit misses the 2,500 ps clock by 51 ps (see "Accumulators and timing"). The
+  restructurings tried so far made it worse, and none of them is in the RTL.
 - Verilator's ``-Wall`` lint reports SYNCASYNCNET on ``rst_ni`` in ``car_coarse`` because of the
   assertions' ``disable iff``. It is clean with ``SYNTHESIS`` defined.

@@ -22,10 +22,12 @@ Pipeline
      - skid buffer, ``tile_ready_o`` from a flop
    * - products
      - ``u_walk.prep_q``
-     - coefficient times the four sample offsets, in two parts split at bit 13
+     - coefficient times the four sample offsets in two parts split at bit 13, step mask, first
+       step, biased E, three times alpha and beta, and the row and column terms of the first step
    * - walk
      - ``u_walk`` tile register
-     - per-tile offset tables and clip masks on load, then one step a cycle
+     - per-tile offset tables and clip masks on load, then one step a cycle with the row and
+       column bases of the step held in ``row_sel_q`` and ``col_sel_q``
    * - test
      - ``u_test.step_q``
      - sixteen sign checks, clip, quad coverage masks
@@ -65,11 +67,16 @@ step, and the same for oy. On tile load the walk forms:
 The products stage forms alpha_i and beta_i times the four offsets m_b (dx_k without its
 pixel-pair term, below) in two parts, the low 13 bits of the coefficient unsigned and the rest
 signed, so that no product has a long carry chain. On load the tile register adds the two parts
-and the pixel-pair term.
+and the pixel-pair term. The products stage also forms the step mask and the first step,
+E_i - bias_i, 3 alpha_i and 3 beta_i, and alpha_i and beta_i times the column and row of the
+first step, so that each row base costs one add on load.
 
-On each step the walk adds the base of the step row to the eight row offsets, and the base of
-the step column to the eight column offsets. The test stage then makes one add and looks at the
-sign, 48 times. The sums are two bits wider than E (``CarFineSumW``) because partial sums at
+The tile register keeps the row base and the column base of the current step (``row_sel_q``,
+``col_sel_q``). They are loaded with the tile for its first step and reloaded from the row bases
+and from alpha_i when the next step is picked, so the step select sits before these registers.
+On each step the walk adds the row base to the eight row offsets and the column base to the eight
+column offsets, with no select in front of the adds. The test stage then makes one add and looks
+at the sign, 48 times. The sums are two bits wider than E (``CarFineSumW``) because partial sums at
 samples outside the clip are not bounded by the 50-bit range of E.
 
 Slot k = 4a + b holds these offsets, in subpixels from the step origin:
@@ -196,6 +203,9 @@ Results on seed 1:
      - 512 quads in 512 cycles
      - one quad a cycle, 16 cycles a full tile
 
+Seeds 2 to 5 (``make unit UNIT=fine SIM_SEED=n``) pass on the current RTL with the same rate
+phase result.
+
 For fans and sliver pairs the testbench counts the coverage of every sample over the group. No
 sample may be covered twice, and the shared vertex and every sample on a shared edge must be
 covered once.
@@ -217,18 +227,38 @@ Timing was measured at the slow corner against ``syn/car_unit.sdc`` (2,500 ps cl
      - -150.1
      - -474.8
      - 10,063.9
-   * - current RTL
+   * - products stage, selects after the tile register
      - -51.5
      - -728.5
      - 10,030.8
+   * - current RTL (step bases registered)
+     - -12.3
+     - -14.6
+     - 10,283.5
 
-The unit does not meet the specification's clock yet. The tile-load multiply is off the list of
-worst endpoints, and the hold stage no longer gates its A-hat add because the emit stage zeroes
-the terms of items that are not quads. The worst paths now run from ``u_walk.row_base_q`` through
-the row select by the step position and the 52-bit add into ``u_test.step_q``, and from
-``u_walk.prep_q`` into ``u_walk.row_base_q``. Synthesis trades spare time for area until its own
-layout estimate just meets the clock (it reports 45 ps to spare), and the timing report puts the
-high-fan-out select nets of these paths about 50 ps later.
+The unit does not meet the specification's clock yet. With the step bases registered and the
+first step and row terms formed in the products stage, the walk-to-test and load paths no longer
+fail (the worst of them has 14.5 ps to spare). Three endpoints still miss, all in
+``car_fine_pack``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - slack (ps)
+   * - ``emit_q`` to ``hold_q``, high half of the A-hat add with its carry
+     - -12.3
+   * - ``emit_q`` to ``hold_q``, another edge
+     - -1.5
+   * - ``main_pending_q`` to ``emit_q``, quad pick, A-hat terms and the low half add
+     - -0.8
+
+We also tried resolving the low 40 bits of A-hat in the emit stage and the high 50 bits in the
+hold stage as a carry-select add split at bit 65. That cleared the hold path, but the 50-bit E
+add of the emit stage then fell to -21.3 ps (TNS -67.3 ps, area 10,419.6 um^2), so it was not
+kept. Synthesis trades spare time for area until its own layout estimate just meets the clock,
+and the timing report, which takes wires by fan-out alone, can put such a path later than that
+estimate. A change in one stage can therefore move the miss to another.
 
 Known gaps:
 
@@ -237,6 +267,6 @@ Known gaps:
 - A quad outside ``quad_mask`` never holds a covered sample in this stimulus, so dropping the
   mask from the test enables goes unnoticed.
 - Reset in mid-traffic and a random initial state are not run by this testbench.
-- The unit misses the 2,500 ps clock by 52 ps (see "Timing").
+- The unit misses the 2,500 ps clock by 12.3 ps (see "Timing").
 - The rate phase measures fully covered tiles only. The rate on partly covered triangles is left
   to the top-level performance tests.

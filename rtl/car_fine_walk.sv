@@ -17,14 +17,35 @@ module car_fine_walk
   `include "car_assert.svh"
 
   localparam int unsigned Quads = 16;
+  localparam int unsigned TripleW = CarAbW + 2;  // three times alpha or beta
+  localparam int unsigned QuadShift = 9;  // 512 subpixels a quad
+
+  typedef logic signed [TripleW-1:0] triple_t;
 
   // PRODUCT REGISTER
   logic prep_valid_q;
+  // The fill-rule bits were used up by the products stage
+  // verilator lint_off UNUSEDSIGNAL
   car_tile_t prep_q;
+  // verilator lint_on UNUSEDSIGNAL
   car_fine_part_t [2:0][CarSamples-1:0] col_part_q;  // alpha times the column offset of slot b
   car_fine_part_t [2:0][CarSamples-1:0] row_part_q;
   car_fine_part_t [2:0][CarSamples-1:0] col_part;
   car_fine_part_t [2:0][CarSamples-1:0] row_part;
+  logic [Quads-1:0] steps_q;
+  car_fine_qpos_t first_q;  // first step of the tile
+  car_fine_sum_t [2:0] e_bias_q;  // E less the fill-rule bias
+  triple_t [2:0] alpha3_q;
+  triple_t [2:0] beta3_q;
+  triple_t [2:0] alpha_first_q;  // alpha times the quad column of the first step
+  triple_t [2:0] beta_first_q;
+  logic [Quads-1:0] steps;
+  car_fine_qpos_t first;
+  car_fine_sum_t [2:0] e_bias;
+  triple_t [2:0] alpha3;
+  triple_t [2:0] beta3;
+  triple_t [2:0] alpha_first;
+  triple_t [2:0] beta_first;
   logic prep_ready;
   logic load_ready;
 
@@ -40,17 +61,19 @@ module car_fine_walk
   logic [CarTileDim-1:0] row_ok_q;
   car_fine_ctx_t ctx_q;
   car_fine_sum_t [2:0][3:0] row_base_q;  // biased E at each quad row
-  car_fine_col_t [2:0][3:0] col_base_q;  // alpha term at each quad column
+  triple_t [2:0] tile_alpha3_q;
+  car_fine_sum_t [2:0] row_sel_q;  // row base of the current step
+  car_fine_col_t [2:0] col_sel_q;  // alpha term of its quad column
   car_fine_col_t [2:0][CarFineSlots-1:0] row_off_q;
   car_fine_col_t [2:0][CarFineSlots-1:0] col_off_q;
 
   // LOAD VALUES
-  logic [Quads-1:0] steps;
   logic [CarTileDim-1:0] col_ok;
   logic [CarTileDim-1:0] row_ok;
   car_fine_ctx_t ctx;
   car_fine_sum_t [2:0][3:0] row_base;
-  car_fine_col_t [2:0][3:0] col_base;
+  car_fine_sum_t [2:0] row_sel;
+  car_fine_col_t [2:0] col_sel;
   car_fine_col_t [2:0][CarFineSlots-1:0] row_off;
   car_fine_col_t [2:0][CarFineSlots-1:0] col_off;
 
@@ -61,6 +84,7 @@ module car_fine_walk
   logic advance;
   logic load;
   car_fine_qpos_t pos;
+  car_fine_qpos_t next_pos;
 
   // PRODUCTS
   // The offset of slot 4a+b is split as m_b plus the pixel-pair bit a, and each coefficient as a
@@ -90,6 +114,35 @@ module car_fine_walk
     end
   end
 
+  // STEP MASK AND FIRST STEP
+  // A 1x step is a 4x4-pixel block, named by its top-left quad. The first step and its row and
+  // column terms are formed here, so that loading the tile register takes only one add.
+  always_comb begin
+    steps = '0;
+    if (tile_i.kind == CarItemPrim) begin
+      if (tile_i.msaa4x) begin
+        steps = tile_i.quad_mask;
+      end else begin
+        for (int by = 0; by < 2; by++) begin
+          for (int bx = 0; bx < 2; bx++) begin
+            steps[8*by+2*bx] = tile_i.quad_mask[8*by+2*bx] | tile_i.quad_mask[8*by+2*bx+1] |
+                               tile_i.quad_mask[8*by+2*bx+4] | tile_i.quad_mask[8*by+2*bx+5];
+          end
+        end
+      end
+    end
+    first = car_fine_qpos_t'(car_fine_first16(steps));
+
+    for (int i = 0; i < 3; i++) begin
+      e_bias[i]      = car_fine_sum_t'($signed(tile_i.e[i])) -
+          car_fine_sum_t'(!tile_i.top_left[i]);
+      alpha3[i]      = (triple_t'(tile_i.alpha[i]) <<< 1) + triple_t'(tile_i.alpha[i]);
+      beta3[i]       = (triple_t'(tile_i.beta[i]) <<< 1) + triple_t'(tile_i.beta[i]);
+      alpha_first[i] = triple_t'(tile_i.alpha[i]) * triple_t'($signed({1'b0, first.x}));
+      beta_first[i]  = triple_t'(tile_i.beta[i]) * triple_t'($signed({1'b0, first.y}));
+    end
+  end
+
   assign prep_ready   = !prep_valid_q || load_ready;
   assign tile_ready_o = prep_ready;
 
@@ -103,27 +156,16 @@ module car_fine_walk
 
   always_ff @(posedge clk_i) begin
     if (prep_ready && tile_valid_i) begin
-      prep_q     <= tile_i;
-      col_part_q <= col_part;
-      row_part_q <= row_part;
-    end
-  end
-
-  // STEP MASK
-  // A 1x step is a 4x4-pixel block, named by its top-left quad.
-  always_comb begin
-    steps = '0;
-    if (prep_q.kind == CarItemPrim) begin
-      if (prep_q.msaa4x) begin
-        steps = prep_q.quad_mask;
-      end else begin
-        for (int by = 0; by < 2; by++) begin
-          for (int bx = 0; bx < 2; bx++) begin
-            steps[8*by+2*bx] = prep_q.quad_mask[8*by+2*bx] | prep_q.quad_mask[8*by+2*bx+1] |
-                               prep_q.quad_mask[8*by+2*bx+4] | prep_q.quad_mask[8*by+2*bx+5];
-          end
-        end
-      end
+      prep_q        <= tile_i;
+      col_part_q    <= col_part;
+      row_part_q    <= row_part;
+      steps_q       <= steps;
+      first_q       <= first;
+      e_bias_q      <= e_bias;
+      alpha3_q      <= alpha3;
+      beta3_q       <= beta3;
+      alpha_first_q <= alpha_first;
+      beta_first_q  <= beta_first;
     end
   end
 
@@ -158,11 +200,13 @@ module car_fine_walk
       end
 
       // The non-top-left edges are biased by -1 so that every test is a sign check.
-      for (int r = 0; r < 4; r++) begin
-        row_base[i][r] = car_fine_sum_t'($signed(prep_q.e[i])) - car_fine_sum_t'(!prep_q.top_left[i]
-            ) + car_fine_sum_t'($signed(prep_q.beta[i])) * car_fine_sum_t'(512 * r);
-        col_base[i][r] = car_fine_col_t'($signed(prep_q.alpha[i])) * car_fine_col_t'(512 * r);
-      end
+      row_base[i][0] = e_bias_q[i];
+      row_base[i][1] = e_bias_q[i] + (car_fine_sum_t'($signed(prep_q.beta[i])) <<< QuadShift);
+      row_base[i][2] = e_bias_q[i] +
+          (car_fine_sum_t'($signed(prep_q.beta[i])) <<< (QuadShift + 1));
+      row_base[i][3] = e_bias_q[i] + (car_fine_sum_t'(beta3_q[i]) <<< QuadShift);
+      row_sel[i]     = e_bias_q[i] + (car_fine_sum_t'(beta_first_q[i]) <<< QuadShift);
+      col_sel[i]     = car_fine_col_t'(alpha_first_q[i]) <<< QuadShift;
     end
   end
 
@@ -190,6 +234,7 @@ module car_fine_walk
   assign advance      = valid_q && step_ready_i;
   assign load         = prep_valid_q && load_ready;
   assign pos          = car_fine_qpos_t'(pick_q);
+  assign next_pos     = car_fine_qpos_t'(car_fine_first16(rest));
 
   assign load_ready   = !valid_q || (step_ready_i && tile_done);
 
@@ -200,28 +245,40 @@ module car_fine_walk
       pick_q   <= '0;
     end else if (load) begin
       valid_q  <= 1'b1;
-      remain_q <= steps;
-      pick_q   <= car_fine_first16(steps);
+      remain_q <= steps_q;
+      pick_q   <= first_q;
     end else if (advance) begin
       valid_q  <= !tile_done;
       remain_q <= rest;
-      pick_q   <= car_fine_first16(rest);
+      pick_q   <= next_pos;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      kind_q      <= prep_q.kind;
-      last_q      <= prep_q.last;
-      accept_q    <= prep_q.accept;
-      quad_mask_q <= prep_q.quad_mask;
-      col_ok_q    <= col_ok;
-      row_ok_q    <= row_ok;
-      ctx_q       <= ctx;
-      row_base_q  <= row_base;
-      col_base_q  <= col_base;
-      row_off_q   <= row_off;
-      col_off_q   <= col_off;
+      kind_q        <= prep_q.kind;
+      last_q        <= prep_q.last;
+      accept_q      <= prep_q.accept;
+      quad_mask_q   <= prep_q.quad_mask;
+      col_ok_q      <= col_ok;
+      row_ok_q      <= row_ok;
+      ctx_q         <= ctx;
+      row_base_q    <= row_base;
+      tile_alpha3_q <= alpha3_q;
+      row_sel_q     <= row_sel;
+      col_sel_q     <= col_sel;
+      row_off_q     <= row_off;
+      col_off_q     <= col_off;
+    end else if (advance) begin
+      for (int i = 0; i < 3; i++) begin
+        row_sel_q[i] <= row_base_q[i][next_pos.y];
+        unique case (next_pos.x)
+          2'd0: col_sel_q[i] <= '0;
+          2'd1: col_sel_q[i] <= car_fine_col_t'($signed(ctx_q.alpha[i])) <<< QuadShift;
+          2'd2: col_sel_q[i] <= car_fine_col_t'($signed(ctx_q.alpha[i])) <<< (QuadShift + 1);
+          default: col_sel_q[i] <= car_fine_col_t'(tile_alpha3_q[i]) <<< QuadShift;
+        endcase
+      end
     end
   end
 
@@ -236,8 +293,8 @@ module car_fine_walk
 
     for (int i = 0; i < 3; i++) begin
       for (int k = 0; k < CarFineSlots; k++) begin
-        step_o.row[i][k] = row_base_q[i][pos.y] + car_fine_sum_t'($signed(row_off_q[i][k]));
-        step_o.col[i][k] = col_base_q[i][pos.x] + col_off_q[i][k];
+        step_o.row[i][k] = row_sel_q[i] + car_fine_sum_t'($signed(row_off_q[i][k]));
+        step_o.col[i][k] = col_sel_q[i] + col_off_q[i][k];
       end
     end
 
@@ -272,5 +329,21 @@ module car_fine_walk
   `CAR_ASSERT(walk_pick_a, valid_q && has_step |-> remain_q[pick_q])
   `CAR_ASSERT(walk_block_a, valid_q && !ctx_q.msaa4x |-> !pick_q[0] && !pick_q[2])
   `CAR_COVER(walk_empty_tile_c, valid_q && kind_q == CarItemPrim && !has_step)
+
+`ifndef SYNTHESIS
+  // Selected row base against the table
+  logic row_sel_match;
+
+  always_comb begin
+    row_sel_match = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      if (row_sel_q[i] != row_base_q[i][pos.y]) begin
+        row_sel_match = 1'b0;
+      end
+    end
+  end
+
+  `CAR_ASSERT(walk_row_sel_a, valid_q && kind_q == CarItemPrim |-> row_sel_match)
+`endif
 
 endmodule

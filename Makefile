@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check
+.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal
 
 all: lint test elab
 
@@ -29,6 +29,12 @@ elab:
 
 test:
 	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)
+
+coverage:
+	$(call coverage_cmd,dv/regress.list,$(BUILD)/coverage)
+
+formal:
+	$(call formal_cmd,formal/car_fifo.sby,$(BUILD)/formal)
 
 # One unit testbench under the simulator or Verilator
 unit:

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from merged coverage data; fails below the required share."""
+import argparse
+import collections
+import re
+import sys
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fields(key):
+    # Keys are made of \001-separated name and \002-separated value pairs
+    result = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            result[name] = value
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", nargs="+")
+    parser.add_argument("--require", type=float, default=90.0)
+    parser.add_argument("--rtl", default="rtl/")
+    parser.add_argument("--exclusions", default=None)
+    args = parser.parse_args()
+
+    # Excluded lines: "file:line reason", every one with its reason
+    excluded = set()
+    if args.exclusions:
+        with open(args.exclusions) as handle:
+            for line in handle:
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                place, _, reason = line.partition(" ")
+                if not reason.strip():
+                    print(f"coverage: exclusion without a reason: {place}")
+                    return 1
+                name, _, number = place.rpartition(":")
+                excluded.add((name, int(number)))
+
+    # A point counts once, however many instances hold it
+    hits = collections.defaultdict(int)
+    kinds = {}
+    for path in args.data:
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = POINT.match(line.rstrip("\n"))
+                if not match:
+                    continue
+                info = fields(match.group(1))
+                source = info.get("f", "")
+                if args.rtl not in source:
+                    continue
+                page = info.get("page", "")
+                kind = "branch" if "branch" in page else ("line" if "line" in page else page)
+                if kind not in ("line", "branch"):
+                    continue
+                point = (source[source.index(args.rtl):], int(info.get("l", 0)), info.get("n", ""),
+                         info.get("o", ""), kind)
+                hits[point] += int(match.group(2))
+                kinds[point] = kind
+
+    if not hits:
+        print("coverage: no RTL points found in the data")
+        return 1
+
+    per_file = collections.defaultdict(lambda: [0, 0])
+    totals = collections.defaultdict(lambda: [0, 0])
+    missed = []
+    for point, count in sorted(hits.items()):
+        if (point[0], point[1]) in excluded:
+            continue
+        per_file[point[0]][1] += 1
+        totals[point[4]][1] += 1
+        if count > 0:
+            per_file[point[0]][0] += 1
+            totals[point[4]][0] += 1
+        else:
+            missed.append(point)
+
+    for name, (covered, total) in sorted(per_file.items()):
+        print(f"{name:40s} {covered:6d} / {total:6d}  {100.0 * covered / total:6.2f}%")
+    status = 0
+    for kind in ("line", "branch"):
+        covered, total = totals[kind]
+        share = 100.0 * covered / total if total else 0.0
+        print(f"COVERAGE {kind} covered={covered} total={total} pct={share:.2f}")
+        if total == 0 or share < args.require:
+            status = 1
+    with open("coverage_missed.txt", "w") as handle:
+        for point in missed:
+            handle.write(f"{point[0]}:{point[1]} {point[4]} {point[2]} {point[3]}\n")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

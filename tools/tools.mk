@@ -10,7 +10,7 @@ sim_run = poppy sim -F $(1) --top $(2) --seed $(SIM_SEED) $(3)
 vl_build = verilator --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -F $(1) --top-module $(2) -Mdir $(3) $(4)
 # $(1) build dir, $(2) top, $(3) plusargs
-vl_run = $(1)/V$(2) +verilator+seed+$(SIM_SEED) +verilator+rand+reset+2 $(3)
+vl_run = $(1)/V$(2) +verilator+quiet +verilator+seed+$(SIM_SEED) +verilator+rand+reset+2 $(3)
 
 # Lint
 vl_lint = verilator --lint-only -Wall -F $(1) --top-module $(2) $(3)
@@ -31,3 +31,6 @@ formal_cmd = mkdir -p $(2) && cd $(2) && sby -f $(CURDIR)/$(1)
 # Every tool that the per-landing targets need must be on the path
 tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \
   command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# Line and branch coverage of every regression test under Verilator
+coverage_cmd = tools/coverage.sh $(1) $(2)

@@ -5,7 +5,40 @@ The front end (``car_setup_front``) turns the input beat stream into one ``car_e
 kept triangle and one per token, in input order. It is a single pipeline in which every register
 moves on the same enable, so the spacing between items never changes once they are inside. Two
 submodules hold the arithmetic: ``car_setup_vertex`` unpacks and snaps a beat, and
-``car_setup_edge`` forms the edge functions, the box and the first-tile edge values.
+``car_setup_edge`` forms the edge functions, the box and the first-tile edge values. The edge
+module uses the compressor tree of the weighting stage (``car_setup_weight_csa``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``, ``s_axis_tdata_i``, ``s_axis_tuser_i``,
+       ``s_axis_tlast_i``
+     - in, out
+     - input stream, ready from the skid register
+   * - ``regs_i``
+     - in
+     - committed register set, sampled with every accepted beat
+   * - ``edge_valid_o``, ``edge_ready_i``, ``edge_o``
+     - out, in
+     - edge records to the weighting stage
+   * - ``tok_push_o``, ``tok_data_o``, ``tok_full_i``
+     - out, in
+     - token payloads to the token FIFO
+   * - ``slot_free_i``
+     - in
+     - one slot freed in order
+   * - ``events_o``
+     - out
+     - registered event pulses for the counters and error flags
+   * - ``busy_o``
+     - out
+     - an item or an open packet is inside
 
 Pipeline
 --------
@@ -19,14 +52,18 @@ Pipeline
      - handshake, register snapshot taken with every beat
    * - B1
      - exponent shift of x and y with round and sticky bits, then one adder that applies
-       rounding and sign together; NaN, infinity, w and denormal checks; clip rectangle and
-       sample box of a token
+       rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle
+       and sample box of a token
    * - B2
-     - packet parser, primitive ID counter, draw state, rejection, token FIFO push
+     - packet parser, primitive ID counter, draw state, rejection, token FIFO push, operands of
+       the first gamma product
    * - T0 to T2
-     - alpha, beta, pixel box, box against clip, gamma partial products
-   * - T3 to T5
-     - gamma, first-tile edge values, 2A
+     - alpha, beta, pixel box, box against clip; gamma_i partial products in Ti
+   * - T1 to T4
+     - gamma_i compressed in Ti+1 and added in Ti+2
+   * - T2 to T6
+     - E_i rows compressed in T(2+i), gamma_i added in carry-save form in T(3+i), E_i resolved
+       in T(4+i); 2A in T4 and T5
    * - T6
      - zero area, facing and empty box culling
    * - T7
@@ -47,12 +84,14 @@ The parser releases a triangle only on its third vertex beat, so two triangles a
 least three stages apart in T0 to T7 (asserted in ``car_setup_edge``). We use that spacing to
 share both hardware and registers:
 
-- Two 24x24 multipliers, each built as two 24x12 partial products, form the products of gamma_i
-  in stage Ti. The partial products are added in the following stage and the difference is
-  taken one stage later.
-- Two 25x12 multipliers form alpha_i tx0 and beta_i ty0 for edge i in stage T2+i. E_i is
-  ((alpha_i tx0 + beta_i ty0) << 11) + gamma_i, with the sum and the final add on the next two
-  stages.
+- Two 24x24 multipliers form the products of gamma_i in stage Ti. Each is built from four
+  12x12 partial products. In the next stage the six rows of both products, with the second
+  negated, are compressed to two, and the stage after adds them.
+- E_i = 2048 (alpha_i x0 + beta_i y0) + gamma_i is formed from one row per bit of the tile
+  coordinates x0 and y0, so no multiplier is needed. Stage T(2+i) compresses the 24 rows,
+  T(3+i) adds gamma_i as a third row, and T(4+i) resolves the sum.
+- The operands of each shared multiplier and row set are registered one stage ahead, so the
+  stage that multiplies starts from flops and the stage select only drives the operand mux.
 - Registers written in one stage and read at most three stages later are single registers,
   not one per stage. The triangle data (vertices, attributes, draw state, ID) is held in three
   group registers, loaded on entry to T0, T3 and T6.
@@ -62,8 +101,44 @@ FIFO from B2, and the draw state and register snapshot are applied there, so eve
 parsed under the draw state that is in force in stream order. The edge record of a token has
 kind ``CarItemToken`` and all other fields zero.
 
-By construction, every stage does at most one wide add (up to 50 bits) or one 24x12 multiply,
-plus muxing. The unit has not yet been synthesized, so this budget has not been timed.
+Timing
+------
+
+Synthesis maps an adder or the final add of a multiplier as a ripple chain wherever its estimate
+shows slack, so a stage holds at most a 12x12 multiply, a compressor tree, or one add of about 25
+bits. The sums of 48 and 50 bits (gamma, E, 2A) are written as parallel-prefix adds in
+``car_setup_edge``. The pixel box compares the three vertices pairwise at once, on pixel
+coordinates (x >> 8), which gives the same box as the subpixel minimum and maximum.
+
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps, ports at
+a fifth of the period). The figures below cover all of ``car_setup``, the weighting stage and the
+FP32 blocks inside it included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - RTL
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+   * - ``make synth SYNTH_TOP=car_setup``
+     - before this pipelining
+     - -247.4
+     - -17084.4
+     - 26090.3
+   * - ``make synth SYNTH_TOP=car_setup``
+     - current
+     - -133.7
+     - -5880.9
+     - 30497.2
+
+The clock is not met yet. The report lists its ten worst endpoints, and a report of the 1,000
+worst endpoints of the same synthesis finds 61 failing ones. All of them are inside a
+``car_fp_mul`` of the derivative lanes, on the rounding stage from ``upper_q`` to ``p_q``, where
+``upper_q[31]`` drives about 40 loads. The synthesis estimate for this run reported the clock met with 11 ps to
+spare. ``car_fp_mul`` synthesized alone with the same script and constraints meets the clock
+with about 200 ps to spare, so the fault shows only inside the larger design.
 
 Stall behaviour
 ---------------
@@ -95,7 +170,7 @@ Verification
 
 ``make unit UNIT=setup_front`` and ``make vunit UNIT=setup_front`` run the unit testbench, which
 checks every edge record, token payload and event count against a behavioural model. The model
-is written from ``interface.rst``. The directed phases cover:
+is written from the interface specification. The directed phases cover:
 
 - the guard-band limits,
 - NaN in enabled and disabled uv sets, and bad z and w,
@@ -104,9 +179,20 @@ is written from ``interface.rst``. The directed phases cover:
 - register commits in the same cycle as a token.
 
 The rate phase checks that 300 triangles, 200 tokens and 100 triangle-token pairs are accepted
-without a gap. The random phases add backpressure, token FIFO full, slow slot frees that fill the
-ring, and a reset in the middle of the run.
+without a gap. The random phases add backpressure, token FIFO full, and slow slot frees that fill
+the ring.
 
-The guard-band example -32768.001953125 in ``interface.rst`` has no FP32 encoding and converts
-to -32768.0, which is kept. The testbench uses the next value below, 0xC7000001
-(-32768.00390625), which rounds to -2^23 - 1 and is rejected.
+Two phases test reset. The first asserts reset at an idle point. The second asserts it while the
+sink stalls and the pipeline is backed up to the input, with at least three records in flight,
+then offers the first beat of a triangle in the first cycle after reset. The testbench checks
+that this beat is accepted in that cycle, that nothing from before the reset comes out, and that
+the following stream matches a model started from its reset state.
+
+Known issues
+------------
+
+- ``car_setup`` misses the clock by 133.7 ps on paths inside the lane instances of
+  ``car_fp_mul`` (see Timing). The fix belongs in the FP32 multiplier, for example a duplicate
+  of the top bit of ``upper_q`` so that its select fan-out is split.
+- The mid-traffic reset is not forced to land inside an open packet. A parser that kept its
+  packet state over reset would be caught only with seeds for which it does.

@@ -25,9 +25,9 @@ Files
    * - ``car_setup_weight_mul.sv``
      - pipelined unsigned-by-signed integer multiplier
    * - ``car_setup_weight_csa.sv``
-     - carry-save reduction tree
+     - carry-save reduction tree, also used by ``car_setup_edge``
    * - ``car_setup_weight_cpa.sv``
-     - registered carry-select adder in 32-bit segments
+     - registered carry-select adder in 16-bit segments
 
 They go into ``rtl/car.f`` after ``car_recip.sv`` and before ``car_setup.sv``, in the order pkg,
 csa, cpa, mul, wprod, then ``car_setup_weight.sv``.
@@ -36,9 +36,10 @@ Pipeline
 --------
 
 Stage numbers count enabled cycles after the item entered stage 0. A shared unit takes phase p
-of a triangle from stage s + p, and its result for that phase lands in the record at stage
-s + latency + p + 1. The FP32 latencies come from ``car_pkg``, so the stage numbers below follow
-them. The values shown are for the current package (multiply 3, add 4, int2fp 4, reciprocal 10).
+of a triangle from stage s + p into its operand register, and its result for that phase lands in
+the record at stage s + 1 + latency + p + 1. The FP32 latencies come from ``car_pkg``, so the
+stage numbers below follow them. The values shown are for multiply 5, add 5, int2fp 4 and
+reciprocal 11.
 
 .. list-table::
    :header-rows: 1
@@ -48,23 +49,25 @@ them. The values shown are for the current package (multiply 3, add 4, int2fp 4,
    * - 0
      - anchor index (smallest w), three 24x24 mantissa products start, 2A to FP32 starts
    * - 1 to 3
-     - uv and depth differences, four FP32 subtracts over three phases
+     - operands of the four FP32 subtracts for uv and depth differences, one phase a stage
+   * - 2
+     - common shift of the block normalization, from the exponent sums
    * - 3
      - block normalization of the w products to W0, W1, W2
    * - 4 to 6
-     - W alpha, W beta and W E, one edge a phase on three shared multipliers
-   * - 7 to 9
-     - W alpha and W beta to FP32, one edge a phase
-   * - 10
-     - exact sums of W alpha and W beta, then FP32 (qx, qy)
-   * - 14 to 16
-     - derivative constants, three lanes of two FP32 multiplies and an add, one value each
-   * - 24
+     - operands of W alpha, W beta and W E, one edge a stage, into three shared multipliers
+   * - 8 to 10
+     - W alpha and W beta to FP32, one edge a stage
+   * - 11
+     - sums of W alpha and W beta compressed, then added and converted to FP32 (qx, qy)
+   * - 15 to 17
+     - operands of the derivative lanes, three lanes of two FP32 multiplies and an add
+   * - 29
      - last stage, which loads ``tri_o`` and the slot write registers
 
-The reciprocal of 2A leaves ``car_recip`` at stage 14. The last stage is the latest of all
+The reciprocal of 2A leaves ``car_recip`` at stage 15. The last stage is the latest of all
 result stages, computed in the RTL from the latencies. With the sink ready a triangle accepted in
-cycle c is on ``tri_o`` from cycle c + 26.
+cycle c is on ``tri_o`` from cycle c + last stage + 2, which is c + 31 for these latencies.
 
 The derivative lanes start once all three FP32 terms are in the record, so they can pick j and k
 by the anchor. Phase p, lane l forms value 3p + l of the eight constants, in the order gx_u,
@@ -84,6 +87,9 @@ after a triangle) already gives this spacing while nothing stalls. The entry che
 after a stall, when a triangle held in the skid buffer could otherwise follow the previous one
 too closely, and it then inserts bubbles. Tokens are never held back by it.
 
+Every shared unit has an operand register in front of it. The phase select drives only that
+register, so the unit itself starts from flops.
+
 Shared units, each used once per phase of a triangle:
 
 - three 40-bit by signed multipliers (W alpha 25 bits, W beta 25 bits, W E 50 bits)
@@ -98,17 +104,28 @@ of the record.
 Integer arithmetic and timing
 -----------------------------
 
-A multiplier has three stages. The first forms 16x16 partial products of the unsigned operand
-and the bit pattern of the signed one. A negative signed operand b adds (~a + 1) shifted by its
-width, carried as two extra rows. The second stage reduces all rows with 3:2 compressors to a
-sum and a carry vector. The third adds them in 32-bit segments that each compute both carry-ins,
-and the segment carries only select. No stage has more than a 16x16 multiply, a compressor tree
-and one 32-bit add with a short select chain.
+Synthesis maps an adder or the final add of a multiplier as a ripple chain wherever its estimate
+shows slack, so the integer stages hold no product wider than 12x12 and no add wider than a
+16-bit segment with its select chain.
 
-The normalization stage adds each exponent sum to its product's top bit, takes the largest of
-the three 10-bit leads and shifts each 48-bit product right by lead_max + 7 - e_j - e_k, giving
-zero from a shift of 48 or more. This is a 10-bit compare, a 10-bit subtract and a six-level
-shifter in one cycle.
+A multiplier has three stages. The first forms partial products of the unsigned operand and the
+bit pattern of the signed one, 12x12 for the weighted terms and 8x8 for the mantissa products.
+A negative signed operand b adds (~a + 1) shifted by its width, carried as two extra rows. The
+second stage reduces all rows with 3:2 compressors to a sum and a carry vector. The third adds
+them in 16-bit segments that each compute both carry-ins, and the segment carries only select.
+
+The mantissa multipliers take their operands from private copies of the stage 0 w, loaded as the
+item enters, one pair per multiplier. This keeps them off the fan-out of the record and of the
+anchor compare.
+
+The normalization is split over two stages. Stage 2 takes the largest exponent sum E and forms
+each base shift E + 7 - e_j - e_k, with flags for a base of 47 and of 48 or more. Stage 3 then
+knows the largest lead, which is E plus one when a product with exponent sum E has its top bit
+set. It shifts each 48-bit product right by its base and by that one more bit, giving zero from
+a total shift of 48 or more.
+
+The sums of W alpha and W beta for qx and qy are compressed in their own stage and added in the
+next, so CswSumLat is 2.
 
 W gamma has no reader after the tile-origin A-hat is formed, so it is not built in hardware. The
 A-hat cross-check forms it in simulation only.
@@ -210,6 +227,5 @@ Known issues
   plus that rounding. The testbench counts the triangles over 1 ulp and prints them as a known
   issue without failing. Meeting 1 ulp of the exact value would need a reciprocal with a wider
   input. The interface's accuracy budget does not need it.
-- Synthesis and timing of this unit have not been run. The stage contents above are sized by
-  the project's rule of thumb (a 16x16 multiply or a 32-bit add per cycle), not by a report.
+- Synthesis of the whole setup unit, with this stage inside, is reported in ``setup.rst``.
 - The global enable reaches every flop of the unit. Its fan-out has not been through placement.

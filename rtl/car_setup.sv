@@ -76,7 +76,9 @@ module car_setup
   assign busy_o = front_busy | weight_busy;
 
   // ASSERTIONS
-  `CAR_ASSERT(EdgeHandoffHeld, edge_valid && !edge_ready |=> edge_valid && $stable(edge_item))
-  `CAR_ASSERT_KNOWN(BusyKnown, busy_o)
+  `CAR_ASSERT(edge_handoff_hold_a, edge_valid && !edge_ready |=> edge_valid && $stable(edge_item))
+  `CAR_ASSERT(tri_hold_a, tri_valid_o && !tri_ready_i |=> tri_valid_o && $stable(tri_o))
+  `CAR_ASSERT(slot_write_valid_a, slot_we_o |-> tri_valid_o)
+  `CAR_ASSERT_KNOWN(busy_known_a, busy_o)
 
 endmodule

@@ -8,20 +8,18 @@ module car_setup_edge
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       adv_i,        // every stage moves on
+    input  logic                       entry_i,      // a triangle enters stage 0
     input  logic          [Stages-1:0] stage_i,      // a triangle sits in stage s
-    // Vertices and clip rectangle, held for stages 0 to 2
-    input  car_fix_t      [       2:0] x_i,
+    input  car_fix_t      [       2:0] x_i,          // with entry_i
     input  car_fix_t      [       2:0] y_i,
-    input  logic signed   [ ClipW-1:0] clip_x0_i,
+    input  logic signed   [ ClipW-1:0] clip_x0_i,    // stages 0 to 2
     input  logic signed   [ ClipW-1:0] clip_x1_i,
     input  logic signed   [ ClipW-1:0] clip_y0_i,
     input  logic signed   [ ClipW-1:0] clip_y1_i,
-    // Culling inputs, valid in stages 6 and 7
-    output logic                       area_zero_o,
+    output logic                       area_zero_o,  // stages 6 and 7
     output logic                       area_neg_o,
     output logic                       empty_o,
-    // Oriented results, valid in stage 7
-    output car_ab_t       [       2:0] alpha_o,
+    output car_ab_t       [       2:0] alpha_o,      // stage 7, oriented
     output car_ab_t       [       2:0] beta_o,
     output car_gamma_t    [       2:0] gamma_o,
     output car_edge_t     [       2:0] e_o,
@@ -33,21 +31,35 @@ module car_setup_edge
   `include "car_assert.svh"
 
   localparam int unsigned HalfW = CarFixW / 2;  // multiplier split
-  localparam int unsigned PpHiW = CarFixW + HalfW;
-  localparam int unsigned PpLoW = CarFixW + HalfW + 1;
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
-  localparam int unsigned EmulW = CarAbW + CarTileW + 1;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
+  localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
+  localparam int unsigned ProductRows = 3;
+  localparam int unsigned GammaRows = 2 * ProductRows + 1;
+  localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
 
   typedef logic signed [ClipW-1:0] clip_t;
-  typedef logic signed [EmulW-1:0] emul_t;
+  typedef logic signed [BoxW-1:0] box_coord_t;
 
+  // Four partial products of a 24 by 24 product, each operand split at HalfW
   typedef struct packed {
-    logic signed [PpHiW-1:0] hi;
-    logic signed [PpLoW-1:0] lo;
+    logic signed [2*HalfW-1:0] high_high;
+    logic signed [2*HalfW:0]   high_low;
+    logic signed [2*HalfW:0]   low_high;
+    logic [2*HalfW-1:0]        low_low;
   } pp_t;
 
-  // Values handed from group to group; each group register serves three stages
+  typedef struct packed {
+    logic [CarEdgeW-1:0] sum;
+    logic [CarEdgeW-1:0] carry;
+  } csa_t;
+
+  typedef struct packed {
+    car_fix_t a;
+    car_fix_t b;
+  } operands_t;
+
+  // Values handed from group to group, each group register serving three stages
   typedef struct packed {
     car_ab_t [2:0]    alpha;
     car_ab_t [2:0]    beta;
@@ -58,20 +70,76 @@ module car_setup_edge
     car_edge_t        area;
   } geom_t;
 
-  // Signed 24 by 24 product as two 24 by 12 partial products
   function automatic pp_t partial(car_fix_t a, car_fix_t b);
     pp_t pp;
-    pp.hi = a * signed'(b[CarFixW-1:HalfW]);
-    pp.lo = a * signed'({1'b0, b[HalfW-1:0]});
+    pp.high_high = signed'(a[CarFixW-1:HalfW]) * signed'(b[CarFixW-1:HalfW]);
+    pp.high_low  = signed'(a[CarFixW-1:HalfW]) * signed'({1'b0, b[HalfW-1:0]});
+    pp.low_high  = signed'({1'b0, a[HalfW-1:0]}) * signed'(b[CarFixW-1:HalfW]);
+    pp.low_low   = a[HalfW-1:0] * b[HalfW-1:0];
     return pp;
   endfunction
 
-  function automatic car_gamma_t combine(pp_t pp);
-    car_gamma_t hi;
-    car_gamma_t lo;
-    hi = car_gamma_t'(pp.hi);
-    lo = car_gamma_t'(pp.lo);
-    return (hi <<< HalfW) + lo;
+  // 3:2 compressor
+  function automatic csa_t compress(logic [CarEdgeW-1:0] a, logic [CarEdgeW-1:0] b,
+                                    logic [CarEdgeW-1:0] c);
+    csa_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return out;
+  endfunction
+
+  // Parallel-prefix sum, since a plain adder of this width is mapped as a ripple chain
+  function automatic logic [CarEdgeW-1:0] prefix_add(logic [CarEdgeW-1:0] a,
+                                                     logic [CarEdgeW-1:0] b);
+    logic [CarEdgeW-1:0] half_sum;
+    logic [CarEdgeW-1:0] gen;
+    logic [CarEdgeW-1:0] prop;
+    logic [CarEdgeW-1:0] gen_next;
+    logic [CarEdgeW-1:0] prop_next;
+    half_sum = a ^ b;
+    gen      = a & b;
+    prop     = half_sum;
+    for (int span = 1; span < CarEdgeW; span = span * 2) begin
+      gen_next  = gen;
+      prop_next = prop;
+      for (int i = span; i < CarEdgeW; i++) begin
+        gen_next[i]  = gen[i] | (prop[i] & gen[i-span]);
+        prop_next[i] = prop[i] & prop[i-span];
+      end
+      gen  = gen_next;
+      prop = prop_next;
+    end
+    return half_sum ^ {gen[CarEdgeW-2:0], 1'b0};
+  endfunction
+
+  function automatic box_coord_t min3(box_coord_t [2:0] v);
+    logic first_below_second;
+    logic first_below_third;
+    logic second_below_third;
+    first_below_second = v[0] < v[1];
+    first_below_third  = v[0] < v[2];
+    second_below_third = v[1] < v[2];
+    if (first_below_second && first_below_third) begin
+      return v[0];
+    end else if (!first_below_second && second_below_third) begin
+      return v[1];
+    end
+    return v[2];
+  endfunction
+
+  function automatic box_coord_t max3(box_coord_t [2:0] v);
+    logic first_above_second;
+    logic first_above_third;
+    logic second_above_third;
+    first_above_second = v[0] > v[1];
+    first_above_third  = v[0] > v[2];
+    second_above_third = v[1] > v[2];
+    if (first_above_second && first_above_third) begin
+      return v[0];
+    end else if (!first_above_second && second_above_third) begin
+      return v[1];
+    end
+    return v[2];
   endfunction
 
   function automatic clip_t max_clip(clip_t a, clip_t b);
@@ -82,120 +150,131 @@ module car_setup_edge
     return (a < b) ? a : b;
   endfunction
 
-  function automatic car_edge_t edge_at_tile(emul_t sum, car_gamma_t gamma);
-    car_edge_t shifted;
-    car_edge_t offset;
-    shifted = car_edge_t'(sum);
-    offset  = car_edge_t'(gamma);
-    return (shifted <<< TileExp) + offset;
-  endfunction
+  // VERTICES, STAGES 0 TO 2
+  car_fix_t [2:0] x_q;
+  car_fix_t [2:0] y_q;
 
-  // STAGE 0: COEFFICIENTS AND BOX
-  car_ab_t     [     2:0] alpha_0;
-  car_ab_t     [     2:0] beta_0;
-  logic signed [BoxW-1:0] box_x0;
-  logic signed [BoxW-1:0] box_x1;
-  logic signed [BoxW-1:0] box_y0;
-  logic signed [BoxW-1:0] box_y1;
-  car_fix_t               min_x;
-  car_fix_t               max_x;
-  car_fix_t               min_y;
-  car_fix_t               max_y;
-
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      alpha_0[i] = car_ab_t'(y_i[(i+1)%3]) - car_ab_t'(y_i[(i+2)%3]);
-      beta_0[i]  = car_ab_t'(x_i[(i+2)%3]) - car_ab_t'(x_i[(i+1)%3]);
-    end
-    min_x = x_i[0];
-    max_x = x_i[0];
-    min_y = y_i[0];
-    max_y = y_i[0];
-    for (int i = 1; i < 3; i++) begin
-      if (x_i[i] < min_x) min_x = x_i[i];
-      if (x_i[i] > max_x) max_x = x_i[i];
-      if (y_i[i] < min_y) min_y = y_i[i];
-      if (y_i[i] > max_y) max_y = y_i[i];
+  always_ff @(posedge clk_i) begin
+    if (adv_i && entry_i) begin
+      x_q <= x_i;
+      y_q <= y_i;
     end
   end
 
-  logic signed [BoxW-1:0] box_q   [4];
-  car_ab_t     [     2:0] alpha_q;
-  car_ab_t     [     2:0] beta_q;
+  // STAGE 0: COEFFICIENTS AND BOX
+  // The box is taken over pixel coordinates, with the three comparisons side by side.
+  car_ab_t [2:0] alpha_0;
+  car_ab_t [2:0] beta_0;
+  box_coord_t [2:0] pixel_x;
+  box_coord_t [2:0] pixel_y;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      alpha_0[i] = car_ab_t'(y_q[(i+1)%3]) - car_ab_t'(y_q[(i+2)%3]);
+      beta_0[i]  = car_ab_t'(x_q[(i+2)%3]) - car_ab_t'(x_q[(i+1)%3]);
+      pixel_x[i] = box_coord_t'(x_q[i] >>> CarSubpixBits);
+      pixel_y[i] = box_coord_t'(y_q[i] >>> CarSubpixBits);
+    end
+  end
+
+  box_coord_t       box_x0_q;
+  box_coord_t       box_x1_q;
+  box_coord_t       box_y0_q;
+  box_coord_t       box_y1_q;
+  car_ab_t    [2:0] alpha_q;
+  car_ab_t    [2:0] beta_q;
 
   always_ff @(posedge clk_i) begin
     if (adv_i && stage_i[0]) begin
       alpha_q  <= alpha_0;
       beta_q   <= beta_0;
-      box_q[0] <= BoxW'(min_x >>> CarSubpixBits);
-      box_q[1] <= BoxW'(max_x >>> CarSubpixBits);
-      box_q[2] <= BoxW'(min_y >>> CarSubpixBits);
-      box_q[3] <= BoxW'(max_y >>> CarSubpixBits);
+      box_x0_q <= min3(pixel_x);
+      box_x1_q <= max3(pixel_x);
+      box_y0_q <= min3(pixel_y);
+      box_y1_q <= max3(pixel_y);
     end
   end
 
-  assign box_x0 = box_q[0];
-  assign box_x1 = box_q[1];
-  assign box_y0 = box_q[2];
-  assign box_y1 = box_q[3];
-
-  // GAMMA PRODUCTS, STAGES 0 TO 2
-  // Stage i forms the two products of gamma_i, so two multipliers serve the whole triangle.
-  car_fix_t   mul_a [2];
-  car_fix_t   mul_b [2];
-  pp_t        pp_q  [2];
-  car_gamma_t prod_q[2];
+  // GAMMA, STAGES 0 TO 4
+  // Stage i multiplies the operands of gamma_i, registered one stage ahead (the first pair on
+  // entry). Stage i + 1 compresses both products and the subtraction to two rows, and stage
+  // i + 2 adds them.
+  operands_t                 op_d      [        2];
+  operands_t                 op_q      [        2];
+  pp_t                       pp_q      [        2];
+  logic       [CarEdgeW-1:0] gamma_rows[GammaRows];
+  csa_t                      gamma_csa;
+  csa_t                      gamma_q;
+  car_gamma_t                gamma_new;
 
   always_comb begin
     unique case (1'b1)
-      stage_i[1]: begin
-        mul_a[0] = x_i[2];
-        mul_b[0] = y_i[0];
-        mul_a[1] = x_i[0];
-        mul_b[1] = y_i[2];
+      stage_i[0]: begin
+        op_d[0] = '{a: x_q[2], b: y_q[0]};
+        op_d[1] = '{a: x_q[0], b: y_q[2]};
       end
-      stage_i[2]: begin
-        mul_a[0] = x_i[0];
-        mul_b[0] = y_i[1];
-        mul_a[1] = x_i[1];
-        mul_b[1] = y_i[0];
+      stage_i[1]: begin
+        op_d[0] = '{a: x_q[0], b: y_q[1]};
+        op_d[1] = '{a: x_q[1], b: y_q[0]};
       end
       default: begin
-        mul_a[0] = x_i[1];
-        mul_b[0] = y_i[2];
-        mul_a[1] = x_i[2];
-        mul_b[1] = y_i[1];
+        op_d[0] = '{a: x_i[1], b: y_i[2]};
+        op_d[1] = '{a: x_i[2], b: y_i[1]};
       end
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (adv_i && |stage_i[2:0]) begin
-      pp_q[0] <= partial(mul_a[0], mul_b[0]);
-      pp_q[1] <= partial(mul_a[1], mul_b[1]);
+  // Each product gives three rows. The second product is subtracted as its inverted rows plus
+  // three, one for each row.
+  always_comb begin
+    csa_t level_1a;
+    csa_t level_1b;
+    csa_t level_2;
+    csa_t level_3;
+    for (int m = 0; m < 2; m++) begin
+      gamma_rows[ProductRows*m]   = CarEdgeW'(signed'({pp_q[m].high_high, pp_q[m].low_low}));
+      gamma_rows[ProductRows*m+1] = CarEdgeW'(pp_q[m].high_low) << HalfW;
+      gamma_rows[ProductRows*m+2] = CarEdgeW'(pp_q[m].low_high) << HalfW;
     end
-    if (adv_i && |stage_i[3:1]) begin
-      prod_q[0] <= combine(pp_q[0]);
-      prod_q[1] <= combine(pp_q[1]);
+    for (int r = ProductRows; r < 2 * ProductRows; r++) begin
+      gamma_rows[r] = ~gamma_rows[r];
+    end
+    gamma_rows[2*ProductRows] = CarEdgeW'(ProductRows);
+    level_1a = compress(gamma_rows[0], gamma_rows[1], gamma_rows[2]);
+    level_1b = compress(gamma_rows[3], gamma_rows[4], gamma_rows[5]);
+    level_2 = compress(level_1a.sum, level_1a.carry, level_1b.sum);
+    level_3 = compress(level_2.sum, level_2.carry, level_1b.carry);
+    gamma_csa = compress(level_3.sum, level_3.carry, gamma_rows[6]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i && (entry_i || (|stage_i[1:0]))) begin
+      op_q <= op_d;
+    end
+    if (adv_i && (|stage_i[2:0])) begin
+      pp_q[0] <= partial(op_q[0].a, op_q[0].b);
+      pp_q[1] <= partial(op_q[1].a, op_q[1].b);
+    end
+    if (adv_i && (|stage_i[3:1])) begin
+      gamma_q <= gamma_csa;
     end
   end
 
-  car_gamma_t gamma_new;
-  assign gamma_new = prod_q[0] - prod_q[1];
+  assign gamma_new = car_gamma_t'(prefix_add(gamma_q.sum, gamma_q.carry));
 
   // STAGE 1: BOX AGAINST CLIP
   clip_t         inter_x0;
   clip_t         inter_x1;
   clip_t         inter_y0;
   clip_t         inter_y1;
-  car_tile_box_t tiles_q;
+  car_tile_box_t tiles_q;  // stages 2 to 4
   logic          empty_q;
 
   always_comb begin
-    inter_x0 = max_clip(clip_t'(box_x0), clip_x0_i);
-    inter_x1 = min_clip(clip_t'(box_x1), clip_x1_i);
-    inter_y0 = max_clip(clip_t'(box_y0), clip_y0_i);
-    inter_y1 = min_clip(clip_t'(box_y1), clip_y1_i);
+    inter_x0 = max_clip(clip_t'(box_x0_q), clip_x0_i);
+    inter_x1 = min_clip(clip_t'(box_x1_q), clip_x1_i);
+    inter_y0 = max_clip(clip_t'(box_y0_q), clip_y0_i);
+    inter_y1 = min_clip(clip_t'(box_y1_q), clip_y1_i);
   end
 
   always_ff @(posedge clk_i) begin
@@ -208,48 +287,86 @@ module car_setup_edge
     end
   end
 
-  // FIRST-TILE PRODUCTS, STAGES 2 TO 4
-  geom_t           mid_q;  // stages 3 to 5
-  geom_t           late_q;  // stages 6 and 7
-  car_ab_t         e_alpha;
-  car_ab_t         e_beta;
-  car_tile_coord_t e_tx;
-  car_tile_coord_t e_ty;
-  emul_t           emul_q                    [2];
-  emul_t           esum_q;
+  // FIRST-TILE VALUES, STAGES 2 TO 6
+  // E_i = 2048 (alpha_i x0 + beta_i y0) + gamma_i. Stage 2 + i reduces one row per tile
+  // coordinate bit, with alpha_i and beta_i registered a stage ahead. Stage 3 + i adds gamma_i
+  // in carry-save form, and stage 4 + i resolves the sum.
+  geom_t                                   mid_q;  // stages 3 to 5
+  geom_t                                   late_q;  // stages 6 and 7
+  car_ab_t                                 e_alpha_d;
+  car_ab_t                                 e_beta_d;
+  car_ab_t                                 e_alpha_q;
+  car_ab_t                                 e_beta_q;
+  logic       [EmulRows-1:0][CarEdgeW-1:0] e_rows;
+  csa_t                                    e_part;
+  csa_t                                    e_part_q;
+  car_gamma_t                              e_gamma;
+  csa_t                                    e_q;
+  car_edge_t                               e_new;
 
   always_comb begin
     unique case (1'b1)
-      stage_i[3]: begin
-        e_alpha = mid_q.alpha[1];
-        e_beta  = mid_q.beta[1];
-        e_tx    = mid_q.tiles.x0;
-        e_ty    = mid_q.tiles.y0;
+      stage_i[2]: begin
+        e_alpha_d = alpha_q[1];
+        e_beta_d  = beta_q[1];
       end
-      stage_i[4]: begin
-        e_alpha = mid_q.alpha[2];
-        e_beta  = mid_q.beta[2];
-        e_tx    = mid_q.tiles.x0;
-        e_ty    = mid_q.tiles.y0;
+      stage_i[3]: begin
+        e_alpha_d = alpha_q[2];
+        e_beta_d  = beta_q[2];
       end
       default: begin
-        e_alpha = alpha_q[0];
-        e_beta  = beta_q[0];
-        e_tx    = tiles_q.x0;
-        e_ty    = tiles_q.y0;
+        e_alpha_d = alpha_q[0];
+        e_beta_d  = beta_q[0];
       end
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (adv_i && |stage_i[4:2]) begin
-      emul_q[0] <= e_alpha * signed'({1'b0, e_tx});
-      emul_q[1] <= e_beta * signed'({1'b0, e_ty});
-    end
-    if (adv_i && |stage_i[5:3]) begin
-      esum_q <= emul_q[0] + emul_q[1];
+  always_comb begin
+    for (int k = 0; k < CarTileW; k++) begin
+      e_rows[k] = tiles_q.x0[k] ? CarEdgeW'(e_alpha_q) << (TileExp + k) : '0;
+      e_rows[CarTileW+k] = tiles_q.y0[k] ? CarEdgeW'(e_beta_q) << (TileExp + k) : '0;
     end
   end
+
+  car_setup_weight_csa #(
+      .Rows (EmulRows),
+      .Width(CarEdgeW)
+  ) u_e_csa (
+      .rows_i (e_rows),
+      .sum_o  (e_part.sum),
+      .carry_o(e_part.carry)
+  );
+
+  always_comb begin
+    unique case (1'b1)
+      stage_i[4]: e_gamma = mid_q.gamma[1];
+      stage_i[5]: e_gamma = mid_q.gamma[2];
+      default:    e_gamma = mid_q.gamma[0];
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i && (|stage_i[3:1])) begin
+      e_alpha_q <= e_alpha_d;
+      e_beta_q  <= e_beta_d;
+    end
+    if (adv_i && (|stage_i[4:2])) begin
+      e_part_q <= e_part;
+    end
+    if (adv_i && (|stage_i[5:3])) begin
+      e_q <= compress(e_part_q.sum, e_part_q.carry, CarEdgeW'(e_gamma));
+    end
+  end
+
+  assign e_new = car_edge_t'(prefix_add(e_q.sum, e_q.carry));
+
+  // AREA
+  car_edge_t area_first;
+  car_edge_t area_all;
+
+  assign area_first = prefix_add(CarEdgeW'(mid_q.gamma[0]), CarEdgeW'(mid_q.gamma[1]));
+
+  assign area_all   = prefix_add(mid_q.area, CarEdgeW'(mid_q.gamma[2]));
 
   // GROUP REGISTERS
   always_ff @(posedge clk_i) begin
@@ -266,16 +383,16 @@ module car_setup_edge
     end
     if (adv_i && stage_i[4]) begin
       mid_q.gamma[2] <= gamma_new;
-      mid_q.e[0]     <= edge_at_tile(esum_q, mid_q.gamma[0]);
-      mid_q.area     <= car_edge_t'(mid_q.gamma[0]) + car_edge_t'(mid_q.gamma[1]);
+      mid_q.e[0]     <= e_new;
+      mid_q.area     <= area_first;
     end
     if (adv_i && stage_i[5]) begin
       late_q      <= mid_q;
-      late_q.e[1] <= edge_at_tile(esum_q, mid_q.gamma[1]);
-      late_q.area <= mid_q.area + car_edge_t'(mid_q.gamma[2]);
+      late_q.e[1] <= e_new;
+      late_q.area <= area_all;
     end
     if (adv_i && stage_i[6]) begin
-      late_q.e[2] <= edge_at_tile(esum_q, late_q.gamma[2]);
+      late_q.e[2] <= e_new;
     end
   end
 
@@ -293,7 +410,7 @@ module car_setup_edge
       beta_o[i]  = flip ? -late_q.beta[i] : late_q.beta[i];
       gamma_o[i] = flip ? -late_q.gamma[i] : late_q.gamma[i];
       e_o[i]     = flip ? -late_q.e[i] : late_q.e[i];
-      // Top-left on the oriented values, read from the sign of the unoriented ones
+      // Top-left of the oriented edge, read from the signs before orientation
       if (flip) begin
         top_left_o[i] = (late_q.alpha[i] < 0) || ((late_q.alpha[i] == 0) && (late_q.beta[i] < 0));
       end else begin
@@ -305,11 +422,13 @@ module car_setup_edge
   end
 
   // ASSERTIONS
-  for (genvar s = 0; s + 2 < Stages; s++) begin : g_spacing
-    `CAR_ASSERT(TriangleSpacing, $onehot0(stage_i[s+:3]))
+  // The shared multipliers and the single-stage registers need the spacing.
+  for (genvar s = 0; s + Window - 1 < Stages; s++) begin : g_spacing
+    `CAR_ASSERT(triangle_spacing_a, $onehot0(stage_i[s+:Window]))
   end
 
-  `CAR_ASSERT(CullInputsKnown, stage_i[6] |-> !$isunknown({area_zero_o, area_neg_o, empty_o}))
-  `CAR_ASSERT(ResultKnown, stage_i[7] |-> !$isunknown({alpha_o, beta_o, gamma_o, e_o, area2_o}))
+  `CAR_ASSERT(entry_spacing_a, entry_i |-> !(|stage_i[Window-2:0]))
+  `CAR_ASSERT(cull_inputs_known_a, stage_i[6] |-> !$isunknown({area_zero_o, area_neg_o, empty_o}))
+  `CAR_ASSERT(result_known_a, stage_i[7] |-> !$isunknown({alpha_o, beta_o, gamma_o, e_o, area2_o}))
 
 endmodule

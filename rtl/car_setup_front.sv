@@ -30,8 +30,14 @@ module car_setup_front
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned StageCull = 6;
   localparam int unsigned StageLast = Stages - 1;
+  localparam int unsigned BeatIndexW = 2;
 
   typedef logic signed [ClipW-1:0] clip_t;
+  typedef logic [BeatIndexW-1:0] beat_index_t;
+
+  localparam beat_index_t BeatFirst = 2'd0;
+  localparam beat_index_t BeatThird = 2'd2;
+  localparam logic [1:0] UvSetsMax = 2'd2;
 
   // Draw state as held between tokens
   typedef struct packed {
@@ -79,7 +85,7 @@ module car_setup_front
     clip_t      scissor_x1;
     clip_t      scissor_y1;
     info.draw.tex        = token.tex;
-    info.draw.nuv        = (token.uv_sets == 2'd3) ? 2'd2 : token.uv_sets;
+    info.draw.nuv        = (token.uv_sets > UvSetsMax) ? UvSetsMax : token.uv_sets;
     info.draw.deriv_quad = token.deriv_quad;
     info.draw.front_ccw  = token.front_ccw;
     info.draw.cull       = (token.cull == CarCullRsvd) ? CarCullNone : token.cull;
@@ -138,7 +144,7 @@ module car_setup_front
   assign s_axis_tready_o = rst_ni & ~skid_valid_q;
   assign accept = s_axis_tvalid_i & s_axis_tready_o;
 
-  // The register snapshot rides with the beat from the handshake edge on.
+  // Register snapshot taken at the handshake
   assign in_beat = '{
           data: s_axis_tdata_i,
           token: s_axis_tuser_i[0],
@@ -179,16 +185,20 @@ module car_setup_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b1_valid_q <= 1'b0;
+      b1_token_q <= 1'b0;
+      b1_last_q  <= 1'b0;
     end else if (adv) begin
       b1_valid_q <= b0_valid_q;
+      if (b0_valid_q) begin
+        b1_token_q <= b0_q.token;
+        b1_last_q  <= b0_q.last;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (adv && b0_valid_q) begin
-      b1_token_q <= b0_q.token;
-      b1_last_q  <= b0_q.last;
-      b1_regs_q  <= b0_q.regs;
+      b1_regs_q <= b0_q.regs;
     end
   end
 
@@ -216,56 +226,60 @@ module car_setup_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b2_valid_q <= 1'b0;
+      b2_token_q <= 1'b0;
+      b2_last_q  <= 1'b0;
     end else if (adv) begin
       b2_valid_q <= b1_valid_q;
+      if (b1_valid_q) begin
+        b2_token_q <= b1_token_q;
+        b2_last_q  <= b1_last_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (adv && b1_valid_q) begin
-      b2_token_q  <= b1_token_q;
-      b2_last_q   <= b1_last_q;
       b2_data_q   <= b1_token_q ? b1_data : b1_vertex;
       b2_checks_q <= b1_checks;
       b2_info_q   <= make_draw(car_token_t'(b1_data), b1_regs_q);
     end
   end
 
-  car_token_t             b2_token;
-  car_vertex_beat_t       b2_vertex;
-  logic                   is_token;
-  logic                   is_vertex;
-  logic                   consume_id;
-  logic                   tri_good;
-  logic                   tri_invalid;
-  logic                   tri_guard;
-  logic                   tri_keep;
-  logic                   malformed;
+  car_token_t       b2_token;
+  car_vertex_beat_t b2_vertex;
+  logic             is_token;
+  logic             is_vertex;
+  logic             consume_id;
+  logic             tri_good;
+  logic             tri_invalid;
+  logic             tri_guard;
+  logic             tri_keep;
+  logic             malformed;
 
-  logic             [1:0] pkt_index_q;  // vertex beats so far, modulo 3
-  logic                   pkt_open_q;  // at least one vertex beat in the packet
-  logic                   pkt_damaged_q;
-  car_prim_id_t           prim_q;
-  car_prim_id_t           first_id_q;  // ID taken by the packet's first beat of three
-  draw_info_t             draw_q;
-  held_vertex_t           held_q                                                      [2];
+  beat_index_t      pkt_index_q;  // vertex beats so far, modulo 3
+  logic             pkt_open_q;  // at least one vertex beat in the packet
+  logic             pkt_damaged_q;
+  car_prim_id_t     prim_q;
+  car_prim_id_t     first_id_q;  // ID taken by the packet's first beat of three
+  draw_info_t       draw_q;
+  held_vertex_t     held_q                                                      [2];
 
   assign b2_token   = car_token_t'(b2_data_q);
   assign b2_vertex  = car_vertex_beat_t'(b2_data_q);
   assign is_token   = b2_valid_q & b2_token_q;
   assign is_vertex  = b2_valid_q & ~b2_token_q;
 
-  assign consume_id = is_vertex & (pkt_index_q == 2'd0);
-  assign tri_good   = is_vertex & b2_last_q & ~pkt_damaged_q & (pkt_index_q == 2'd2);
+  assign consume_id = is_vertex & (pkt_index_q == BeatFirst);
+  assign tri_good   = is_vertex & b2_last_q & ~pkt_damaged_q & (pkt_index_q == BeatThird);
   assign malformed  = (is_vertex & b2_last_q & ~tri_good) | (is_token & pkt_open_q);
 
-  // Rejection, with the uv sets of the draw in force
+  // Rejection under the uv sets of the draw in force
   always_comb begin
     checks_t all_checks;
     all_checks = held_q[0].checks | held_q[1].checks | b2_checks_q;
     tri_invalid = all_checks.core_bad
-                | ((draw_q.draw.nuv != 2'd0) & all_checks.set_bad[0])
-                | ((draw_q.draw.nuv == 2'd2) & all_checks.set_bad[1]);
+                | ((draw_q.draw.nuv != '0) & all_checks.set_bad[0])
+                | ((draw_q.draw.nuv == UvSetsMax) & all_checks.set_bad[1]);
     tri_guard = all_checks.guard;
   end
 
@@ -295,20 +309,20 @@ module car_setup_front
         pkt_open_q    <= 1'b0;
         pkt_damaged_q <= 1'b0;
       end else begin
-        pkt_index_q   <= (pkt_index_q == 2'd2) ? 2'd0 : pkt_index_q + 2'd1;
+        pkt_index_q   <= (pkt_index_q == BeatThird) ? BeatFirst : pkt_index_q + 1'b1;
         pkt_open_q    <= 1'b1;
-        pkt_damaged_q <= pkt_damaged_q | (pkt_index_q == 2'd2);
+        pkt_damaged_q <= pkt_damaged_q | (pkt_index_q == BeatThird);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv && is_vertex && (pkt_index_q < 2'd2)) begin
+    if (adv && is_vertex && (pkt_index_q < BeatThird)) begin
       held_q[pkt_index_q[0]] <= '{vertex: b2_vertex, checks: b2_checks_q};
     end
   end
 
-  // Token payload goes to the token FIFO as the token leaves the parser.
+  // TOKEN FIFO PUSH
   assign tok_push_o = adv & is_token;
   assign tok_data_o = b2_data_q;
 
@@ -333,22 +347,22 @@ module car_setup_front
     end
   end
 
-  // Group registers: a triangle holds each one for three stages, which is the closest two
-  // triangles can follow each other.
-  car_fix_t [2:0] entry_x_q;
-  car_fix_t [2:0] entry_y_q;
+  // Group registers, each held for three stages, the closest spacing of two triangles
+  car_fix_t [2:0] entry_x;
+  car_fix_t [2:0] entry_y;
   carry_t         entry_q;
   carry_t         mid_q;
   carry_t         late_q;
 
+  assign entry_x = {
+    car_fix_t'(b2_vertex.x), car_fix_t'(held_q[1].vertex.x), car_fix_t'(held_q[0].vertex.x)
+  };
+  assign entry_y = {
+    car_fix_t'(b2_vertex.y), car_fix_t'(held_q[1].vertex.y), car_fix_t'(held_q[0].vertex.y)
+  };
+
   always_ff @(posedge clk_i) begin
     if (adv && tri_keep) begin
-      entry_x_q <= {
-        car_fix_t'(b2_vertex.x), car_fix_t'(held_q[1].vertex.x), car_fix_t'(held_q[0].vertex.x)
-      };
-      entry_y_q <= {
-        car_fix_t'(b2_vertex.y), car_fix_t'(held_q[1].vertex.y), car_fix_t'(held_q[0].vertex.y)
-      };
       entry_q.prim_id <= first_id_q;
       entry_q.info <= draw_q;
       entry_q.z <= {b2_vertex.z, held_q[1].vertex.z, held_q[0].vertex.z};
@@ -385,9 +399,10 @@ module car_setup_front
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .adv_i      (adv),
+      .entry_i    (tri_keep),
       .stage_i    (stage_tri),
-      .x_i        (entry_x_q),
-      .y_i        (entry_y_q),
+      .x_i        (entry_x),
+      .y_i        (entry_y),
       .clip_x0_i  (entry_q.info.x0),
       .clip_x1_i  (entry_q.info.x1),
       .clip_y0_i  (entry_q.info.y0),
@@ -485,7 +500,7 @@ module car_setup_front
     end else if (adv) begin
       edge_valid_q <= stage_valid_q[StageLast];
     end else if (edge_ready_i) begin
-      // Taken while a token or the slot ring holds the stages behind it
+      // Taken while a token or the slot ring holds the stages behind
       edge_valid_q <= 1'b0;
     end
   end
@@ -526,23 +541,24 @@ module car_setup_front
                 | edge_valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT_INIT(SlotsInRange, (Slots >= 1) && (Slots <= (1 << CarSlotW)))
-  `CAR_ASSERT(EdgeHeld, edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(edge_o))
-  `CAR_ASSERT(SlotCountBound, slot_count_q <= CountW'(Slots))
-  `CAR_ASSERT(SlotFreeOwed, slot_free_i |-> slot_count_q != '0)
-  `CAR_ASSERT(SlotTakeFree, slot_take |-> !slots_full)
-  `CAR_ASSERT(PushNotFull, !(tok_push_o && tok_full_i))
-  `CAR_ASSERT(SkidOnlyWhenStalled, skid_valid_q |-> !$past(adv))
-  `CAR_ASSERT_KNOWN(ReadyKnown, s_axis_tready_o)
-  `CAR_ASSERT_KNOWN(EdgeValidKnown, edge_valid_o)
-  `CAR_ASSERT_KNOWN(PushKnown, tok_push_o)
-  `CAR_ASSERT_KNOWN(EventsKnown, events_o)
-  `CAR_ASSERT_KNOWN(BusyKnown, busy_o)
-  `CAR_ASSERT(EdgeKnown, edge_valid_o |-> !$isunknown(edge_o))
-  `CAR_ASSERT(PushDataKnown, tok_push_o |-> !$isunknown(tok_data_o))
-  `CAR_ASSERT(ParseKnown, b2_valid_q |-> !$isunknown({b2_token_q, b2_last_q}))
-  `CAR_COVER(SlotStall, stage_tri[StageLast] && slots_full)
-  `CAR_COVER(TokenFullStall, is_token && tok_full_i)
-  `CAR_COVER(MalformedSeen, adv && malformed)
+  `CAR_ASSERT_INIT(slots_in_range_a, (Slots >= 1) && (Slots <= (1 << CarSlotW)))
+  `CAR_ASSERT(edge_hold_a, edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(edge_o))
+  `CAR_ASSERT(slot_count_bound_a, slot_count_q <= CountW'(Slots))
+  `CAR_ASSERT(slot_free_owed_a, slot_free_i |-> slot_count_q != '0)
+  `CAR_ASSERT(slot_take_free_a, slot_take |-> !slots_full)
+  `CAR_ASSERT(push_not_full_a, !(tok_push_o && tok_full_i))
+  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
+  `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
+  `CAR_ASSERT_KNOWN(edge_valid_known_a, edge_valid_o)
+  `CAR_ASSERT_KNOWN(push_known_a, tok_push_o)
+  `CAR_ASSERT_KNOWN(events_known_a, events_o)
+  `CAR_ASSERT_KNOWN(busy_known_a, busy_o)
+  `CAR_ASSERT(edge_known_a, edge_valid_o |-> !$isunknown(edge_o))
+  `CAR_ASSERT(push_data_known_a, tok_push_o |-> !$isunknown(tok_data_o))
+  `CAR_ASSERT(parse_known_a, b2_valid_q |-> !$isunknown({b2_token_q, b2_last_q}))
+  `CAR_COVER(slot_stall_c, stage_tri[StageLast] && slots_full)
+  `CAR_COVER(token_full_stall_c, is_token && tok_full_i)
+  `CAR_COVER(malformed_seen_c, adv && malformed)
+  `CAR_COVER(input_refused_c, s_axis_tvalid_i && !s_axis_tready_o)
 
 endmodule

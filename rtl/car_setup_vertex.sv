@@ -49,7 +49,7 @@ module car_setup_vertex
     snap.big      = exponent > ExpUnit;
     snap.mag      = wide[WideW-1-:CarFixW];
     snap.inc      = round_bit & (sticky | snap.mag[0]);
-    // Zero and denormals flush to a signed zero
+    // Zero and denormals flush to signed zero
     if (exponent == '0) begin
       snap.mag = '0;
       snap.inc = 1'b0;
@@ -82,8 +82,7 @@ module car_setup_vertex
   end
 
   // SNAP, SECOND HALF
-  // The sign is applied together with the rounding increment, so one adder serves both:
-  // -(mag + inc) = ~mag + !inc.
+  // One adder applies the sign and the rounding increment, as -(mag + inc) = ~mag + !inc.
   logic signed [CarFixW:0] round_x;
   logic signed [CarFixW:0] round_y;
 
@@ -106,18 +105,17 @@ module car_setup_vertex
   assign beat_q = car_vertex_beat_t'(data_q);
   assign w_flushed = flush(beat_q.w);
 
-  assign core_bad_o = not_finite(
-      beat_q.x
-  ) | not_finite(
-      beat_q.y
-  ) | not_finite(
-      beat_q.z
-  ) | not_finite(
-      beat_q.w
-  ) | w_flushed[CarFpW-1] | (w_flushed[CarFpW-2:0] == '0);
+  logic position_bad;
+  logic depth_bad;
+  logic w_not_positive;
 
-  assign set_bad_o[0] = not_finite(beat_q.u0) | not_finite(beat_q.v0);
-  assign set_bad_o[1] = not_finite(beat_q.u1) | not_finite(beat_q.v1);
+  assign position_bad   = not_finite(beat_q.x) | not_finite(beat_q.y);
+  assign depth_bad      = not_finite(beat_q.z) | not_finite(beat_q.w);
+  assign w_not_positive = w_flushed[CarFpW-1] | (w_flushed[CarFpW-2:0] == '0);
+  assign core_bad_o     = position_bad | depth_bad | w_not_positive;
+
+  assign set_bad_o[0]   = not_finite(beat_q.u0) | not_finite(beat_q.v0);
+  assign set_bad_o[1]   = not_finite(beat_q.u1) | not_finite(beat_q.v1);
 
   // OUTPUTS
   always_comb begin
@@ -135,6 +133,6 @@ module car_setup_vertex
   assign data_o = data_q;
 
   // ASSERTIONS
-  `CAR_ASSERT(VertexKnown, check_i |-> !$isunknown({vertex_o, guard_o, core_bad_o, set_bad_o}))
+  `CAR_ASSERT(vertex_known_a, check_i |-> !$isunknown({vertex_o, guard_o, core_bad_o, set_bad_o}))
 
 endmodule

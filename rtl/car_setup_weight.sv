@@ -21,20 +21,20 @@ module car_setup_weight
   `include "car_assert.svh"
 
   // SCHEDULE
-  // Stage k holds an item k enabled cycles after it entered. A unit fed from stage s has its
-  // result at stage s + latency, and the result is written into the record on the way to the
-  // next stage. Shared units take edge (or phase) p of a triangle from stage s + p.
+  // Stage numbers count enabled cycles after entry. A shared unit takes phase p of a triangle
+  // from stage s + p into its operand register, and the result of that phase is written into
+  // the record on the way to stage s + CswOpLat + latency + p + 1.
   localparam int unsigned Phases = 3;
   localparam int unsigned StNorm = CswMulLat;  // w products ready
   localparam int unsigned StTerm = StNorm + 1;  // W in the record
-  localparam int unsigned StTermOut = StTerm + CswMulLat;  // edge 0 terms ready
+  localparam int unsigned StTermOut = StTerm + CswOpLat + CswMulLat;  // edge 0 terms ready
   localparam int unsigned StSum = StTermOut + Phases;  // all terms in the record
   localparam int unsigned StQOut = StSum + CswSumLat + CarI2fLat;  // qx, qy ready
   localparam int unsigned StConvOut = StTermOut + CarI2fLat;  // edge 0 FP32 terms ready
   localparam int unsigned StLod = StConvOut + Phases;  // all FP32 terms in the record
-  localparam int unsigned StGradOut = StLod + CarFmulLat + CarFaddLat;
+  localparam int unsigned StGradOut = StLod + CswOpLat + CarFmulLat + CarFaddLat;
   localparam int unsigned StSub = 1;  // after the anchor index
-  localparam int unsigned StSubOut = StSub + CarFaddLat;
+  localparam int unsigned StSubOut = StSub + CswOpLat + CarFaddLat;
   localparam int unsigned StRecipOut = CarI2fLat + CarRecipLat;
 
   function automatic int unsigned max2(int unsigned a, int unsigned b);
@@ -54,37 +54,60 @@ module car_setup_weight
     return (value % CswGrads) >= 2;
   endfunction
 
+  // Vertex n of three, with the unused index 3 reading vertex 0
+  function automatic car_fp_t pick(car_fp_t [2:0] values, csw_vertex_t n);
+    unique case (n)
+      csw_vertex_t'(1): return values[1];
+      csw_vertex_t'(2): return values[2];
+      default: return values[0];
+    endcase
+  endfunction
+
+  function automatic csw_vertex_t vertex_next(csw_vertex_t n);
+    return (n == csw_vertex_t'(2)) ? '0 : n + 1'b1;
+  endfunction
+
+  function automatic csw_vertex_t vertex_prev(csw_vertex_t n);
+    return (n == '0) ? csw_vertex_t'(2) : n - 1'b1;
+  endfunction
+
   localparam int unsigned StLast = max2(
       max2(StGradOut + Phases, StQOut + 1), max2(StRecipOut + 1, StSubOut + Phases)
   );
   localparam int unsigned Stages = StLast + 1;
 
   localparam int unsigned FpSignBit = CarFpW - 1;
+  localparam int unsigned GapW = 2;
+  localparam logic [GapW-1:0] PrimGap = 2'd2;  // cycles of ready low after a triangle
 
   // INPUT SKID AND INTERVAL
-  logic                skid_valid_q;
-  car_edge_rec_t       skid_q;
-  logic          [1:0] gap_q;
-  logic                accept;
-  logic                head_valid;
-  car_edge_rec_t       head;
-  logic                head_blocked;
-  logic                load;
-  logic                en;
+  logic                        skid_valid_q;
+  car_edge_rec_t               skid_q;
+  logic           [  GapW-1:0] gap_q;
+  logic                        accept;
+  logic                        head_valid;
+  car_edge_rec_t               head;
+  logic                        head_blocked;
+  logic                        load;
+  logic                        en;
 
   // PIPELINE
-  logic [Stages-1:0] valid_q, valid_d;
-  logic     [Stages-1:0] prim;
-  csw_rec_t              rec_q       [Stages];
-  csw_rec_t              rec_d       [Stages];
+  logic           [Stages-1:0] valid_q;
+  logic           [Stages-1:0] valid_d;
+  logic           [Stages-1:0] prim;
+  csw_rec_t                    rec_q        [Stages];
+  csw_rec_t                    rec_d        [Stages];
 
   // OUTPUT REGISTERS
-  logic                  tri_valid_q;
-  car_tri_t tri_q, tri_d;
-  logic      slot_we_q;
-  car_slot_t slot_idx_q;
-  car_bary_slot_t bary_q, bary_d;
-  car_lod_slot_t lod_q, lod_d;
+  logic                        tri_valid_q;
+  car_tri_t                    tri_q;
+  car_tri_t                    tri_d;
+  logic                        slot_we_q;
+  car_slot_t                   slot_idx_q;
+  car_bary_slot_t              bary_q;
+  car_bary_slot_t              bary_d;
+  car_lod_slot_t               lod_q;
+  car_lod_slot_t               lod_d;
 
   // A stalled output holds the whole pipeline, shared units included.
   assign en = !tri_valid_q || tri_ready_i;
@@ -94,20 +117,20 @@ module car_setup_weight
   end
 
   // ENTRY
-  assign edge_ready_o = !skid_valid_q && (gap_q == 2'd0);
+  assign edge_ready_o = !skid_valid_q && (gap_q == '0);
   assign accept       = edge_valid_i && edge_ready_o;
   assign head_valid   = skid_valid_q || accept;
   assign head         = skid_valid_q ? skid_q : edge_i;
 
-  // A triangle enters only two enabled cycles after the one before it, which keeps the
-  // three-stage windows of the shared units free of a second triangle after a stall.
+  // Hold a triangle back while either of the two stages ahead holds one, which keeps the
+  // three-stage windows of the shared units free after a stall.
   assign head_blocked = (head.kind == CarItemPrim) && (prim[0] || prim[1]);
   assign load         = en && head_valid && !head_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
-      gap_q        <= 2'd0;
+      gap_q        <= '0;
     end else begin
       if (skid_valid_q) begin
         skid_valid_q <= !load;
@@ -116,9 +139,9 @@ module car_setup_weight
       end
 
       if (accept && (edge_i.kind == CarItemPrim)) begin
-        gap_q <= 2'd2;
-      end else if (gap_q != 2'd0) begin
-        gap_q <= gap_q - 2'd1;
+        gap_q <= PrimGap;
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
       end
     end
   end
@@ -130,18 +153,18 @@ module car_setup_weight
   end
 
   // ANCHOR VERTEX
-  logic    [1:0] anchor_d;
-  car_fp_t [2:0] entry_w;
+  csw_vertex_t       anchor_d;
+  car_fp_t     [2:0] entry_w;
 
   assign entry_w = rec_q[0].item.w;
 
   always_comb begin
     if ((entry_w[0] <= entry_w[1]) && (entry_w[0] <= entry_w[2])) begin
-      anchor_d = 2'd0;
+      anchor_d = csw_vertex_t'(0);
     end else if (entry_w[1] <= entry_w[2]) begin
-      anchor_d = 2'd1;
+      anchor_d = csw_vertex_t'(1);
     end else begin
-      anchor_d = 2'd2;
+      anchor_d = csw_vertex_t'(2);
     end
   end
 
@@ -152,33 +175,46 @@ module car_setup_weight
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (en),
+      .load_i (load),
+      .w_i    (head.w),
       .valid_i(prim[0]),
-      .w_i    (entry_w),
       .wprod_o(wprod_d)
   );
 
   // WEIGHTED TERMS
-  // One multiplier per term kind, fed one edge a cycle.
-  car_wprod_t term_w;
-  car_ab_t    term_alpha;
-  car_ab_t    term_beta;
-  car_edge_t  term_e;
+  car_wprod_t term_w_d;
+  car_ab_t    term_alpha_d;
+  car_ab_t    term_beta_d;
+  car_edge_t  term_e_d;
+  car_wprod_t term_w_q     [Phases];  // one copy per multiplier
+  car_ab_t    term_alpha_q;
+  car_ab_t    term_beta_q;
+  car_edge_t  term_e_q;
   car_wab_t   walpha_prod;
   car_wab_t   wbeta_prod;
   car_ahat_t  ahat_prod;
 
   always_comb begin
-    term_w     = '0;
-    term_alpha = '0;
-    term_beta  = '0;
-    term_e     = '0;
+    term_w_d     = '0;
+    term_alpha_d = '0;
+    term_beta_d  = '0;
+    term_e_d     = '0;
     for (int unsigned p = 0; p < Phases; p++) begin
       if (prim[StTerm+p]) begin
-        term_w     = rec_q[StTerm+p].wprod[p];
-        term_alpha = rec_q[StTerm+p].item.alpha[p];
-        term_beta  = rec_q[StTerm+p].item.beta[p];
-        term_e     = rec_q[StTerm+p].item.e[p];
+        term_w_d     = rec_q[StTerm+p].wprod[p];
+        term_alpha_d = rec_q[StTerm+p].item.alpha[p];
+        term_beta_d  = rec_q[StTerm+p].item.beta[p];
+        term_e_d     = rec_q[StTerm+p].item.e[p];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      term_w_q     <= '{default: term_w_d};
+      term_alpha_q <= term_alpha_d;
+      term_beta_q  <= term_beta_d;
+      term_e_q     <= term_e_d;
     end
   end
 
@@ -189,8 +225,8 @@ module car_setup_weight
   ) u_walpha_mul (
       .clk_i(clk_i),
       .en_i (en),
-      .a_i  (term_w),
-      .b_i  (term_alpha),
+      .a_i  (term_w_q[0]),
+      .b_i  (term_alpha_q),
       .p_o  (walpha_prod)
   );
 
@@ -201,8 +237,8 @@ module car_setup_weight
   ) u_wbeta_mul (
       .clk_i(clk_i),
       .en_i (en),
-      .a_i  (term_w),
-      .b_i  (term_beta),
+      .a_i  (term_w_q[1]),
+      .b_i  (term_beta_q),
       .p_o  (wbeta_prod)
   );
 
@@ -213,13 +249,14 @@ module car_setup_weight
   ) u_ahat_mul (
       .clk_i(clk_i),
       .en_i (en),
-      .a_i  (term_w),
-      .b_i  (term_e),
+      .a_i  (term_w_q[2]),
+      .b_i  (term_e_q),
       .p_o  (ahat_prod)
   );
 
   // FP32 OF W*ALPHA AND W*BETA
-  car_fp_t walpha_fp, wbeta_fp;
+  car_fp_t walpha_fp;
+  car_fp_t wbeta_fp;
 
   car_int2fp #(
       .InW(CarWabW)
@@ -242,10 +279,20 @@ module car_setup_weight
   );
 
   // SUMS OF W*ALPHA AND W*BETA
-  logic [2:0][CswWSumW-1:0] qx_rows, qy_rows;
-  logic [CswWSumW-1:0] qx_sum, qx_carry, qy_sum, qy_carry;
-  logic signed [CswWSumW-1:0] qx_int, qy_int;
-  car_fp_t qx_fp, qy_fp;
+  logic        [         2:0][CswWSumW-1:0] qx_rows;
+  logic        [         2:0][CswWSumW-1:0] qy_rows;
+  logic        [CswWSumW-1:0]               qx_sum;
+  logic        [CswWSumW-1:0]               qx_carry;
+  logic        [CswWSumW-1:0]               qy_sum;
+  logic        [CswWSumW-1:0]               qy_carry;
+  logic        [CswWSumW-1:0]               qx_sum_q;
+  logic        [CswWSumW-1:0]               qx_carry_q;
+  logic        [CswWSumW-1:0]               qy_sum_q;
+  logic        [CswWSumW-1:0]               qy_carry_q;
+  logic signed [CswWSumW-1:0]               qx_int;
+  logic signed [CswWSumW-1:0]               qy_int;
+  car_fp_t                                  qx_fp;
+  car_fp_t                                  qy_fp;
 
   for (genvar i = 0; i < 3; i++) begin : g_qrows
     assign qx_rows[i] = prim[StSum] ? CswWSumW'(rec_q[StSum].walpha[i]) : '0;
@@ -270,13 +317,22 @@ module car_setup_weight
       .carry_o(qy_carry)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      qx_sum_q   <= qx_sum;
+      qx_carry_q <= qx_carry;
+      qy_sum_q   <= qy_sum;
+      qy_carry_q <= qy_carry;
+    end
+  end
+
   car_setup_weight_cpa #(
       .Width(CswWSumW)
   ) u_qx_cpa (
       .clk_i(clk_i),
       .en_i (en),
-      .a_i  (qx_sum),
-      .b_i  (qx_carry),
+      .a_i  (qx_sum_q),
+      .b_i  (qx_carry_q),
       .s_o  (qx_int)
   );
 
@@ -285,8 +341,8 @@ module car_setup_weight
   ) u_qy_cpa (
       .clk_i(clk_i),
       .en_i (en),
-      .a_i  (qy_sum),
-      .b_i  (qy_carry),
+      .a_i  (qy_sum_q),
+      .b_i  (qy_carry_q),
       .s_o  (qy_int)
   );
 
@@ -337,58 +393,71 @@ module car_setup_weight
 
   // UV AND DEPTH DIFFERENCES
   // Phase 0 takes set 0, phase 1 set 1 and phase 2 the two depth deltas.
-  car_fp_t [CswSubUnits-1:0] sub_a, sub_b, sub_diff;
-  logic [1:0] sub_n, sub_j, sub_k;
+  car_fp_t     [CswSubUnits-1:0] sub_a_d;
+  car_fp_t     [CswSubUnits-1:0] sub_b_d;
+  car_fp_t     [CswSubUnits-1:0] sub_a_q;
+  car_fp_t     [CswSubUnits-1:0] sub_b_q;
+  car_fp_t     [CswSubUnits-1:0] sub_diff;
+  csw_vertex_t                   sub_n;
+  csw_vertex_t                   sub_j;
+  csw_vertex_t                   sub_k;
 
   always_comb begin
-    sub_a = '0;
-    sub_b = '0;
-    sub_n = '0;
-    sub_j = '0;
-    sub_k = '0;
+    sub_a_d = '0;
+    sub_b_d = '0;
+    sub_n   = '0;
+    sub_j   = '0;
+    sub_k   = '0;
     for (int unsigned p = 0; p < Phases; p++) begin
       if (prim[StSub+p]) begin
         sub_n = rec_q[StSub+p].anchor;
-        sub_j = (sub_n == 2'd2) ? 2'd0 : sub_n + 2'd1;
-        sub_k = (sub_n == 2'd0) ? 2'd2 : sub_n - 2'd1;
+        sub_j = vertex_next(sub_n);
+        sub_k = vertex_prev(sub_n);
         if (p == 0) begin
-          sub_a[0] = rec_q[StSub+p].item.u0[sub_j];
-          sub_b[0] = rec_q[StSub+p].item.u0[sub_n];
-          sub_a[1] = rec_q[StSub+p].item.u0[sub_k];
-          sub_b[1] = rec_q[StSub+p].item.u0[sub_n];
-          sub_a[2] = rec_q[StSub+p].item.v0[sub_j];
-          sub_b[2] = rec_q[StSub+p].item.v0[sub_n];
-          sub_a[3] = rec_q[StSub+p].item.v0[sub_k];
-          sub_b[3] = rec_q[StSub+p].item.v0[sub_n];
+          sub_a_d[0] = pick(rec_q[StSub+p].item.u0, sub_j);
+          sub_b_d[0] = pick(rec_q[StSub+p].item.u0, sub_n);
+          sub_a_d[1] = pick(rec_q[StSub+p].item.u0, sub_k);
+          sub_b_d[1] = pick(rec_q[StSub+p].item.u0, sub_n);
+          sub_a_d[2] = pick(rec_q[StSub+p].item.v0, sub_j);
+          sub_b_d[2] = pick(rec_q[StSub+p].item.v0, sub_n);
+          sub_a_d[3] = pick(rec_q[StSub+p].item.v0, sub_k);
+          sub_b_d[3] = pick(rec_q[StSub+p].item.v0, sub_n);
         end else if (p == 1) begin
-          sub_a[0] = rec_q[StSub+p].item.u1[sub_j];
-          sub_b[0] = rec_q[StSub+p].item.u1[sub_n];
-          sub_a[1] = rec_q[StSub+p].item.u1[sub_k];
-          sub_b[1] = rec_q[StSub+p].item.u1[sub_n];
-          sub_a[2] = rec_q[StSub+p].item.v1[sub_j];
-          sub_b[2] = rec_q[StSub+p].item.v1[sub_n];
-          sub_a[3] = rec_q[StSub+p].item.v1[sub_k];
-          sub_b[3] = rec_q[StSub+p].item.v1[sub_n];
+          sub_a_d[0] = pick(rec_q[StSub+p].item.u1, sub_j);
+          sub_b_d[0] = pick(rec_q[StSub+p].item.u1, sub_n);
+          sub_a_d[1] = pick(rec_q[StSub+p].item.u1, sub_k);
+          sub_b_d[1] = pick(rec_q[StSub+p].item.u1, sub_n);
+          sub_a_d[2] = pick(rec_q[StSub+p].item.v1, sub_j);
+          sub_b_d[2] = pick(rec_q[StSub+p].item.v1, sub_n);
+          sub_a_d[3] = pick(rec_q[StSub+p].item.v1, sub_k);
+          sub_b_d[3] = pick(rec_q[StSub+p].item.v1, sub_n);
         end else begin
-          sub_a[0] = rec_q[StSub+p].item.z[1];
-          sub_b[0] = rec_q[StSub+p].item.z[0];
-          sub_a[1] = rec_q[StSub+p].item.z[2];
-          sub_b[1] = rec_q[StSub+p].item.z[0];
+          sub_a_d[0] = rec_q[StSub+p].item.z[1];
+          sub_b_d[0] = rec_q[StSub+p].item.z[0];
+          sub_a_d[1] = rec_q[StSub+p].item.z[2];
+          sub_b_d[1] = rec_q[StSub+p].item.z[0];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      sub_a_q <= sub_a_d;
+      sub_b_q <= sub_b_d;
     end
   end
 
   for (genvar u = 0; u < CswSubUnits; u++) begin : g_sub
     car_fp_t b_neg;
 
-    assign b_neg = {~sub_b[u][FpSignBit], sub_b[u][FpSignBit-1:0]};
+    assign b_neg = {~sub_b_q[u][FpSignBit], sub_b_q[u][FpSignBit-1:0]};
 
     car_fp_add u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
-        .a_i   (sub_a[u]),
+        .a_i   (sub_a_q[u]),
         .b_i   (b_neg),
         .s_o   (sub_diff[u])
     );
@@ -397,42 +466,62 @@ module car_setup_weight
   // DERIVATIVE CONSTANTS
   // Lane l of phase p forms value 3p + l of [set][gx_u, gy_u, gx_v, gy_v] as
   // FP32(W*alpha_j or W*beta_j) * d_j + FP32(W*alpha_k or W*beta_k) * d_k.
-  car_fp_t [CswLodLanes-1:0] lane_aj, lane_dj, lane_ak, lane_dk;
-  car_fp_t [CswLodLanes-1:0] lane_pj, lane_pk, lane_grad;
+  car_fp_t [CswLodLanes-1:0] lane_aj_d;
+  car_fp_t [CswLodLanes-1:0] lane_dj_d;
+  car_fp_t [CswLodLanes-1:0] lane_ak_d;
+  car_fp_t [CswLodLanes-1:0] lane_dk_d;
+  car_fp_t [CswLodLanes-1:0] lane_aj_q;
+  car_fp_t [CswLodLanes-1:0] lane_dj_q;
+  car_fp_t [CswLodLanes-1:0] lane_ak_q;
+  car_fp_t [CswLodLanes-1:0] lane_dk_q;
+  car_fp_t [CswLodLanes-1:0] lane_pj;
+  car_fp_t [CswLodLanes-1:0] lane_pk;
+  car_fp_t [CswLodLanes-1:0] lane_grad;
 
   always_comb begin
-    logic [1:0] n, j, k;
-    lane_aj = '0;
-    lane_dj = '0;
-    lane_ak = '0;
-    lane_dk = '0;
-    n       = '0;
-    j       = '0;
-    k       = '0;
+    csw_vertex_t n;
+    csw_vertex_t j;
+    csw_vertex_t k;
+    lane_aj_d = '0;
+    lane_dj_d = '0;
+    lane_ak_d = '0;
+    lane_dk_d = '0;
+    n         = '0;
+    j         = '0;
+    k         = '0;
     for (int unsigned p = 0; p < Phases; p++) begin
       if (prim[StLod+p]) begin
         n = rec_q[StLod+p].anchor;
-        j = (n == 2'd2) ? 2'd0 : n + 2'd1;
-        k = (n == 2'd0) ? 2'd2 : n - 2'd1;
+        j = vertex_next(n);
+        k = vertex_prev(n);
         for (int unsigned l = 0; l < CswLodLanes; l++) begin
           if (p * CswLodLanes + l < CarUvSets * CswGrads) begin
             if (grad_is_y(p * CswLodLanes + l)) begin
-              lane_aj[l] = rec_q[StLod+p].wbeta_fp[j];
-              lane_ak[l] = rec_q[StLod+p].wbeta_fp[k];
+              lane_aj_d[l] = pick(rec_q[StLod+p].wbeta_fp, j);
+              lane_ak_d[l] = pick(rec_q[StLod+p].wbeta_fp, k);
             end else begin
-              lane_aj[l] = rec_q[StLod+p].walpha_fp[j];
-              lane_ak[l] = rec_q[StLod+p].walpha_fp[k];
+              lane_aj_d[l] = pick(rec_q[StLod+p].walpha_fp, j);
+              lane_ak_d[l] = pick(rec_q[StLod+p].walpha_fp, k);
             end
             if (grad_is_v(p * CswLodLanes + l)) begin
-              lane_dj[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][0];
-              lane_dk[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][1];
+              lane_dj_d[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][0];
+              lane_dk_d[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][1];
             end else begin
-              lane_dj[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][0];
-              lane_dk[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][1];
+              lane_dj_d[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][0];
+              lane_dk_d[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][1];
             end
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en) begin
+      lane_aj_q <= lane_aj_d;
+      lane_dj_q <= lane_dj_d;
+      lane_ak_q <= lane_ak_d;
+      lane_dk_q <= lane_dk_d;
     end
   end
 
@@ -441,8 +530,8 @@ module car_setup_weight
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
-        .a_i   (lane_aj[l]),
-        .b_i   (lane_dj[l]),
+        .a_i   (lane_aj_q[l]),
+        .b_i   (lane_dj_q[l]),
         .p_o   (lane_pj[l])
     );
 
@@ -450,8 +539,8 @@ module car_setup_weight
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
-        .a_i   (lane_ak[l]),
-        .b_i   (lane_dk[l]),
+        .a_i   (lane_ak_q[l]),
+        .b_i   (lane_dk_q[l]),
         .p_o   (lane_pk[l])
     );
 
@@ -481,15 +570,15 @@ module car_setup_weight
 
     // Anchor values
     for (int unsigned s = 0; s < CarUvSets; s++) begin
-      rec_d[StSub+1].un[s] = (s == 0) ? rec_q[StSub].item.u0[rec_q[StSub].anchor] :
-                                        rec_q[StSub].item.u1[rec_q[StSub].anchor];
-      rec_d[StSub+1].vn[s] = (s == 0) ? rec_q[StSub].item.v0[rec_q[StSub].anchor] :
-                                        rec_q[StSub].item.v1[rec_q[StSub].anchor];
+      rec_d[StSub+1].un[s] = (s == 0) ? pick(rec_q[StSub].item.u0, rec_q[StSub].anchor) :
+          pick(rec_q[StSub].item.u1, rec_q[StSub].anchor);
+      rec_d[StSub+1].vn[s] = (s == 0) ? pick(rec_q[StSub].item.v0, rec_q[StSub].anchor) :
+          pick(rec_q[StSub].item.v1, rec_q[StSub].anchor);
     end
 
     rec_d[StNorm+1].wprod = wprod_d;
 
-    // Results of the shared units, one phase a stage
+    // Shared unit results
     for (int unsigned p = 0; p < Phases; p++) begin
       rec_d[StTermOut+p+1].walpha[p]    = walpha_prod;
       rec_d[StTermOut+p+1].wbeta[p]     = wbeta_prod;
@@ -527,7 +616,6 @@ module car_setup_weight
     end
   end
 
-  // Datapath records, so no reset
   always_ff @(posedge clk_i) begin
     if (en) begin
       rec_q <= rec_d;
@@ -627,13 +715,15 @@ module car_setup_weight
 
   // CHECKS
 `ifndef SYNTHESIS
-  // W*E at the tile origin against W*alpha*X0 + W*beta*Y0 + W*gamma, all exact
   localparam int unsigned CheckW = 128;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic ahat_consistent(csw_rec_t r);
-    logic signed [CheckW-1:0] x0, y0, lhs, rhs;
-    logic ok;
+    logic signed [CheckW-1:0] x0;
+    logic signed [CheckW-1:0] y0;
+    logic signed [CheckW-1:0] lhs;
+    logic signed [CheckW-1:0] rhs;
+    logic                     ok;
     ok = 1'b1;
     x0 = CheckW'(r.item.tiles.x0) <<< (CarTileShift + CarSubpixBits);
     y0 = CheckW'(r.item.tiles.y0) <<< (CarTileShift + CarSubpixBits);
@@ -670,6 +760,7 @@ module car_setup_weight
   assign prim_accept = accept && (edge_i.kind == CarItemPrim);
   assign out_prim    = tri_valid_o && (tri_o.kind == CarItemPrim);
 
+  // ASSERTIONS
   `CAR_ASSERT_KNOWN(edge_ready_known_a, edge_ready_o)
   `CAR_ASSERT_KNOWN(tri_valid_known_a, tri_valid_o)
   `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_o)

@@ -8,6 +8,8 @@ module car_setup_weight_csa #(
     output logic [Width-1:0]            carry_o
 );
 
+  `include "car_assert.svh"
+
   // Rows left after one level of 3:2 compressors
   function automatic int unsigned rows_after(int unsigned count);
     return (count / 3) * 2 + count % 3;
@@ -47,7 +49,9 @@ module car_setup_weight_csa #(
     localparam int unsigned Next = rows_after(Count);
 
     for (genvar g = 0; g < Groups; g++) begin : g_group
-      logic [Width-1:0] a, b, c;
+      logic [Width-1:0] a;
+      logic [Width-1:0] b;
+      logic [Width-1:0] c;
       logic [Width-2:0] majority;
       assign a = tree[l][3*g];
       assign b = tree[l][3*g+1];
@@ -74,5 +78,8 @@ module car_setup_weight_csa #(
   end else begin : g_one
     assign carry_o = '0;
   end
+
+  // ASSERTIONS
+  `CAR_ASSERT_INIT(rows_present_a, (Rows >= 1) && (Width >= 2))
 
 endmodule

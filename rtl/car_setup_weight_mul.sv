@@ -1,9 +1,9 @@
-// Pipelined unsigned-by-signed integer multiplier from 16x16 partial products.
+// Pipelined unsigned-by-signed integer multiplier from narrow partial products.
 module car_setup_weight_mul #(
     parameter  int unsigned AW      = 40,      // unsigned operand
     parameter  int unsigned BW      = 25,      // signed operand when BSigned
     parameter  bit          BSigned = 1'b1,
-    parameter  int unsigned ChunkW  = 16,
+    parameter  int unsigned ChunkW  = 12,
     localparam int unsigned PW      = AW + BW
 ) (
     input  logic          clk_i,
@@ -13,6 +13,8 @@ module car_setup_weight_mul #(
     output logic [PW-1:0] p_o
 );
 
+  `include "car_assert.svh"
+
   localparam int unsigned AChunks = (AW + ChunkW - 1) / ChunkW;
   localparam int unsigned BChunks = (BW + ChunkW - 1) / ChunkW;
   localparam int unsigned Parts = AChunks * BChunks;
@@ -20,15 +22,17 @@ module car_setup_weight_mul #(
   localparam int unsigned Rows = Parts + FixRows;
   localparam int unsigned PartW = 2 * ChunkW;
 
-  // A signed b is taken as its unsigned bit pattern minus 2^BW, so a negative b adds
-  // (~a + 1) << BW. The two correction rows carry ~a and the one.
-
-  logic [AChunks*ChunkW-1:0] a_pad;
-  logic [BChunks*ChunkW-1:0] b_pad;
-  logic [Parts-1:0][PartW-1:0] part_d, part_q;
-  logic [Rows-1:0][PW-1:0] rows;
-  logic [PW-1:0] csa_sum, csa_carry;
-  logic [PW-1:0] sum_q, carry_q;
+  // A signed b is read as its bit pattern minus 2^BW, so a negative b adds (~a + 1) << BW in
+  // two correction rows.
+  logic [AChunks*ChunkW-1:0]            a_pad;
+  logic [BChunks*ChunkW-1:0]            b_pad;
+  logic [         Parts-1:0][PartW-1:0] part_d;
+  logic [         Parts-1:0][PartW-1:0] part_q;
+  logic [          Rows-1:0][   PW-1:0] rows;
+  logic [            PW-1:0]            csa_sum;
+  logic [            PW-1:0]            csa_carry;
+  logic [            PW-1:0]            sum_q;
+  logic [            PW-1:0]            carry_q;
 
   assign a_pad = (AChunks * ChunkW)'(a_i);
   assign b_pad = (BChunks * ChunkW)'(b_i);
@@ -98,5 +102,8 @@ module car_setup_weight_mul #(
       .b_i  (carry_q),
       .s_o  (p_o)
   );
+
+  // ASSERTIONS
+  `CAR_ASSERT_INIT(chunk_width_a, (ChunkW >= 1) && (AW >= 1) && (BW >= 2))
 
 endmodule

@@ -3,6 +3,11 @@ package car_setup_weight_pkg;
 
   import car_pkg::*;
 
+  // VERTEX INDEX
+  localparam int unsigned CswVertexW = 2;
+
+  typedef logic [CswVertexW-1:0] csw_vertex_t;
+
   // W PRODUCT FORMATS
   localparam int unsigned CswManW = 24;  // FP32 mantissa with hidden one
   localparam int unsigned CswProdW = 2 * CswManW;  // mantissa product
@@ -13,18 +18,18 @@ package car_setup_weight_pkg;
 
   // PIPELINE DEPTHS
   localparam int unsigned CswMulLat = 3;  // car_setup_weight_mul
-  localparam int unsigned CswSumLat = 1;  // car_setup_weight_cpa
+  localparam int unsigned CswSumLat = 2;  // compressor register, then car_setup_weight_cpa
+  localparam int unsigned CswOpLat = 1;  // operand register in front of a shared unit
 
   // SHARED UNITS
   localparam int unsigned CswSubUnits = 4;  // FP32 subtracts a cycle
   localparam int unsigned CswLodLanes = 3;  // two FP32 multiplies and an add each
   localparam int unsigned CswGrads = 4;  // gx_u, gy_u, gx_v, gy_v
 
-  // One item of the weighting pipeline. Fields are filled in as the item moves down, and
-  // synthesis removes every copy that no later stage reads.
+  // Synthesis removes every copy of a field that no later stage reads.
   typedef struct packed {
     car_edge_rec_t                         item;
-    logic [1:0]                            anchor;     // vertex with the smallest w
+    csw_vertex_t                           anchor;     // vertex with the smallest w
     car_wprod_t [2:0]                      wprod;
     car_wab_t [2:0]                        walpha;
     car_wab_t [2:0]                        wbeta;

@@ -6,9 +6,10 @@ module car_setup_weight_wprod
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             en_i,
-    input  logic             valid_i,
-    input  car_fp_t    [2:0] w_i,
-    output car_wprod_t [2:0] wprod_o
+    input  logic             load_i,   // an item enters stage 0
+    input  car_fp_t    [2:0] w_i,      // w of the entering item
+    input  logic             valid_i,  // a triangle sits in stage 0
+    output car_wprod_t [2:0] wprod_o   // stage CswMulLat
 );
 
   `include "car_assert.svh"
@@ -16,23 +17,42 @@ module car_setup_weight_wprod
   localparam int unsigned ShiftW = CswLeadW + 1;
   localparam int unsigned TopShift = CswProdW - CarWprodW;  // a largest product at bit 47
   localparam int unsigned FracW = CswManW - 1;
+  localparam int unsigned ProdShiftW = $clog2(CswProdW);
+  localparam int unsigned ManChunkW = 8;
 
   typedef logic [CswExpSumW-1:0] exp_sum_t;
+  typedef logic [ShiftW-1:0] shift_t;
+
+  // STAGE 0 COPY OF W
+  // Private copies of the stage 0 exponents and mantissas, one pair of mantissas per multiplier,
+  // keep the multiplier inputs off the record's fan-out.
+  logic [2:0][CswExpW-1:0] exp_q;
+  logic [2:0][CswManW-1:0] man_a_q;
+  logic [2:0][CswManW-1:0] man_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && load_i) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        exp_q[i]   <= w_i[i][CarFpW-2-:CswExpW];
+        man_a_q[i] <= {1'b1, w_i[(i+1)%3][FracW-1:0]};
+        man_b_q[i] <= {1'b1, w_i[(i+2)%3][FracW-1:0]};
+      end
+    end
+  end
 
   // EXPONENT SUMS
   // The biases stay in, since only differences of the sums are used.
   exp_sum_t [2:0] exp_sum_d;
-  exp_sum_t [2:0] exp_sum_q [CswMulLat];
+  exp_sum_t [2:0] exp_sum_q [CswMulLat-1];
 
   for (genvar i = 0; i < 3; i++) begin : g_exp
-    assign exp_sum_d[i] = CswExpSumW'(w_i[(i+1)%3][CarFpW-2-:CswExpW]) +
-                          CswExpSumW'(w_i[(i+2)%3][CarFpW-2-:CswExpW]);
+    assign exp_sum_d[i] = CswExpSumW'(exp_q[(i+1)%3]) + CswExpSumW'(exp_q[(i+2)%3]);
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       exp_sum_q[0] <= exp_sum_d;
-      for (int unsigned s = 1; s < CswMulLat; s++) begin
+      for (int unsigned s = 1; s + 1 < CswMulLat; s++) begin
         exp_sum_q[s] <= exp_sum_q[s-1];
       end
     end
@@ -42,20 +62,16 @@ module car_setup_weight_wprod
   logic [2:0][CswProdW-1:0] product;
 
   for (genvar i = 0; i < 3; i++) begin : g_mul
-    logic [CswManW-1:0] man_a, man_b;
-
-    assign man_a = valid_i ? {1'b1, w_i[(i+1)%3][FracW-1:0]} : '0;
-    assign man_b = valid_i ? {1'b1, w_i[(i+2)%3][FracW-1:0]} : '0;
-
     car_setup_weight_mul #(
         .AW     (CswManW),
         .BW     (CswManW),
-        .BSigned(1'b0)
+        .BSigned(1'b0),
+        .ChunkW (ManChunkW)
     ) u_mul (
         .clk_i(clk_i),
         .en_i (en_i),
-        .a_i  (man_a),
-        .b_i  (man_b),
+        .a_i  (man_a_q[i]),
+        .b_i  (man_b_q[i]),
         .p_o  (product[i])
     );
   end
@@ -64,29 +80,55 @@ module car_setup_weight_wprod
   // A product's lead is its exponent sum plus its top bit. The largest lead lands at bit 39,
   // and every product is shifted by the same amount against its own exponent sum, so the
   // smaller ones are floored at that scale and vanish once more than 40 bits below.
-  logic [         2:0][CswLeadW-1:0] lead;
-  logic [CswLeadW-1:0]               lead_max;
-  logic [         2:0][  ShiftW-1:0] shift;
+  //
+  // The largest lead is the largest exponent sum, plus one when a product with that sum has its
+  // top bit set. The shift without that one is prepared a stage ahead, which leaves a single
+  // extra shift by one for the normalization stage.
+  exp_sum_t [2:0]                 exp_early;
+  exp_sum_t                       exp_max;
+  shift_t   [2:0]                 base;
+  logic     [2:0]                 at_max_q;
+  logic     [2:0][ProdShiftW-1:0] base_q;
+  logic     [2:0]                 base_far_q;  // shift of the full product width or more
+  logic     [2:0]                 base_last_q;  // one below the full product width
+  logic                           lead_up;
+
+  assign exp_early = exp_sum_q[CswMulLat-2];
 
   always_comb begin
+    exp_max = exp_early[0];
+    if (exp_early[1] > exp_max) begin
+      exp_max = exp_early[1];
+    end
+    if (exp_early[2] > exp_max) begin
+      exp_max = exp_early[2];
+    end
     for (int unsigned i = 0; i < 3; i++) begin
-      lead[i] = CswLeadW'(exp_sum_q[CswMulLat-1][i]) + CswLeadW'(product[i][CswProdW-1]);
+      base[i] = ShiftW'(exp_max) + ShiftW'(TopShift - 1) - ShiftW'(exp_early[i]);
     end
+  end
 
-    lead_max = lead[0];
-    if (lead[1] > lead_max) begin
-      lead_max = lead[1];
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        at_max_q[i]    <= exp_early[i] == exp_max;
+        base_q[i]      <= base[i][ProdShiftW-1:0];
+        base_far_q[i]  <= base[i] >= ShiftW'(CswProdW);
+        base_last_q[i] <= base[i] == ShiftW'(CswProdW - 1);
+      end
     end
-    if (lead[2] > lead_max) begin
-      lead_max = lead[2];
-    end
+  end
 
+  always_comb begin
+    lead_up = 1'b0;
     for (int unsigned i = 0; i < 3; i++) begin
-      shift[i] = ShiftW'(lead_max) + ShiftW'(TopShift - 1) - ShiftW'(exp_sum_q[CswMulLat-1][i]);
-      if (shift[i] >= ShiftW'(CswProdW)) begin
+      lead_up = lead_up | (at_max_q[i] & product[i][CswProdW-1]);
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (base_far_q[i] || (base_last_q[i] && lead_up)) begin
         wprod_o[i] = '0;
       end else begin
-        wprod_o[i] = CarWprodW'(product[i] >> shift[i]);
+        wprod_o[i] = CarWprodW'((product[i] >> base_q[i]) >> lead_up);
       end
     end
   end

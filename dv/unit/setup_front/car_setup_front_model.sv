@@ -1,4 +1,3 @@
-// Behavioural model of the setup front end, written from the interface specification.
 package car_setup_front_model;
   import car_pkg::*;
 
@@ -162,10 +161,31 @@ package car_setup_front_model;
 
     function void triangle(bit [255:0] d0, bit [255:0] d1, bit [255:0] d2, bit [31:0] id);
       car_vertex_beat_t v[3];
-      longint x[3], y[3];
-      longint alpha[3], beta[3], gamma[3], e[3];
-      longint area, bx0, bx1, by0, by1, cx0, cx1, cy0, cy1, ix0, ix1, iy0, iy1;
-      bit bad, out, outside, front, cull, flip;
+      longint x[3];
+      longint y[3];
+      longint alpha[3];
+      longint beta[3];
+      longint gamma[3];
+      longint e[3];
+      longint area;
+      longint bx0;
+      longint bx1;
+      longint by0;
+      longint by1;
+      longint cx0;
+      longint cx1;
+      longint cy0;
+      longint cy1;
+      longint ix0;
+      longint ix1;
+      longint iy0;
+      longint iy1;
+      bit bad;
+      bit out;
+      bit outside;
+      bit front;
+      bit cull;
+      bit flip;
       int unsigned   nuv;
       car_edge_rec_t rec;
 

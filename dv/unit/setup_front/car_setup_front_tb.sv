@@ -1,4 +1,3 @@
-// Unit testbench of the setup front end against its behavioural model.
 module car_setup_front_tb;
   import car_pkg::*;
   import car_setup_front_model::*;
@@ -10,7 +9,8 @@ module car_setup_front_tb;
   typedef enum int {
     SinkOpen,    // always ready, slots freed at once, FIFO never full
     SinkRandom,  // random ready, full and frees
-    SinkSlow     // long stalls and rare frees, so the slot ring fills
+    SinkSlow,    // long stalls and rare frees, so the slot ring fills
+    SinkStall    // never ready, so the pipeline backs up to the input
   } sink_e;
 
   logic                                 clk;
@@ -192,6 +192,11 @@ module car_setup_front_tb;
         tok_full   <= ($urandom_range(99) < 25);
         slot_free  <= (outstanding > 0) && ($urandom_range(99) < 40);
       end
+      SinkStall: begin
+        edge_ready <= 1'b0;
+        tok_full   <= 1'b0;
+        slot_free  <= outstanding > 0;
+      end
       default: begin
         edge_ready <= ($urandom_range(99) < 15) ? ~edge_ready : edge_ready;
         tok_full   <= ($urandom_range(99) < 10);
@@ -214,7 +219,9 @@ module car_setup_front_tb;
       s_data  <= beat.data;
       s_user  <= beat.token;
       s_last  <= beat.last;
-      do @(posedge clk); while (!s_ready);
+      do begin
+        @(posedge clk);
+      end while (!s_ready);
       if (beat.commit) regs <= beat.commit_regs;
     end
     s_valid <= 1'b0;
@@ -383,7 +390,9 @@ module car_setup_front_tb;
   endfunction
 
   function automatic bit [255:0] random_vertex(real cx, real cy, real spread);
-    bit [31:0] x, y, w;
+    bit [31:0] x;
+    bit [31:0] y;
+    bit [31:0] w;
     x = fp(coord(cx, spread));
     y = fp(coord(cy, spread));
     if ($urandom_range(20) == 0) x = odd_field(x);
@@ -412,7 +421,9 @@ module car_setup_front_tb;
   endfunction
 
   function automatic void add_random_tri();
-    real cx, cy, spread;
+    real cx;
+    real cy;
+    real spread;
     cx = real'($urandom_range(2500)) - 300.0;
     cy = real'($urandom_range(2500)) - 300.0;
     case ($urandom_range(
@@ -428,7 +439,10 @@ module car_setup_front_tb;
     endcase
     if ($urandom_range(15) == 0) begin
       // Collinear: the third vertex on the line through the first two
-      real ax, ay, dx, dy;
+      real ax;
+      real ay;
+      real dx;
+      real dy;
       ax = real'($urandom_range(4000));
       ay = real'($urandom_range(4000));
       dx = real'($urandom_range(64)) / 4.0;
@@ -489,9 +503,7 @@ module car_setup_front_tb;
     values[0] = 32'h46ff_ffff;  // 32767.998046875 rounds to 2^23: rejected
     values[1] = fp(32767.99609375);  // 2^23 - 1: kept
     values[2] = fp(-32768.0);  // -2^23: kept
-    // -32768.001953125 has no FP32 encoding (it converts to -32768.0); its neighbour
-    // below is -32768.00390625, which rounds to -2^23 - 1 and is rejected.
-    values[3] = 32'hc700_0001;
+    values[3] = 32'hc700_0001;  // -32768.00390625 rounds to -2^23 - 1: rejected
     add_token(token(0, 0, 0, 0, 32'd100));
     foreach (values[i]) begin
       add_tri(vertex(values[i], fp(10.0)), vertex(fp(20.0), fp(10.0)), vertex(fp(20.0), fp(30.0)));
@@ -616,7 +628,8 @@ module car_setup_front_tb;
   endtask
 
   task automatic phase_snapshot();
-    car_state_regs_t a, b;
+    car_state_regs_t a;
+    car_state_regs_t b;
     a            = CarStateRegsReset;
     a.vp_x0      = 3;
     a.vp_w       = 40;
@@ -653,13 +666,15 @@ module car_setup_front_tb;
 
   // Input rate with an open sink: triangles, tokens and a mix
   task automatic phase_rate();
-    longint first, last_accept;
+    longint first;
+    longint last_accept;
     int unsigned beats_sent;
     sink = SinkOpen;
     repeat (4) @(posedge clk);
     add_token(token(0, 0, 0, 2, 32'd0));
     for (int n = 0; n < 300; n++) begin
-      real x, y;
+      real x;
+      real y;
       x = real'(n % 200) * 8.0;
       y = real'(n / 200) * 8.0;
       add_tri_xy(x + 0.5, y + 0.5, x + 1.5, y + 0.5, x + 0.5, y + 1.5);
@@ -686,6 +701,57 @@ module car_setup_front_tb;
     add_random_token();
     add_random_stream(items, max_gap);
     run_phase(name);
+  endtask
+
+  // Reset while the pipeline is full and the sink stalls, then a beat in the first cycle after
+  task automatic phase_reset_in_traffic();
+    longint release_cycle;
+    int unsigned waited;
+    sink = SinkRandom;
+    for (int n = 0; n < 300; n++) begin
+      if (n % 4 == 0) add_token(token(0, 0, 0, n % 3, 32'd4000 + n));
+      else add_tri_xy(2.0, 2.0, 30.0, 2.0, 2.0, 30.0);
+      if (n == 0) commit_at_last(CarStateRegsReset);
+    end
+    fork
+      drive_all();
+    join_none
+    repeat (200) @(negedge clk);
+    sink = SinkStall;
+    repeat (20) @(negedge clk);
+    waited = 0;
+    while (!(edge_valid && !edge_ready && !s_ready && s_valid)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1000) $fatal(1, "reset_in_traffic: the pipeline never backed up");
+    end
+    if (model.expected.size() < 3) fail("reset_in_traffic: fewer than three items in flight");
+    $display("reset_in_traffic: reset with %0d records and %0d token pushes in flight",
+             model.expected.size(), model.payloads.size());
+    rst_n = 1'b0;
+    disable fork;
+    beats.delete();
+    s_valid = 1'b0;
+    sink    = SinkOpen;
+    @(negedge clk);
+    if (s_ready !== 1'b0 || edge_valid !== 1'b0) fail("ready or valid high during reset");
+    @(negedge clk);
+
+    // A triangle first, so that its ID and draw state show the parser's reset values
+    model.reset();
+    seen = '{default: 0};
+    regs = CarStateRegsReset;
+    add_random_tri();
+    add_random_stream(300, 2);
+    beats[0].gap = 0;
+    accept_cycles.delete();
+    release_cycle = cycle;
+    rst_n = 1'b1;
+    sink  = SinkRandom;
+    run_phase("reset_in_traffic");
+    if (accept_cycles.size() == 0 || accept_cycles[0] != release_cycle + 1) begin
+      fail("first beat after reset not accepted in the first cycle");
+    end
   endtask
 
   // MAIN
@@ -742,6 +808,7 @@ module car_setup_front_tb;
     @(negedge clk);
     if (s_ready !== 1'b1) fail("tready low after the second reset");
     phase_random("after_reset", SinkRandom, 400, 2);
+    phase_reset_in_traffic();
 
     $display("records checked %0d, token payloads checked %0d, errors %0d", checked_records,
              checked_tokens, errors);

@@ -1,4 +1,3 @@
-// Unit testbench of the setup weighting stage against an exact integer and real-valued model.
 module car_setup_weight_tb;
 
   import car_pkg::*;
@@ -182,7 +181,8 @@ module car_setup_weight_tb;
     int          scale;
     int          sh;
     for (int i = 0; i < 3; i++) begin
-      int j, k;
+      int j;
+      int k;
       j       = (i + 1) % 3;
       k       = (i + 2) % 3;
       prod[i] = {24'd0, 1'b1, r.w[j][22:0]} * {24'd0, 1'b1, r.w[k][22:0]};
@@ -231,10 +231,15 @@ module car_setup_weight_tb;
     wide_t       walpha [3];
     wide_t       wbeta [3];
     wide_t       ahat [3];
-    wide_t       x0, y0;
-    wide_t       qx_int, qy_int;
-    int          n, j, k;
-    real         want, tol;
+    wide_t       x0;
+    wide_t       y0;
+    wide_t       qx_int;
+    wide_t       qy_int;
+    int          n;
+    int          j;
+    int          k;
+    real         want;
+    real         tol;
     string       tag;
 
     model_wprod(r, wp);
@@ -323,7 +328,8 @@ module car_setup_weight_tb;
         check_close(set.dv_k, d[1][k], pow2(-23) * abs_real(d[1][k]) + pow2(-126), {tag, "dv_k"});
         got = '{set.gx_u, set.gy_u, set.gx_v, set.gy_v};
         for (int g = 0; g < 4; g++) begin
-          real aj, ak;
+          real aj;
+          real ak;
           int  uv;
           uv   = g / 2;
           aj   = (g % 2 == 1) ? wb[j] : wa[j];
@@ -403,7 +409,8 @@ module car_setup_weight_tb;
     longint        y [3];
     longint        area;
     wide_t         gamma [3];
-    wide_t         x0, y0;
+    wide_t         x0;
+    wide_t         y0;
     int            span;
     car_fp_t       w [3];
     bit            neg;
@@ -412,7 +419,8 @@ module car_setup_weight_tb;
     do begin
       span = ($urandom_range(3) == 0) ? 23 : 4 + $urandom_range(14);
       for (int i = 0; i < 3; i++) begin
-        longint cx, cy;
+        longint cx;
+        longint cy;
         cx   = ($urandom_range(3) == 0) ? longint'($signed($urandom)) >>> 9 :
                                           longint'($urandom_range(4000)) * 256;
         cy   = ($urandom_range(3) == 0) ? longint'($signed($urandom)) >>> 9 :
@@ -430,7 +438,8 @@ module car_setup_weight_tb;
       end
       area = 0;
       for (int i = 0; i < 3; i++) begin
-        int j, k;
+        int j;
+        int k;
         j        = (i + 1) % 3;
         k        = (i + 2) % 3;
         gamma[i] = wide_t'(x[j]) * wide_t'(y[k]) - wide_t'(x[k]) * wide_t'(y[j]);
@@ -440,7 +449,8 @@ module car_setup_weight_tb;
 
     neg = area < 0;
     for (int i = 0; i < 3; i++) begin
-      int j, k;
+      int j;
+      int k;
       j          = (i + 1) % 3;
       k          = (i + 2) % 3;
       r.alpha[i] = car_ab_t'(neg ? y[k] - y[j] : y[j] - y[k]);

@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal
+.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants
 
 all: lint test elab
 
@@ -32,6 +32,10 @@ test:
 
 coverage:
 	$(call coverage_cmd,dv/regress.list,$(BUILD)/coverage)
+
+# Deliberate test bugs, each applied to a copy under build/mutants/
+mutants:
+	dv/mutants/run.sh $(MUTANTS)
 
 formal:
 	$(call formal_cmd,formal/car_fifo.sby,$(BUILD)/formal)

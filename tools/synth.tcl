@@ -1,6 +1,7 @@
 # Synthesis for ASAP7 at the slow corner. Arguments: repo root, output folder, threads, top module.
 lassign $argv root out threads top
 if {$top eq ""} { set top car_top }
+set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "speed"}]
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \
@@ -23,6 +24,8 @@ foreach line [split [read $list_file] "\n"] {
 close $list_file
 
 set_design_rules -same_polarity
+# RAMs above 4,096 bits become register-file macros in layout; here they are cut to one word.
+set_memory_limit -mock 4096
 read_rtl -top $top -include $root/rtl {*}$sources
 link_design $top
 if {$top eq "car_top"} {
@@ -30,7 +33,9 @@ if {$top eq "car_top"} {
 } else {
   read_sdc $root/syn/car_unit.sdc
 }
-synthesize -effort medium
+
+
+synthesize -effort medium -goal $goal
 
 report_wns -max
 report_tns -max

@@ -220,21 +220,32 @@ module car_fp_mul
   end
 
   // STAGE 5: NORMALIZE AND ROUND
+  // Both alignments are rounded side by side, so the heavily loaded top bit only selects a result.
   logic            top;
-  logic [ManW-1:0] man;
-  logic            guard;
-  logic            sticky;
+  logic [ManW-1:0] man_high;
+  logic [ManW-1:0] man_low;
+  logic            guard_high;
+  logic            guard_low;
+  logic            sticky_high;
+  logic            sticky_low;
+  logic [  ManW:0] round_high;
+  logic [  ManW:0] round_low;
   logic [  ManW:0] man_round;
   logic [     1:0] exp_step;  // normalize plus rounding carry
   car_fp_t p_d, p_q;
 
-  assign top       = upper_q[SumW-1];
-  assign man       = top ? upper_q[SumW-1-:ManW] : upper_q[SumW-2-:ManW];
-  assign guard     = top ? upper_q[SumW-1-ManW] : upper_q[SumW-2-ManW];
-  assign sticky    = sticky_q4 | (top ? (|upper_q[SumW-2-ManW:0]) : (|upper_q[SumW-3-ManW:0]));
+  assign top         = upper_q[SumW-1];
+  assign man_high    = upper_q[SumW-1-:ManW];
+  assign man_low     = upper_q[SumW-2-:ManW];
+  assign guard_high  = upper_q[SumW-1-ManW];
+  assign guard_low   = upper_q[SumW-2-ManW];
+  assign sticky_high = sticky_q4 | (|upper_q[SumW-2-ManW:0]);
+  assign sticky_low  = sticky_q4 | (|upper_q[SumW-3-ManW:0]);
 
-  assign man_round = {1'b0, man} + (ManW + 1)'(guard && (sticky || man[0]));
-  assign exp_step  = 2'(top) + 2'(man_round[ManW]);
+  assign round_high = {1'b0, man_high} + (ManW + 1)'(guard_high && (sticky_high || man_high[0]));
+  assign round_low  = {1'b0, man_low} + (ManW + 1)'(guard_low && (sticky_low || man_low[0]));
+  assign man_round  = top ? round_high : round_low;
+  assign exp_step   = 2'(top) + 2'(man_round[ManW]);
 
   always_comb begin
     unique case (class_q4)

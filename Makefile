@@ -38,7 +38,9 @@ mutants:
 	dv/mutants/run.sh $(MUTANTS)
 
 formal:
-	$(call formal_cmd,formal/car_fifo.sby,$(BUILD)/formal)
+	$(call formal_cmd,car_fifo.sby,)
+	$(call formal_cmd,car_fifo_deep.sby,)
+	$(call formal_cmd,car_order.sby,credit order)
 
 # One unit testbench under the simulator or Verilator
 unit:

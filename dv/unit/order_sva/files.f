@@ -1,0 +1,7 @@
++incdir+../../../rtl
+../../../rtl/car_pkg.sv
+../../../rtl/car_ram_1r1w.sv
+../../../rtl/car_fifo.sv
+../../../rtl/car_issue.sv
+../../../rtl/car_order.sv
+car_order_sva_tb.sv

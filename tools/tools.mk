@@ -25,8 +25,9 @@ regress_cmd = tools/regress.sh $(1) $(2)
 # Synthesis at the slow corner. $(1) output folder, $(2) top module
 synth_cmd = mkdir -p $(1) && gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1 | tee $(1)/synth.log
 
-# Proofs. $(1) job file, $(2) work folder
-formal_cmd = mkdir -p $(2) && cd $(2) && sby -f $(CURDIR)/$(1)
+# Proofs. $(1) job file in formal/, $(2) tasks; work folders go under $(BUILD)/formal
+formal_cmd = mkdir -p $(BUILD)/formal && cd formal && \
+  sby -f --prefix $(CURDIR)/$(BUILD)/formal/$(basename $(1)) $(1) $(2)
 
 # Every tool that the per-landing targets need must be on the path
 tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \

@@ -6,4 +6,7 @@ package car_ref_pkg;
   `include "car_ref_model.svh"
   `include "car_ref_scoreboard.svh"
 
+  // Name used by the testbench
+  typedef car_ref_scoreboard car_scoreboard;
+
 endpackage

@@ -20,7 +20,7 @@ LINT_WAIVERS := rtl/car_lint.vlt
 
 lint:
 	$(call vl_lint,$(RTL_F),$(TOP),$(LINT_WAIVERS))
-	$(call vl_lint,$(RTL_F),$(TOP),-DSYNTHESIS $(LINT_WAIVERS))
+	$(call vl_lint,$(RTL_F),$(TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
 	$(call slang_lint,$(RTL_F),$(TOP),)
 	$(call slang_lint,$(RTL_F),$(TOP),-DSYNTHESIS)
 

@@ -5,3 +5,19 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*/car_pkg.sv"
 // "near" is a field of the lod slot record; the clash is only with a C++ word in generated code.
 lint_off -rule SYMRSVDWORD -file "*/car_pkg.sv"
+// A vertex beat checks x, y, z and w here; the uv fields are checked where the draw state is known.
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_vertex.sv" -match "*'beat_in'*"
+// Helpers that test one FP32 field take the whole word.
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_vertex.sv" -match "*'fp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'value'*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_bary.sv" -match "*'value'*"
+// Token decoding reads the draw-mode word and the primitive base; the pass-through field is the shader's.
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'b2_token'*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'token'*"
+// The LOD keeps the integer part and the top fraction bits of the log; the low bits and signs are below its resolution.
+lint_off -rule UNUSEDSIGNAL -file "*/car_lod_level.sv" -match "*'length_*"
+// The slot record's pass-through fields and the item's numeric fields that lod does not read.
+lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'slot_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'item'*"
+// Carry-out bits of the three-input adder above the 92-bit sum are zero by range.
+lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"

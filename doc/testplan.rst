@@ -1,0 +1,251 @@
+Caorle-RAST top-level test plan
+===============================
+
+The top-level testbench drives ``car_top`` through its three ports and checks it against the
+reference model and scoreboard in ``dv/ref``. It is written from the interface specification
+(``doc/interface.rst``) alone. It runs under the team simulator and under Verilator, selects its
+test with ``+TEST=<name>`` and prints ``TEST PASSED`` as its last line when every check held.
+
+Testbench
+---------
+
+The top module is ``car_tb`` in ``dv/tb/car_tb.sv``. Stimulus generators, the random number
+generator, FP32 conversion and the closed-mesh checker are in ``dv/tb/car_tb_pkg.sv``, and the
+tests are in ``dv/tb/car_tb_tests.svh``. All stimulus is generated in SystemVerilog, so
+``dv/tests/cases/`` holds no files for these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - component
+     - behaviour
+   * - geometry front end
+     - A queue of input beats filled by the generators and sent by a driver that holds each
+       beat until it is taken. Modes: back to back, random gaps, and bursts (idle runs of 1 to
+       40 cycles, valid runs of 1 to 120). Idle cycles carry random data, ``tuser`` and ``tlast``.
+   * - shader-array sink
+     - ``m_axis_tready_i`` always high, random (60 % high by default), bursty (runs of 20 to
+       400 cycles ready, then as long stalled), or held low.
+   * - APB host
+     - Write and read tasks with byte strobes and random ``pprot_i``. Each access has a setup
+       and an access phase and waits for ``pready_o``.
+   * - monitors
+     - At every edge out of reset, in this order: an accepted input beat goes to
+       ``model.push_beat``, a completed ``COMMIT`` write with ``pstrb_i[0]`` and ``pwdata_i[0]``
+       goes to ``model.commit``, and an accepted output beat goes to ``sb.out_beat``. A
+       reset assertion calls ``model.reset`` and ``sb.flush_reset`` at once.
+   * - staging tracker
+     - Rebuilds the staged registers and ``IRQ_EN`` from the completed writes, with reset
+       values, byte strobes, unused bits and the ``VP_SIZE`` saturation. It supplies the set
+       passed to ``model.commit`` and the expected read data.
+   * - closed-mesh checker
+     - Counts the coverage of every sample of the region's pixels from the quad masks.
+   * - watchdog
+     - Ends the test with an error when no output beat is valid for 20,000 cycles while the
+       scoreboard still expects packets, or when the cycle count passes 2,000,000.
+
+Every test starts with the clock running and ``rst_ni`` asserted asynchronously before the
+first edge, and releases it after a clock edge. The testbench never reads a DUT flop or relies
+on the DUT's initial values. A random two-state start is given by the simulator options.
+
+Checks made in every test
+-------------------------
+
+- The scoreboard compares every output beat with the model, including order, packet framing,
+  values and accuracy bounds. At the end, ``sb.outstanding()`` must be 0 and ``sb.errors`` 0.
+- After the final drain and 80 idle cycles, the six counters and ``ERR`` read over APB must equal
+  the model's, ``STATUS`` must read 0, and ``irq_o`` must equal any bit of the model's ``ERR``
+  ANDed with the tracked ``IRQ_EN``.
+- Every APB completion is checked for ``pslverr_o`` (unmapped address, or a write to a
+  read-only register). Reads of ``ID``, ``COMMIT``, the staged registers, ``IRQ_EN`` and
+  unmapped addresses are checked against the tracker.
+- Output protocol: ``m_axis_tvalid_o`` holds with stable ``tdata``, ``tuser`` and ``tlast`` while
+  stalled; no unknown bits on a valid beat or on the handshake and interrupt outputs; kind 3
+  never appears; uv beats only follow a quad beat of the same packet; a token beat has ``tlast``;
+  a quad mask is never zero.
+- During reset, at every edge and 0.2 ns after the assertion: ``s_axis_tready_o``,
+  ``m_axis_tvalid_o``, ``pready_o`` and ``irq_o`` are low.
+
+Closed-mesh invariant
+~~~~~~~~~~~~~~~~~~~~~
+
+A mesh test first drains the block, then records every quad beat until its triangles have
+drained. For a region [x0, x1] by [y0, y1] in subpixels, a sample strictly inside must be covered
+exactly once, a sample on the region boundary at most once, and a sample outside never. In 1x
+mode only mask bit 4p may be set. The meshes are grids with jittered interior vertices (boundary
+vertices move only along their edge), with a random diagonal per cell, a random first vertex and
+a random winding per triangle, and a shuffled triangle order. Fans use ring points on the
+region's boundary and one shared interior vertex. Cull mode is none.
+
+Tests
+-----
+
+Counts below are at ``+SCALE=100`` (percent). ``+SCALE`` scales the random item counts and the
+performance triangle counts, so the performance figures hold for the requirement only at 100.
+``+SEED=<n>`` seeds the stimulus; without it the seed is drawn from the simulator's seed. The
+stimulus generator is the testbench's own, so one seed gives the same stimulus under either
+simulator, but tests with parallel threads can interleave differently.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - test
+     - stimulus
+     - direct checks beyond the common ones
+   * - ``smoke``
+     - Three tokens and four triangles, 1x and 4x, zero to two uv sets.
+     - Three token packets, primitives 10, 11, 50 and 51 rendered.
+   * - ``mesh_1x``
+     - Three meshes in 1x: 12 by 8 cells with 300-subpixel jitter, a fine 24 by 12 mesh of
+       cells near one pixel with random input gaps and random backpressure, and a mesh with w
+       ratios up to 2^16 and two uv sets under bursty backpressure.
+     - Closed-mesh invariant on each.
+   * - ``mesh_4x``
+     - Meshes in 4x with the default pattern, then with a pattern holding offsets 0 and 255 and
+       two samples in one column, then with a random pattern.
+     - Closed-mesh invariant on each.
+   * - ``fan_vertex``
+     - Closed fans whose shared vertex sits on a 1x pixel center, off the grid, and on each 4x
+       sample position.
+     - Closed-mesh invariant, so the shared vertex is covered exactly once.
+   * - ``edges_exact``
+     - 1x meshes with every vertex on a pixel center (cells of 2 by 2, 3 by 3, 4 by 2 and 1 by 1
+       pixels), and 4x meshes with every vertex on sample s of its pixel, for each s.
+     - Closed-mesh invariant with samples exactly on shared edges and vertices.
+   * - ``slivers``
+     - Meshes 2 to 3 subpixels wide around a row or column of pixel centers, a 400 by 1.8 pixel
+       mesh of slivers, 60 random slivers up to 300 pixels long and 0.004 to 1 pixel wide, and 40
+       one-subpixel-wide triangles, half of them on a pixel-center column.
+     - Closed-mesh invariant on the meshes.
+   * - ``zero_area``
+     - 40 zero-area triangles (collinear in both vertex orders, two or three equal vertices,
+       horizontal) between ordinary triangles, in 4x.
+     - ``CNT_CULLED`` rises by exactly 40; none of them renders; every ordinary one does.
+   * - ``guard_band``
+     - One triangle per case with a vertex x or y of 32767.998046875, 32767.99609375, -32768.0
+       and -32768.00390625, and one with both an out-of-band x and a NaN.
+     - Rendered or not as the specification says, ``ERR`` equal to 100 or 000 (010 for the NaN
+       case), ``CNT_REJECTED`` step.
+   * - ``invalid_vertex``
+     - 22 cases: NaN and infinity in x, y, z and w; w of +0, -0, a denormal, a negative
+       denormal, -1 and the smallest normal; a denormal z; NaN or infinity in a disabled set, in
+       set 1 of a one-set draw, in an enabled set, and with ``uv_sets`` = 3.
+     - Rendered or not, and ``ERR`` equal to 010 or 000, per case.
+   * - ``cull_modes``
+     - Every cull mode with both ``front_ccw`` values, two clockwise and two counterclockwise
+       triangles each.
+     - Culled or rendered from our own 2A sign, and the front bit of rendered quads.
+   * - ``clip``
+     - Viewport at x 8192 with a requested width of 20,000 (saturates to 16384) and triangles
+       across each edge; a scissor staged, then committed without a token, then taken by a
+       token; a zero-width viewport, an inverted scissor, and a scissor at the screen corner.
+     - Every covered pixel inside the clip rectangle; the staged scissor changes nothing before
+       its commit and token.
+   * - ``malformed``
+     - The two examples of the specification, early ``tlast`` on the first and second beat,
+       packets of seven and four beats, a token after one beat, and a token with ``tlast`` low.
+     - ID of the next good triangle per case, ``CNT_MALFORMED`` rises by 9, ``ERR`` 001.
+   * - ``floor_perspective``
+     - Both derivative modes with zero, one and two uv sets: four floors at grazing angles with
+       w from 1 to 2^16, 2^12 or 2^8 and the far vertex first in half of them, and 20 random
+       triangles with w ratios up to 2^16.
+     - Accuracy and LOD statistics from the scoreboard (``SB-STAT`` lines).
+   * - ``mode_change``
+     - 30 random tokens (every field), each followed by 3 to 8 triangles, with bursty
+       backpressure and random input gaps, so tokens enter while quads of the previous draw
+       wait.
+     - Scoreboard only.
+   * - ``regs_race``
+     - Streaming draws while random staging writes and commits run in parallel; then four
+       commit writes timed to complete in the same cycle as a token is accepted.
+     - At least one same-cycle collision; the colliding token renders with the old full
+       viewport and the next token's triangle is culled by the new 8 by 8 viewport.
+   * - ``regs``
+     - Reset values of every register; unused bits; ``VP_SIZE`` saturation; byte strobes; 40
+       random staged writes with read-back at aliased addresses; six unmapped addresses; writes
+       to ``ID``, ``STATUS`` and a counter; ``COMMIT`` without ``pstrb_i[0]`` or ``pwdata_i[0]``;
+       ``ERR`` write-one-to-clear with zero data and without strobes; ``irq_o`` timing against
+       ``ERR`` and ``IRQ_EN``; ``STATUS.busy`` with the output held.
+     - Listed values; ``irq_o`` changes exactly one cycle after the register write that causes
+       it; ``STATUS`` reads 1 while a quad is held and 0 when idle.
+   * - ``reset_mid``
+     - Three resets in traffic: with the output held and an APB write in its access phase,
+       in the middle of an input packet, and with the sink always ready. A token beat and the
+       APB write are held through reset.
+     - Both complete at the first edge after reset; ``SC_MIN`` holds the written value;
+       ``CNT_TOKENS`` is 0; traffic after the reset is checked in full.
+   * - ``random``
+     - 1500 items: tokens with every field random, small and medium triangles with random z, w
+       (ratios up to 2^16), u and v, slivers, guard-band and invalid triangles, damaged packets
+       and small meshes; sink and driver modes change every 50 items; in parallel, staging
+       writes, commits, ``ERR`` and ``IRQ_EN`` writes and random reads.
+     - Scoreboard and the common checks.
+   * - ``perf_single``
+     - 10,000 triangles each covering one quad, back to back, sink always ready, in 1x and 4x
+       with zero, one and two uv sets.
+     - Prints ``PERF single``; fails when a no-uv mode needs more than three cycles a triangle.
+   * - ``perf_large``
+     - 100 triangles of 64 to 80 pixels and 100 of 64 to 1024 pixels per mode, 1x and 4x, zero
+       to two uv sets, sink always ready.
+     - Prints ``PERF large``; fails when a no-uv mode gives fewer than 0.9 quads a cycle.
+   * - ``perf_tokens``
+     - 1000 tokens back to back, sink always ready.
+     - Prints ``PERF tokens``; fails below one token a cycle at the input.
+
+Performance measurements
+------------------------
+
+The figures are measured by ``make top TEST=perf_single``, ``make top TEST=perf_large`` and
+``make top TEST=perf_tokens``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - figure
+     - window
+     - requirement
+   * - ``cycles_per_tri``
+     - From the edge that accepts the first input beat of the mode's triangles to the edge that
+       accepts the last, inclusive, divided by the triangle count.
+     - 3.0 or less in the no-uv modes; the uv modes are reported only.
+   * - ``quads_per_cycle``
+     - Quad packets sent, divided by the cycles from the first quad beat to the last,
+       inclusive.
+     - 0.9 or more in the no-uv modes. With one or two uv sets the 256-bit port caps the rate
+       at 0.5 or 0.33, so these are reported only.
+   * - ``tokens_per_cycle``
+     - Accepted token beats, divided by the cycles from the first to the last.
+     - 1.0.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, we test this reading:
+
+- The ``VP_SIZE`` saturation applies to each 15-bit field after the byte lanes are merged.
+  Only ``regs`` (full-word writes) and ``random`` (random strobes) depend on this.
+- A ``COMMIT`` write sets the committed set at its completing edge, so a token accepted at the
+  same edge takes the set from before the write.
+- The reset-release cycle is the first edge at which ``rst_ni`` is sampled high. An APB access
+  whose setup phase started before reset and a beat held valid through reset complete at that
+  edge.
+- ``irq_o`` changes at the edge after the one at which ``ERR`` or ``IRQ_EN`` changes.
+
+Not covered
+-----------
+
+- A one written to an ``ERR`` bit in the same cycle as a new event of that bit, and a counter
+  read in the same cycle as its event. The testbench cannot place an internal event at a chosen
+  edge, so these collisions are left to the unit tests.
+- The 64-cycle bound on flag and counter visibility and the 8-cycle bound on ``STATUS.busy``
+  are checked only at idle points, not cycle by cycle.
+- Counter wrap at 2^32.
+
+Known issues
+------------
+
+- ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
+  against the requirement of one a cycle. The test stays in as a known failure.

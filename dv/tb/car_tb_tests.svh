@@ -1,0 +1,1019 @@
+// SHARED HELPERS
+
+int unsigned mesh_errors;
+
+task automatic mesh_run(string name, int x0, int y0, int x1, int y1, int nx, int ny, int jitter,
+                        bit four, int w_log2_max = 4);
+  drain();
+  mesh_check.start(x0, y0, x1, y1, four, committed_q);
+  mesh(front, x0, y0, x1, y1, nx, ny, jitter, w_log2_max);
+  drain();
+  mesh_errors += mesh_check.check(name);
+endtask
+
+task automatic fan_run(string name, int x0, int y0, int x1, int y1, int cx, int cy, int per_side,
+                       bit four);
+  drain();
+  mesh_check.start(x0, y0, x1, y1, four, committed_q);
+  fan(front, x0, y0, x1, y1, cx, cy, per_side);
+  drain();
+  mesh_errors += mesh_check.check(name);
+endtask
+
+function automatic car_tb_vtx_t vtx_px(real x, real y);
+  return vtx_sub($rtoi(x * 256.0), $rtoi(y * 256.0));
+endfunction
+
+// Triangle of about 60 pixels at (x, y) pixels, clockwise on the screen
+task automatic plain_tri(int x, int y);
+  front.triangle(vtx_sub(x * 256, y * 256), vtx_sub((x + 12) * 256 + 37, y * 256 + 90),
+            vtx_sub(x * 256 + 20, (y + 10) * 256 + 200));
+endtask
+
+function automatic bit prim_rendered(longint prim);
+  return prim_quads.exists(prim);
+endfunction
+
+task automatic expect_rendered(longint prim, bit expected, string name);
+  if (prim_rendered(prim) != expected) begin
+    tb_fail($sformatf("%s: primitive %0d %s, expected %s", name, prim,
+                      prim_rendered(prim) ? "rendered" : "not rendered",
+                      expected ? "rendered" : "not rendered"));
+  end
+endtask
+
+task automatic expect_err(logic [2:0] expected, string name);
+  logic [31:0] value;
+  apb_read(CarRegErr, value);
+  if (value[2:0] !== expected) tb_fail($sformatf("%s: ERR %03b, expected %03b", name, value[2:0], expected));
+  if (model.err !== expected) tb_fail($sformatf("%s: model ERR %03b, expected %03b", name, model.err, expected));
+  apb_write(CarRegErr, 32'h7);
+endtask
+
+// SMOKE
+
+task automatic test_smoke();
+  car_tb_draw_t draw = draw_default();
+  draw.prim_base = 32'd10;
+  send_token(draw);
+  plain_tri(20, 20);
+  front.triangle(vtx_px(40.0, 10.0), vtx_px(60.5, 30.25), vtx_px(35.75, 33.0));
+  draw.msaa4x    = 1'b1;
+  draw.uv_sets   = 2'd2;
+  draw.prim_base = 32'd50;
+  send_token(draw);
+  plain_tri(100, 40);
+  plain_tri(3, 70);
+  draw.uv_sets = 2'd1;
+  send_token(draw);
+  drain();
+  if (out_tokens != 3) tb_fail($sformatf("smoke: %0d token packets, expected 3", out_tokens));
+  expect_rendered(10, 1'b1, "smoke");
+  expect_rendered(11, 1'b1, "smoke");
+  expect_rendered(50, 1'b1, "smoke");
+  expect_rendered(51, 1'b1, "smoke");
+endtask
+
+// CLOSED MESHES
+
+task automatic test_mesh_1x();
+  car_tb_draw_t draw = draw_default();
+  draw.uv_sets = 2'(rng.range(0, 2));
+  send_token(draw);
+  mesh_run("mesh_1x_coarse", 40 * 256 + 37, 20 * 256 + 200, 136 * 256 + 5, 84 * 256 + 99, 12, 8, 300, 1'b0);
+  sink_mode = 1;
+  drv_mode  = 1;
+  mesh_run("mesh_1x_fine", 300 * 256 + 11, 9 * 256, 332 * 256 + 250, 25 * 256 + 3, 24, 12, 60, 1'b0);
+  draw.uv_sets = 2'd2;
+  send_token(draw);
+  sink_mode = 2;
+  mesh_run("mesh_1x_perspective", 1000 * 256, 500 * 256, 1064 * 256, 548 * 256, 8, 6, 400, 1'b0, 16);
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+endtask
+
+task automatic test_mesh_4x();
+  car_tb_draw_t draw = draw_default();
+  int           sx[4];
+  int           sy[4];
+  draw.msaa4x  = 1'b1;
+  draw.uv_sets = 2'(rng.range(0, 2));
+  send_token(draw);
+  mesh_run("mesh_4x_default", 64 * 256 + 3, 32 * 256 + 77, 128 * 256 + 210, 80 * 256 + 1, 10, 8, 300, 1'b1);
+  sink_mode = 1;
+  mesh_run("mesh_4x_fine", 500 * 256 + 100, 300 * 256 + 20, 524 * 256 + 100, 316 * 256 + 20, 20, 16, 50, 1'b1);
+
+  // Samples on the pixel corner and far edge, and two samples sharing a column
+  sx = '{0, 255, 17, 17};
+  sy = '{255, 0, 128, 200};
+  set_pattern(sx, sy);
+  apb_commit();
+  send_token(draw);
+  mesh_run("mesh_4x_pattern_edges", 200 * 256, 100 * 256, 264 * 256, 140 * 256, 8, 5, 300, 1'b1);
+  for (int s = 0; s < 4; s++) begin
+    sx[s] = rng.range(0, 255);
+    sy[s] = rng.range(0, 255);
+  end
+  set_pattern(sx, sy);
+  apb_commit();
+  send_token(draw);
+  sink_mode = 2;
+  mesh_run("mesh_4x_pattern_random", 700 * 256 + 9, 50 * 256 + 31, 760 * 256 + 3, 90 * 256 + 70, 9, 7, 300, 1'b1);
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+endtask
+
+task automatic test_fan_vertex();
+  car_tb_draw_t draw = draw_default();
+  send_token(draw);
+  fan_run("fan_1x_center", 30 * 256, 30 * 256, 50 * 256, 46 * 256, 40 * 256 + 128, 37 * 256 + 128, 3, 1'b0);
+  fan_run("fan_1x_offgrid", 80 * 256 + 13, 30 * 256 + 99, 95 * 256 + 1, 52 * 256 + 7, 88 * 256 + 201, 41 * 256 + 3, 5, 1'b0);
+  fan_run("fan_1x_small", 120 * 256 + 128, 30 * 256 + 128, 124 * 256 + 128, 33 * 256 + 128, 122 * 256 + 128, 31 * 256 + 128, 2, 1'b0);
+  draw.msaa4x = 1'b1;
+  send_token(draw);
+  for (int s = 0; s < 4; s++) begin
+    int cx = (200 + 30 * s) * 256 + int'(committed_q.pattern[s].x);
+    int cy = 40 * 256 + int'(committed_q.pattern[s].y);
+    fan_run($sformatf("fan_4x_sample%0d", s), (190 + 30 * s) * 256, 30 * 256 + 50, (210 + 30 * s) * 256 + 7,
+            50 * 256, cx, cy, 2 + s, 1'b1);
+  end
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+endtask
+
+// Vertices sit on sample positions, so edges and vertices pass exactly through samples
+task automatic test_edges_exact();
+  car_tb_draw_t draw = draw_default();
+  send_token(draw);
+  mesh_run("exact_1x_2x2", 10 * 256 + 128, 10 * 256 + 128, 42 * 256 + 128, 34 * 256 + 128, 16, 12, 0, 1'b0);
+  mesh_run("exact_1x_3x3", 60 * 256 + 128, 10 * 256 + 128, 90 * 256 + 128, 37 * 256 + 128, 10, 9, 0, 1'b0);
+  mesh_run("exact_1x_4x2", 100 * 256 + 128, 10 * 256 + 128, 132 * 256 + 128, 26 * 256 + 128, 8, 8, 0, 1'b0);
+  mesh_run("exact_1x_1x1", 150 * 256 + 128, 10 * 256 + 128, 166 * 256 + 128, 26 * 256 + 128, 16, 16, 0, 1'b0);
+  draw.msaa4x = 1'b1;
+  send_token(draw);
+  for (int s = 0; s < 4; s++) begin
+    int ox = int'(committed_q.pattern[s].x);
+    int oy = int'(committed_q.pattern[s].y);
+    mesh_run($sformatf("exact_4x_sample%0d", s), (200 + 40 * s) * 256 + ox, 10 * 256 + oy,
+             (224 + 40 * s) * 256 + ox, 28 * 256 + oy, 8, 6, 0, 1'b1);
+  end
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+endtask
+
+// THIN AND DEGENERATE TRIANGLES
+
+task automatic test_slivers();
+  car_tb_draw_t draw = draw_default();
+  send_token(draw);
+
+  // Closed meshes a few subpixels wide around a row or column of pixel centers
+  mesh_run("sliver_row", 20 * 256, 40 * 256 + 127, 220 * 256, 40 * 256 + 130, 4, 1, 0, 1'b0);
+  mesh_run("sliver_column", 300 * 256 + 127, 10 * 256, 300 * 256 + 129, 160 * 256, 1, 5, 0, 1'b0);
+  mesh_run("sliver_wide", 20 * 256 + 3, 60 * 256 + 40, 420 * 256 + 9, 61 * 256 + 250, 8, 1, 0, 1'b0);
+
+  // Random long slivers and one-subpixel-wide triangles
+  sink_mode = 1;
+  for (int n = 0; n < scaled(60); n++) begin
+    real angle = rng.uniform(0.0, 6.283185);
+    real length = rng.uniform(30.0, 300.0);
+    real width = rng.uniform(0.004, 1.0);
+    real x0 = rng.uniform(400.0, 700.0);
+    real y0 = rng.uniform(300.0, 600.0);
+    real x1 = x0 + length * $cos(angle);
+    real y1 = y0 + length * $sin(angle);
+    front.tri_shuffled(vtx_px(x0, y0), vtx_px(x1, y1),
+                       vtx_px(x1 - width * $sin(angle), y1 + width * $cos(angle)));
+  end
+  for (int n = 0; n < scaled(20); n++) begin
+    int x = (rng.range(10, 500)) * 256 + (rng.chance(50) ? 128 : rng.range(0, 255));
+    int y = (rng.range(200, 300)) * 256 + rng.range(0, 255);
+    int height = rng.range(256, 40 * 256);
+    front.tri_shuffled(vtx_sub(x, y), vtx_sub(x + 1, y + height), vtx_sub(x, y + height));
+    front.tri_shuffled(vtx_sub(x, y), vtx_sub(x + height, y + 1), vtx_sub(x + height, y));
+  end
+  drain();
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+endtask
+
+task automatic test_zero_area();
+  car_tb_draw_t draw = draw_default();
+  int           zero_prims[$];
+  int           good_prims[$];
+  int           prim = 1000;
+  logic [31:0]  culled_before;
+  logic [31:0]  culled_after;
+  draw.prim_base = 32'd1000;
+  draw.msaa4x = 1'b1;
+  send_token(draw);
+  apb_read(CarRegCntCulled, culled_before);
+  for (int n = 0; n < scaled(40); n++) begin
+    int x = rng.range(20, 600) * 256 + rng.range(0, 255);
+    int y = rng.range(20, 400) * 256 + rng.range(0, 255);
+    int dx = rng.range(-3000, 3000);
+    int dy = rng.range(-3000, 3000);
+    case (n % 5)
+      0: front.triangle(vtx_sub(x, y), vtx_sub(x + dx, y + dy), vtx_sub(x + 2 * dx, y + 2 * dy));
+      1: front.triangle(vtx_sub(x, y), vtx_sub(x + 3 * dx, y + 3 * dy), vtx_sub(x + dx, y + dy));
+      2: front.triangle(vtx_sub(x, y), vtx_sub(x, y), vtx_sub(x + dx, y + dy));
+      3: front.triangle(vtx_sub(x, y), vtx_sub(x, y), vtx_sub(x, y));
+      default: front.triangle(vtx_sub(x, y), vtx_sub(x + dx, y), vtx_sub(x - dx, y));
+    endcase
+    zero_prims.push_back(prim++);
+    plain_tri(rng.range(0, 600), rng.range(0, 400));
+    good_prims.push_back(prim++);
+  end
+  drain();
+  apb_read(CarRegCntCulled, culled_after);
+  if (culled_after - culled_before != zero_prims.size()) begin
+    tb_fail($sformatf("zero_area: CNT_CULLED rose by %0d, expected %0d", culled_after - culled_before,
+                      zero_prims.size()));
+  end
+  foreach (zero_prims[n]) expect_rendered(zero_prims[n], 1'b0, "zero_area");
+  foreach (good_prims[n]) expect_rendered(good_prims[n], 1'b1, "zero_area");
+endtask
+
+// GUARD BAND AND INVALID VERTICES
+
+int case_prim;
+
+task automatic guard_case(logic [31:0] value, bit on_y, bit far_side, bit rejected, string name);
+  car_tb_vtx_t  a;
+  car_tb_vtx_t  b;
+  car_tb_vtx_t  c;
+  logic [255:0] data;
+  logic [31:0]  rejected_before;
+  logic [31:0]  rejected_after;
+  int           inner = far_side ? 16350 : 20;
+  apb_read(CarRegCntReject, rejected_before);
+  a = vtx_px(100.0, 100.0);
+  b = vtx_px(real'(inner), 96.0);
+  c = vtx_px(real'(inner), 108.0);
+  if (on_y) begin
+    b = vtx_px(96.0, real'(inner));
+    c = vtx_px(108.0, real'(inner));
+  end
+  data = vertex_data(a);
+  if (on_y) data[63:32] = value;
+  else data[31:0] = value;
+  front.tri_data(data, vertex_data(b), vertex_data(c));
+  drain();
+  expect_rendered(case_prim, !rejected, name);
+  expect_err(rejected ? 3'b100 : 3'b000, name);
+  apb_read(CarRegCntReject, rejected_after);
+  if (rejected_after - rejected_before != 32'(rejected)) begin
+    tb_fail($sformatf("%s: CNT_REJECTED rose by %0d", name, rejected_after - rejected_before));
+  end
+  case_prim++;
+endtask
+
+task automatic test_guard_band();
+  car_tb_draw_t draw = draw_default();
+  logic [255:0] data;
+  case_prim = 500;
+  draw.prim_base = 32'd500;
+  send_token(draw);
+  guard_case(32'h46ff_ffff, 1'b0, 1'b1, 1'b1, "x=32767.998046875");
+  guard_case(32'h46ff_fffe, 1'b0, 1'b1, 1'b0, "x=32767.99609375");
+  guard_case(32'hc700_0000, 1'b0, 1'b0, 1'b0, "x=-32768.0");
+  guard_case(32'hc700_0001, 1'b0, 1'b0, 1'b1, "x=-32768.00390625");
+  guard_case(32'h46ff_ffff, 1'b1, 1'b1, 1'b1, "y=32767.998046875");
+  guard_case(32'h46ff_fffe, 1'b1, 1'b1, 1'b0, "y=32767.99609375");
+  guard_case(32'hc700_0000, 1'b1, 1'b0, 1'b0, "y=-32768.0");
+  guard_case(32'hc700_0001, 1'b1, 1'b0, 1'b1, "y=-32768.00390625");
+
+  // An invalid field wins over the guard band
+  data = vertex_data(vtx_px(10.0, 10.0));
+  data[31:0] = 32'h46ff_ffff;
+  data[95:64] = CarFpQnan;
+  front.tri_data(data, vertex_data(vtx_px(20.0, 10.0)), vertex_data(vtx_px(20.0, 30.0)));
+  drain();
+  expect_rendered(case_prim, 1'b0, "guard and NaN");
+  expect_err(3'b010, "guard and NaN");
+endtask
+
+task automatic invalid_case(int field, logic [31:0] value, int uv_sets, bit rejected, string name);
+  car_tb_draw_t draw = draw_default();
+  logic [255:0] data;
+  draw.uv_sets   = 2'(uv_sets);
+  draw.prim_base = 32'(case_prim);
+  send_token(draw);
+  data = vertex_data(vtx_px(30.0, 30.0));
+  data[32*field +: 32] = value;
+  case (rng.range(0, 2))
+    0: front.tri_data(data, vertex_data(vtx_px(50.0, 31.0)), vertex_data(vtx_px(35.0, 52.0)));
+    1: front.tri_data(vertex_data(vtx_px(35.0, 52.0)), data, vertex_data(vtx_px(50.0, 31.0)));
+    default: front.tri_data(vertex_data(vtx_px(50.0, 31.0)), vertex_data(vtx_px(35.0, 52.0)), data);
+  endcase
+  drain();
+  expect_rendered(case_prim, !rejected, name);
+  expect_err(rejected ? 3'b010 : 3'b000, name);
+  case_prim++;
+endtask
+
+task automatic test_invalid_vertex();
+  case_prim = 7000;
+  // Fields: 0 x, 1 y, 2 z, 3 w, 4 u0, 5 v0, 6 u1, 7 v1
+  invalid_case(0, CarFpQnan, 0, 1'b1, "x NaN");
+  invalid_case(1, CarFpPosInf, 0, 1'b1, "y +inf");
+  invalid_case(2, 32'hff80_0000, 0, 1'b1, "z -inf");
+  invalid_case(2, 32'h7f80_0001, 0, 1'b1, "z signalling NaN");
+  invalid_case(3, CarFpQnan, 0, 1'b1, "w NaN");
+  invalid_case(3, 32'h0000_0000, 0, 1'b1, "w +0");
+  invalid_case(3, 32'h8000_0000, 0, 1'b1, "w -0");
+  invalid_case(3, 32'h0000_0001, 0, 1'b1, "w denormal");
+  invalid_case(3, 32'h807f_ffff, 0, 1'b1, "w negative denormal");
+  invalid_case(3, 32'hbf80_0000, 0, 1'b1, "w -1");
+  invalid_case(3, CarFpPosInf, 0, 1'b1, "w +inf");
+  invalid_case(3, 32'h0080_0000, 0, 1'b0, "w smallest normal");
+  invalid_case(2, 32'h0000_0010, 0, 1'b0, "z denormal");
+  invalid_case(4, CarFpQnan, 0, 1'b0, "u0 NaN, no uv set");
+  invalid_case(7, CarFpPosInf, 0, 1'b0, "v1 inf, no uv set");
+  invalid_case(6, CarFpQnan, 1, 1'b0, "u1 NaN, one uv set");
+  invalid_case(7, 32'hff80_0000, 1, 1'b0, "v1 -inf, one uv set");
+  invalid_case(5, CarFpPosInf, 1, 1'b1, "v0 inf, one uv set");
+  invalid_case(4, CarFpQnan, 2, 1'b1, "u0 NaN, two uv sets");
+  invalid_case(7, CarFpQnan, 2, 1'b1, "v1 NaN, two uv sets");
+  invalid_case(6, CarFpQnan, 3, 1'b1, "u1 NaN, uv_sets 3");
+  invalid_case(4, 32'h0000_0001, 2, 1'b0, "u0 denormal, two uv sets");
+endtask
+
+// CULLING AND CLIPPING
+
+task automatic test_cull_modes();
+  int prim = 100;
+  for (int cull = 0; cull < 4; cull++) begin
+    for (int ccw = 0; ccw < 2; ccw++) begin
+      car_tb_draw_t draw = draw_default();
+      int           first = prim;
+      draw.cull      = 2'(cull);
+      draw.front_ccw = ccw[0];
+      draw.msaa4x    = rng.chance(50);
+      draw.uv_sets   = 2'(rng.range(0, 2));
+      draw.prim_base = 32'(prim);
+      send_token(draw);
+      for (int n = 0; n < 4; n++) begin
+        int x = 20 + 40 * n;
+        int y = 20 + 40 * cull + 20 * ccw;
+        if (n % 2 == 0) front.tri_shuffled(vtx_px(x, y), vtx_px(x + 15.5, y + 2.25), vtx_px(x + 3.0, y + 14.0), 1'b0);
+        else front.tri_shuffled(vtx_px(x, y), vtx_px(x + 3.0, y + 14.0), vtx_px(x + 15.5, y + 2.25), 1'b0);
+        prim++;
+      end
+      drain();
+      for (int n = 0; n < 4; n++) begin
+        bit clockwise = (n % 2 == 0);
+        bit front_facing = ccw ? !clockwise : clockwise;
+        bit culled = (cull == 1 && front_facing) || (cull == 2 && !front_facing);
+        string name = $sformatf("cull %0d front_ccw %0d %s", cull, ccw, clockwise ? "cw" : "ccw");
+        expect_rendered(first + n, !culled, name);
+        if (!culled && prim_rendered(first + n) && prim_front[first + n] != front_facing) begin
+          tb_fail($sformatf("%s: front bit %b, expected %b", name, prim_front[first + n], front_facing));
+        end
+      end
+    end
+  end
+endtask
+
+task automatic test_clip();
+  car_tb_draw_t draw = draw_default();
+  logic [31:0]  value;
+  int           prim = 2000;
+
+  // Viewport at x 8192 with the largest width, so quad x needs 14 bits
+  set_viewport(8192, 100, 20000, 200);
+  apb_read(CarRegVpSize, value);
+  apb_commit();
+  draw.prim_base = 32'd2000;
+  draw.uv_sets = 2'd1;
+  send_token(draw);
+  clip_from_committed();
+  if (clip_x1 != 8192 + 16383) tb_fail($sformatf("clip: viewport right edge %0d", clip_x1));
+  front.triangle(vtx_px(24560.0, 120.0), vtx_px(24600.0, 124.0), vtx_px(24570.0, 150.0));
+  front.triangle(vtx_px(8180.0, 95.0), vtx_px(8210.0, 98.0), vtx_px(8185.0, 130.0));
+  front.triangle(vtx_px(9000.0, 290.0), vtx_px(9030.0, 292.0), vtx_px(9005.0, 320.0));
+  front.triangle(vtx_px(100.0, 150.0), vtx_px(130.0, 152.0), vtx_px(105.0, 180.0));
+  front.triangle(vtx_px(24576.0, 150.0), vtx_px(24600.0, 152.0), vtx_px(24580.0, 180.0));
+  drain();
+  expect_rendered(2000, 1'b1, "clip right");
+  expect_rendered(2001, 1'b1, "clip left top");
+  expect_rendered(2002, 1'b1, "clip bottom");
+  expect_rendered(2003, 1'b0, "clip outside left");
+  expect_rendered(2004, 1'b0, "clip outside right");
+
+  // Scissor staged only, then committed without a token, then taken by a token
+  set_scissor(1'b1, 9000, 150, 9016, 160);
+  draw.prim_base = 32'd2100;
+  send_token(draw);
+  front.triangle(vtx_px(8990.0, 140.0), vtx_px(9040.0, 141.0), vtx_px(8995.0, 190.0));
+  drain();
+  apb_commit();
+  front.triangle(vtx_px(8990.0, 140.0), vtx_px(9040.0, 141.0), vtx_px(8995.0, 190.0));
+  drain();
+  draw.prim_base = 32'd2200;
+  send_token(draw);
+  clip_from_committed();
+  front.triangle(vtx_px(8990.0, 140.0), vtx_px(9040.0, 141.0), vtx_px(8995.0, 190.0));
+  front.triangle(vtx_px(9100.0, 140.0), vtx_px(9140.0, 141.0), vtx_px(9105.0, 190.0));
+  drain();
+  if (prim_quads[2100] <= prim_quads[2200]) tb_fail("clip: staged scissor changed the draw before its token");
+  if (prim_quads[2101] != prim_quads[2100]) tb_fail("clip: commit without a token changed the draw");
+  expect_rendered(2200, 1'b1, "scissor inside");
+  expect_rendered(2201, 1'b0, "scissor outside");
+
+  // Empty viewport and scissor with x1 <= x0
+  drain();
+  clip_check = 1'b0;
+  set_viewport(0, 0, 0, 100);
+  set_scissor(1'b0, 0, 0, 0, 0);
+  apb_commit();
+  draw.prim_base = 32'd2300;
+  send_token(draw);
+  plain_tri(10, 10);
+  set_viewport(0, 0, 16384, 16384);
+  set_scissor(1'b1, 50, 50, 40, 60);
+  apb_commit();
+  draw.prim_base = 32'd2310;
+  send_token(draw);
+  plain_tri(40, 50);
+  set_scissor(1'b1, 0, 0, 16384, 16384);
+  apb_commit();
+  draw.prim_base = 32'd2320;
+  send_token(draw);
+  plain_tri(16370, 16370);
+  drain();
+  expect_rendered(2300, 1'b0, "zero width viewport");
+  expect_rendered(2310, 1'b0, "inverted scissor");
+  expect_rendered(2320, 1'b1, "scissor at the screen corner");
+  clip_check = 1'b0;
+endtask
+
+// MALFORMED PACKETS
+
+task automatic malformed_good(longint expected_prim, string name);
+  
+  plain_tri(rng.range(10, 300), rng.range(10, 300));
+  drain();
+  if (last_prim != expected_prim) tb_fail($sformatf("%s: next good triangle has ID %0d, expected %0d",
+                                                    name, last_prim, expected_prim));
+endtask
+
+task automatic vbeat(bit last);
+  front.raw(vertex_data(vtx_px(rng.uniform(10.0, 300.0), rng.uniform(10.0, 300.0))), 1'b0, last);
+endtask
+
+task automatic test_malformed();
+  car_tb_draw_t draw = draw_default();
+  logic [31:0]  malformed_before;
+  logic [31:0]  malformed_after;
+  apb_read(CarRegCntMalform, malformed_before);
+
+  // Six beats with tlast only on the sixth
+  draw.prim_base = 32'd100;
+  send_token(draw);
+  repeat (5) vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(102, "missing tlast");
+  expect_err(3'b001, "missing tlast");
+
+  // Token inside a packet splits it in two damaged packets
+  draw.prim_base = 32'd200;
+  send_token(draw);
+  vbeat(1'b0);
+  vbeat(1'b0);
+  draw.prim_base = 32'd300;
+  send_token(draw, 1'b0);
+  vbeat(1'b1);
+  malformed_good(301, "token inside");
+
+  // Early tlast on the first and second beat
+  draw.prim_base = 32'd400;
+  send_token(draw);
+  vbeat(1'b1);
+  malformed_good(401, "tlast on beat 1");
+  vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(403, "tlast on beat 2");
+
+  // Seven beats consume three IDs, four beats two
+  repeat (6) vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(407, "seven beats");
+  repeat (3) vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(410, "four beats");
+
+  // Token after the first beat, the rest ends with tlast on the second beat after it
+  draw.prim_base = 32'd500;
+  send_token(draw);
+  vbeat(1'b0);
+  draw.prim_base = 32'd600;
+  send_token(draw, 1'b1);
+  vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(601, "token after one beat");
+  expect_err(3'b001, "malformed");
+
+  apb_read(CarRegCntMalform, malformed_after);
+  if (malformed_after - malformed_before != 9) begin
+    tb_fail($sformatf("CNT_MALFORMED rose by %0d, expected 9", malformed_after - malformed_before));
+  end
+
+  // A token with tlast low is a whole packet
+  draw.prim_base = 32'd700;
+  send_token(draw, 1'b0);
+  malformed_good(700, "token without tlast");
+  expect_err(3'b000, "token without tlast");
+endtask
+
+// PERSPECTIVE
+
+task automatic test_floor_perspective();
+  sink_mode = 0;
+  for (int deriv = 0; deriv < 2; deriv++) begin
+    for (int uv = 0; uv < 3; uv++) begin
+      car_tb_draw_t draw = draw_default();
+      draw.deriv_quad = deriv[0];
+      draw.uv_sets    = 2'(uv);
+      draw.msaa4x     = (uv == 1);
+      draw.log2_w0    = 4'(rng.range(4, 12));
+      draw.log2_h0    = 4'(rng.range(4, 12));
+      send_token(draw);
+      floor_plane(front, 100, 100, 32.0, 65536.0, 1'b1);
+      floor_plane(front, 200, 60, 24.0, 4096.0, 1'b0);
+      floor_plane(front, 300, 30, 40.0, 65536.0, 1'b0);
+      floor_plane(front, 420, 150, 20.0, 256.0, 1'b1);
+      for (int n = 0; n < scaled(20); n++) begin
+        random_tri(front, rng.range(0, 600), rng.range(200, 500), 40, rng.uniform(20.0, 400.0), 16);
+      end
+      drain();
+    end
+  end
+endtask
+
+// DRAW STATE CHANGES AND REGISTER RACES
+
+task automatic random_triangles(int count, int max_area);
+  for (int n = 0; n < count; n++) begin
+    random_tri(front, rng.range(0, 900), rng.range(0, 700), 40, rng.uniform(0.5, real'(max_area)), rng.range(0, 16));
+  end
+endtask
+
+task automatic test_mode_change();
+  sink_mode = 2;
+  drv_mode  = 1;
+  for (int d = 0; d < scaled(30); d++) begin
+    send_token(draw_random());
+    random_triangles(rng.range(3, 8), 200);
+  end
+  drain();
+endtask
+
+task automatic random_staging_write();
+  case (rng.range(0, 6))
+    0: apb_write(CarRegVpOrigin, {2'b00, 14'(rng.range(0, 40)), 2'b00, 14'(rng.range(0, 40))});
+    1: apb_write(CarRegVpSize, rng.chance(20) ? rng.u32() : {1'b0, 15'(rng.range(300, 17000)), 1'b0, 15'(rng.range(300, 17000))},
+                 rng.chance(80) ? 4'hf : 4'(rng.range(0, 15)));
+    2: apb_write(CarRegScCtrl, 32'(rng.range(0, 1)));
+    3: apb_write(CarRegScMin, {1'b0, 15'(rng.range(0, 60)), 1'b0, 15'(rng.range(0, 60))});
+    4: apb_write(CarRegScMax, {1'b0, 15'(rng.range(500, 2000)), 1'b0, 15'(rng.range(500, 2000))});
+    5: apb_write(CarRegSample01, rng.u32(), 4'(rng.range(0, 15)));
+    default: apb_write(CarRegSample23, rng.u32(), 4'(rng.range(0, 15)));
+  endcase
+endtask
+
+// Commit write and token handshake aimed at the same edge
+task automatic commit_with_token(car_tb_draw_t draw);
+  bit taken;
+  drain();
+  drv_enable = 1'b0;
+  @(posedge clk_i);
+  psel_i    <= 1'b1;
+  penable_i <= 1'b0;
+  pwrite_i  <= 1'b1;
+  paddr_i   <= CarRegCommit;
+  pwdata_i  <= 32'h1;
+  pstrb_i   <= 4'hf;
+  @(posedge clk_i);
+  penable_i       <= 1'b1;
+  s_axis_tvalid_i <= 1'b1;
+  s_axis_tdata_i  <= token_data(draw);
+  s_axis_tuser_i  <= 1'b1;
+  s_axis_tlast_i  <= 1'b1;
+  @(negedge clk_i);
+  taken = s_axis_tready_o;
+  @(posedge clk_i);
+  psel_i    <= 1'b0;
+  penable_i <= 1'b0;
+  while (!taken) begin
+    @(negedge clk_i);
+    taken = s_axis_tready_o;
+    @(posedge clk_i);
+  end
+  s_axis_tvalid_i <= 1'b0;
+  drv_enable = 1'b1;
+  #0.1;
+endtask
+
+task automatic test_regs_race();
+  car_tb_draw_t draw = draw_default();
+  sink_mode = 1;
+  drv_mode  = 1;
+  fork
+    begin
+      for (int d = 0; d < scaled(30); d++) begin
+        send_token(draw_random());
+        random_triangles(rng.range(2, 6), 150);
+        while (front.beats.size() > 40) @(posedge clk_i);
+      end
+    end
+    begin
+      for (int n = 0; n < scaled(120); n++) begin
+        random_staging_write();
+        if (rng.chance(30)) apb_commit();
+        wait_cycles(rng.range(0, 20));
+      end
+    end
+  join
+  drain();
+
+  // Same-edge commit: the token keeps the set committed before the write
+  set_viewport(0, 0, 16384, 16384);
+  set_scissor(1'b0, 0, 0, 0, 0);
+  apb_commit();
+  sink_mode = 0;
+  for (int n = 0; n < 4; n++) begin
+    int unsigned collisions = commit_token_collisions;
+    draw = draw_default();
+    draw.prim_base = 32'(9000 + 10 * n);
+    set_viewport(0, 0, 8, 8);
+    commit_with_token(draw);
+    collisions = commit_token_collisions - collisions;
+    plain_tri(100, 100);
+    draw.prim_base = 32'(9005 + 10 * n);
+    send_token(draw);
+    plain_tri(100, 100);
+    drain();
+    expect_rendered(9000 + 10 * n, collisions != 0, collisions != 0 ? "token with same-edge commit" : "token after commit");
+    expect_rendered(9005 + 10 * n, 1'b0, "token after commit");
+    set_viewport(0, 0, 16384, 16384);
+    apb_commit();
+  end
+  if (commit_token_collisions == 0) tb_fail("no commit completed in the same cycle as a token");
+  $display("TB: %0d commit and token collisions", commit_token_collisions);
+endtask
+
+// REGISTERS
+
+task automatic test_regs();
+  logic [31:0] value;
+  bit          error;
+  logic [11:0] unmapped[6] = '{12'h00c, 12'h02c, 12'h038, 12'h03c, 12'h058, 12'hffc};
+
+  // Reset values
+  check_reg(CarRegId, 32'h4341_5201, "ID");
+  check_reg(CarRegStatus, 32'h0, "STATUS");
+  check_reg(CarRegCommit, 32'h0, "COMMIT");
+  check_reg(CarRegVpOrigin, 32'h0, "VP_ORIGIN");
+  check_reg(CarRegVpSize, 32'h4000_4000, "VP_SIZE");
+  check_reg(CarRegScCtrl, 32'h0, "SC_CTRL");
+  check_reg(CarRegScMin, 32'h0, "SC_MIN");
+  check_reg(CarRegScMax, 32'h0, "SC_MAX");
+  check_reg(CarRegSample01, 32'h60e0_2060, "SAMPLE01");
+  check_reg(CarRegSample23, 32'he0a0_a020, "SAMPLE23");
+  check_reg(CarRegErr, 32'h0, "ERR");
+  check_reg(CarRegIrqEn, 32'h0, "IRQ_EN");
+  for (int a = 12'h040; a <= 12'h054; a += 4) check_reg(12'(a), 32'h0, "counter");
+
+  // Unused bits, saturation and byte strobes
+  apb_write(CarRegVpOrigin, 32'hffff_ffff);
+  check_reg(CarRegVpOrigin, 32'h3fff_3fff, "VP_ORIGIN all ones");
+  apb_write(CarRegVpSize, 32'hffff_ffff);
+  check_reg(CarRegVpSize, 32'h4000_4000, "VP_SIZE all ones");
+  apb_write(CarRegVpSize, 32'h4001_3fff);
+  check_reg(CarRegVpSize, 32'h4000_3fff, "VP_SIZE 16385 and 16383");
+  apb_write(CarRegVpSize, 32'h0100_0100);
+  apb_write(CarRegVpSize, 32'h0000_0023, 4'b0001);
+  check_reg(CarRegVpSize, 32'h0100_0123, "VP_SIZE low byte");
+  apb_write(CarRegScCtrl, 32'hffff_fffe);
+  check_reg(CarRegScCtrl, 32'h0, "SC_CTRL even");
+  apb_write(CarRegScMin, 32'hffff_ffff);
+  check_reg(CarRegScMin, 32'h7fff_7fff, "SC_MIN all ones");
+  apb_write(CarRegScMax, 32'h1234_5678, 4'b0101);
+  check_reg(CarRegScMax, 32'h0034_0078, "SC_MAX lanes 0 and 2");
+  apb_write(CarRegIrqEn, 32'hffff_fff8);
+  check_reg(CarRegIrqEn, 32'h0, "IRQ_EN upper bits");
+  for (int n = 0; n < 40; n++) begin
+    logic [11:0] addr = 12'(rng.range(4, 10) * 4);
+    apb_write(addr, rng.u32(), 4'(rng.range(0, 15)));
+    apb_read(addr, value);
+    apb_read(addr + 12'(rng.range(1, 3)), value);
+  end
+
+  // Error responses
+  foreach (unmapped[n]) begin
+    apb_access(1'b0, unmapped[n], '0, 4'h0, value, error);
+    if (!error || value !== 0) tb_fail($sformatf("unmapped read 0x%03h: pslverr %b data 0x%08h", unmapped[n], error, value));
+    apb_access(1'b1, unmapped[n], 32'hffff_ffff, 4'hf, value, error);
+    if (!error) tb_fail($sformatf("unmapped write 0x%03h without pslverr", unmapped[n]));
+  end
+  apb_access(1'b1, CarRegId, 32'h0, 4'hf, value, error);
+  if (!error) tb_fail("ID write without pslverr");
+  check_reg(CarRegId, CarIdValue, "ID after write");
+  apb_access(1'b1, CarRegCntQuads, 32'h1234, 4'hf, value, error);
+  if (!error) tb_fail("counter write without pslverr");
+  apb_access(1'b1, CarRegStatus, 32'h1, 4'hf, value, error);
+  if (!error) tb_fail("STATUS write without pslverr");
+  apb_access(1'b1, CarRegCommit, 32'h0, 4'hf, value, error);
+  if (error) tb_fail("COMMIT write with pslverr");
+
+  // Restore a usable set
+  set_viewport(0, 0, 16384, 16384);
+  set_scissor(1'b0, 0, 0, 0, 0);
+  apb_commit();
+
+  // COMMIT needs strobe 0 and data bit 0
+  set_scissor(1'b1, 22, 22, 26, 25);
+  apb_write(CarRegCommit, 32'h1, 4'b1110);
+  apb_write(CarRegCommit, 32'hffff_fffe, 4'b1111);
+  begin
+    car_tb_draw_t draw = draw_default();
+    draw.prim_base = 32'd300;
+    send_token(draw);
+    plain_tri(20, 20);
+    drain();
+    apb_commit();
+    draw.prim_base = 32'd400;
+    send_token(draw);
+    plain_tri(20, 20);
+    drain();
+    if (!prim_rendered(300) || !prim_rendered(400) || prim_quads[300] <= prim_quads[400]) begin
+      tb_fail($sformatf("COMMIT strobe and data bit: %0d quads before the full commit, %0d after",
+                        prim_rendered(300) ? prim_quads[300] : 0, prim_rendered(400) ? prim_quads[400] : 0));
+    end
+  end
+  set_scissor(1'b0, 0, 0, 0, 0);
+  apb_commit();
+
+  // ERR is write-one-to-clear and drives irq_o through IRQ_EN
+  apb_write(CarRegIrqEn, 32'h7);
+  vbeat(1'b1);
+  drain();
+  if (irq_o !== 1'b1) tb_fail("irq_o low with ERR.malformed and its enable set");
+  apb_write(CarRegErr, 32'h6);
+  check_reg(CarRegErr, 32'h1, "ERR after writing zeros to bit 0");
+  apb_write(CarRegErr, 32'h1, 4'b0000);
+  check_reg(CarRegErr, 32'h1, "ERR after a write without strobes");
+  apb_write(CarRegErr, 32'h1);
+  @(negedge clk_i);
+  if (irq_o !== 1'b1) tb_fail("irq_o fell in the cycle the ERR clear completed");
+  @(negedge clk_i);
+  if (irq_o !== 1'b0) tb_fail("irq_o still high one cycle after the ERR clear");
+  check_reg(CarRegErr, 32'h0, "ERR after clear");
+  begin
+    logic [255:0] data = vertex_data(vtx_px(10.0, 10.0));
+    data[127:96] = 32'h0;
+    front.tri_data(data, vertex_data(vtx_px(20.0, 10.0)), vertex_data(vtx_px(20.0, 30.0)));
+  end
+  apb_write(CarRegIrqEn, 32'h1);
+  drain();
+  check_reg(CarRegErr, 32'h2, "ERR after an invalid vertex");
+  if (irq_o !== 1'b0) tb_fail("irq_o high with the invalid-vertex flag disabled");
+  apb_write(CarRegIrqEn, 32'h2);
+  @(negedge clk_i);
+  if (irq_o !== 1'b0) tb_fail("irq_o rose in the cycle the IRQ_EN write completed");
+  @(negedge clk_i);
+  if (irq_o !== 1'b1) tb_fail("irq_o low one cycle after enabling the set flag");
+
+  // STATUS.busy with the output stalled
+  sink_mode = 3;
+  send_token(draw_default());
+  plain_tri(50, 50);
+  wait_cycles(100);
+  if (sb.outstanding() == 0) tb_fail("STATUS: the stalled triangle has already left");
+  check_reg(CarRegStatus, 32'h1, "STATUS while stalled");
+  sink_mode = 0;
+  drain();
+  check_reg(CarRegStatus, 32'h0, "STATUS when idle");
+endtask
+
+// RESET IN TRAFFIC
+
+task automatic test_reset_mid();
+  for (int it = 0; it < 3; it++) begin
+    car_tb_draw_t draw = draw_random();
+    logic [31:0]  rdata;
+    bit           error;
+    draw.cull = 2'd0;
+    perf_clear();
+    sink_mode = (it == 2) ? 0 : 1;
+    drv_mode  = (it == 1) ? 1 : 0;
+    send_token(draw);
+    random_triangles(scaled(60), 300);
+
+    // Stall the output or wait for a partial packet at the input
+    wait (out_quads > 20);
+    if (it == 0) begin
+      sink_mode = 3;
+      wait_cycles(200);
+    end else if (it == 1) begin
+      wait (s_axis_tvalid_i && !s_axis_tuser_i[0] && !s_axis_tlast_i);
+    end
+    in_first_after_reset  = 1'b0;
+    apb_first_after_reset = 1'b0;
+    fork
+      apb_access(1'b1, CarRegScMin, 32'h0005_0007, 4'hf, rdata, error);
+      begin
+        wait (psel_i && penable_i);
+        #0.7;
+        drv_enable = 1'b0;
+        rst_ni = 1'b0;
+        front.beats.delete();
+        s_axis_tvalid_i = 1'b1;
+        s_axis_tdata_i  = token_data(draw_default());
+        s_axis_tuser_i  = 1'b1;
+        s_axis_tlast_i  = 1'b1;
+        repeat (5) @(posedge clk_i);
+        rst_ni <= 1'b1;
+        @(posedge clk_i);
+        @(posedge clk_i);
+        s_axis_tvalid_i <= 1'b0;
+        drv_enable = 1'b1;
+        #0.1;
+      end
+    join
+    if (!in_first_after_reset) tb_fail("input beat not accepted in the first cycle after reset");
+    if (!apb_first_after_reset) tb_fail("APB access not completed in the first cycle after reset");
+    if (error) tb_fail("APB write after reset with pslverr");
+    check_reg(CarRegScMin, 32'h0005_0007, "SC_MIN written across reset");
+    check_reg(CarRegCntTokens, 32'h0, "CNT_TOKENS right after reset");
+
+    sink_mode = 1;
+    send_token(draw);
+    random_triangles(scaled(30), 200);
+    drain();
+    check_registers();
+  end
+endtask
+
+// RANDOM MIX
+
+task automatic random_item();
+  int choice = rng.range(0, 99);
+  if (choice < 8) begin
+    car_tb_draw_t draw = draw_random();
+    if (rng.chance(60)) draw.cull = 2'd0;
+    send_token(draw);
+  end else if (choice < 70) begin
+    random_triangles(1, 60);
+  end else if (choice < 80) begin
+    random_triangles(1, 600);
+  end else if (choice < 85) begin
+    real x = rng.uniform(0.0, 900.0);
+    real y = rng.uniform(0.0, 700.0);
+    front.tri_shuffled(vtx_px(x, y), vtx_px(x + rng.uniform(-200.0, 200.0), y + rng.uniform(-200.0, 200.0)),
+                       vtx_px(x + rng.uniform(-1.0, 1.0), y + rng.uniform(-1.0, 1.0)));
+  end else if (choice < 88) begin
+    int x = rng.range(0, 200000);
+    int y = rng.range(0, 200000);
+    front.triangle(vtx_sub(x, y), vtx_sub(x + 100, y + 300), vtx_sub(x + 200, y + 600));
+  end else if (choice < 91) begin
+    logic [255:0] data = vertex_data(vtx_px(rng.uniform(0.0, 900.0), rng.uniform(0.0, 700.0)));
+    data[32*rng.range(0, 7) +: 32] = rng.chance(50) ? CarFpQnan : 32'h0;
+    front.tri_data(vertex_data(vtx_px(10.0, 10.0)), data, vertex_data(vtx_px(30.0, 12.0)));
+  end else if (choice < 93) begin
+    logic [255:0] data = vertex_data(vtx_px(10.0, 10.0));
+    data[32*rng.range(0, 1) +: 32] = rng.chance(50) ? 32'h4700_0000 : 32'hc780_0000;
+    front.tri_data(data, vertex_data(vtx_px(20.0, 12.0)), vertex_data(vtx_px(12.0, 30.0)));
+  end else if (choice < 97) begin
+    int beats = rng.range(1, 7);
+    for (int b = 0; b < beats; b++) vbeat(b == beats - 1 ? rng.chance(80) : 1'b0);
+    if (rng.chance(30)) send_token(draw_random());
+  end else begin
+    int x0 = rng.range(0, 800) * 256 + rng.range(0, 255);
+    int y0 = rng.range(0, 600) * 256 + rng.range(0, 255);
+    mesh(front, x0, y0, x0 + rng.range(4, 30) * 256, y0 + rng.range(4, 30) * 256, rng.range(1, 4),
+         rng.range(1, 4), 100);
+  end
+endtask
+
+task automatic test_random();
+  int items = scaled(1500);
+  fork
+    begin
+      for (int n = 0; n < items; n++) begin
+        random_item();
+        if (n % 50 == 0) begin
+          sink_mode = rng.range(0, 2);
+          drv_mode  = rng.range(0, 2);
+        end
+
+        // Flags may appear up to 64 cycles after their beat, so ERR is cleared only when idle
+        if (n % 300 == 299) begin
+          logic [31:0] value;
+          drain();
+          apb_read(CarRegErr, value);
+          if (value[2:0] !== model.err) tb_fail($sformatf("random: ERR %03b, model %03b", value[2:0], model.err));
+          apb_write(CarRegErr, rng.u32());
+        end
+        while (front.beats.size() > 60) @(posedge clk_i);
+      end
+    end
+    begin
+      for (int n = 0; n < scaled(150); n++) begin
+        logic [31:0] value;
+        case (rng.range(0, 5))
+          0, 1: random_staging_write();
+          2: apb_commit();
+          3: apb_write(CarRegErr, 32'h0);
+          4: apb_write(CarRegIrqEn, rng.u32());
+          default: apb_read(12'(rng.range(0, 22) * 4), value);
+        endcase
+        wait_cycles(rng.range(0, 60));
+      end
+    end
+  join
+  sink_mode = 1;
+  drain();
+endtask
+
+// PERFORMANCE
+
+function automatic string mode_name(bit four, int uv);
+  return $sformatf("%s_uv%0d", four ? "4x" : "1x", uv);
+endfunction
+
+task automatic test_perf_single();
+  int count = scaled(10000);
+  sink_mode = 0;
+  drv_mode  = 0;
+  for (int four = 0; four < 2; four++) begin
+    for (int uv = 0; uv < 3; uv++) begin
+      car_tb_draw_t draw = draw_default();
+      real          cycles;
+      draw.msaa4x  = four[0];
+      draw.uv_sets = 2'(uv);
+      send_token(draw);
+      drain();
+      perf_clear();
+      for (int n = 0; n < count; n++) begin
+        int x = rng.range(0, 400) * 512;
+        int y = rng.range(0, 300) * 512;
+        front.tri_shuffled(vtx_sub(x + rng.range(0, 8), y + rng.range(0, 8)),
+                           vtx_sub(x + 500 + rng.range(0, 8), y + rng.range(0, 8)),
+                           vtx_sub(x + rng.range(0, 8), y + 500 + rng.range(0, 8)));
+      end
+      drain();
+      cycles = real'(last_in_cycle - first_in_cycle + 1);
+      $display("PERF single mode=%s tri_per_cycle=%0.4f cycles_per_tri=%0.4f quads=%0d",
+               mode_name(four[0], uv), real'(count) / cycles, cycles / real'(count), out_quads);
+      if (out_quads != count) tb_fail($sformatf("perf_single: %0d quads for %0d triangles", out_quads, count));
+      if (uv == 0 && cycles / real'(count) > 3.0) begin
+        tb_fail($sformatf("perf_single %s: %0.4f cycles a triangle, the requirement is 3",
+                          mode_name(four[0], uv), cycles / real'(count)));
+      end
+    end
+  end
+
+endtask
+
+task automatic test_perf_tokens();
+  sink_mode = 0;
+  drv_mode  = 0;
+  perf_clear();
+  for (int n = 0; n < scaled(1000); n++) send_token(draw_random());
+  drain();
+  begin
+    real cycles = real'(last_in_cycle - first_in_cycle + 1);
+    $display("PERF tokens tokens_per_cycle=%0.4f", real'(in_beats) / cycles);
+    if (real'(in_beats) / cycles < 1.0) tb_fail("perf_tokens: below one token a cycle at the input");
+  end
+endtask
+
+task automatic test_perf_large();
+  sink_mode = 0;
+  drv_mode  = 0;
+  for (int size = 0; size < 2; size++) begin
+    for (int four = 0; four < 2; four++) begin
+      for (int uv = 0; uv < 3; uv++) begin
+        car_tb_draw_t draw = draw_default();
+        real          cycles;
+        real          rate;
+        string        name = $sformatf("%s_ge64", mode_name(four[0], uv));
+        if (size == 0) name = $sformatf("%s_64to80", mode_name(four[0], uv));
+        draw.msaa4x  = four[0];
+        draw.uv_sets = 2'(uv);
+        send_token(draw);
+        drain();
+        perf_clear();
+        for (int n = 0; n < scaled(100); n++) begin
+          real area = size == 0 ? rng.uniform(64.0, 80.0) : rng.uniform(64.0, 1024.0);
+          random_tri(front, rng.range(0, 1500), rng.range(0, 1000), 60, area, 4);
+        end
+        drain();
+        cycles = real'(last_quad_cycle - first_quad_cycle + 1);
+        rate = real'(out_quads) / cycles;
+        $display("PERF large mode=%s quads_per_cycle=%0.4f quads=%0d cycles=%0d", name, rate, out_quads,
+                 last_quad_cycle - first_quad_cycle + 1);
+        if (uv == 0 && rate < 0.9) begin
+          tb_fail($sformatf("perf_large %s: %0.4f quads a cycle, the requirement is 0.9", name, rate));
+        end
+      end
+    end
+  end
+endtask

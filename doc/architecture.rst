@@ -62,7 +62,8 @@ coefficients, weighted terms, clip rectangle and sample pattern that the next un
 coarse and fine never track draw state. A token item carries no payload. The payload waits in the
 token FIFO, pushed by setup when the token is accepted and popped by bary when it writes the
 token beat, which keeps it out of the wide walk registers. Setup stalls a token while the FIFO is
-full.
+full. The FIFO holds 128 payloads because a token spends about 95 cycles between the push and the
+pop, and one token a cycle must keep flowing.
 
 A kept triangle produces, at coarse, at least one tile item with exactly one marked ``last``, or
 a single end item. At fine it produces at least one quad item with exactly one marked ``last``,

@@ -45,7 +45,7 @@ package car_pkg;
   localparam int unsigned CarSlotsDefault    = 32;
   localparam int unsigned CarQuadQDepth      = 64;
   localparam int unsigned CarUvQDepth        = 64;
-  localparam int unsigned CarTokenFifoDepth  = 32;
+  localparam int unsigned CarTokenFifoDepth  = 128;
   localparam int unsigned CarSlotW           = 5;  // log2 of the largest slot count
 
   // ARITHMETIC LATENCIES, IN CYCLES

@@ -82,7 +82,7 @@ testbenches (``make unit UNIT=name``), all run by ``make test``.
      - data corruption (visible pixels)
      - in 4x a partly covered pixel is evaluated at its lowest-numbered covered sample, a fully
        covered or helper pixel at its center; quad differences use those positions
-     - ``floor_perspective``, ``mesh_4x``, unit ``fine``
+     - ``horizon_4x``, ``floor_perspective``, unit ``fine``
    * - C2
      - a triangle that reaches only the far corner of a large clipped box: every row scans the
        whole width, 15,616 cycles for about 300 quads, 4.2 million cycles at 16,384 pixels

@@ -152,6 +152,12 @@ simulator, but tests with parallel threads can interleave differently.
        w from 1 to 2^16, 2^12 or 2^8 and the far vertex first in half of them, and 20 random
        triangles with w ratios up to 2^16.
      - Accuracy and LOD statistics from the scoreboard (``SB-STAT`` lines).
+   * - ``horizon_4x``
+     - 4x, one uv set, both derivative modes: a floor whose far edge (w = 2^16) lies at y = 100.6,
+       between the centers and the lower samples of pixel row 100, with the near vertex (w = 1)
+       1,000 pixels below, in two vertex orders.
+     - Scoreboard bounds at the covered evaluation positions of the horizon row, where a pixel
+       evaluated at its uncovered center would fall back to screen-space values.
    * - ``mode_change``
      - 30 random tokens (every field), each followed by 3 to 8 triangles, with bursty
        backpressure and random input gaps, so tokens enter while quads of the previous draw

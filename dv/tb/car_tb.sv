@@ -641,6 +641,7 @@ module car_tb;
       "clip":              test_clip();
       "malformed":         test_malformed();
       "floor_perspective": test_floor_perspective();
+      "horizon_4x":        test_horizon_4x();
       "mode_change":       test_mode_change();
       "regs_race":         test_regs_race();
       "regs":              test_regs();

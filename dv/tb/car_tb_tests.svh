@@ -546,6 +546,41 @@ task automatic test_floor_perspective();
   end
 endtask
 
+// HORIZON OF A FLOOR IN 4X
+// The far edge runs between pixel centers and samples of one row, so those pixels have covered
+// samples but an uncovered center, next to a w ratio of 2^16.
+task automatic test_horizon_4x();
+  sink_mode = 0;
+  for (int deriv = 0; deriv < 2; deriv++) begin
+    car_tb_draw_t draw = draw_default();
+    car_tb_vtx_t  far_left;
+    car_tb_vtx_t  far_right;
+    car_tb_vtx_t  near;
+    draw.msaa4x     = 1'b1;
+    draw.uv_sets    = 2'd1;
+    draw.deriv_quad = deriv[0];
+    draw.log2_w0    = 4'd10;
+    draw.log2_h0    = 4'd10;
+    send_token(draw);
+
+    far_left     = vtx_px(50.0, 100.6);
+    far_left.w   = 65536.0;
+    far_left.u0  = 0.0;
+    far_left.v0  = 1.0;
+    far_right    = vtx_px(150.0, 100.6);
+    far_right.w  = 65536.0;
+    far_right.u0 = 1.0;
+    far_right.v0 = 1.0;
+    near         = vtx_px(100.0, 1100.6);
+    near.w       = 1.0;
+    near.u0      = 0.5;
+    near.v0      = 0.0;
+    front.triangle(far_left, far_right, near);
+    front.triangle(near, far_left, far_right);
+    drain();
+  end
+endtask
+
 // DRAW STATE CHANGES AND REGISTER RACES
 
 task automatic random_triangles(int count, int max_area);

@@ -35,7 +35,7 @@ coverage:
 
 # Deliberate test bugs, each applied to a copy under build/mutants/
 mutants:
-	dv/mutants/run.sh $(MUTANTS)
+	dv/mutants/run.sh $(MUTANTS); run=$$?; dv/mutants/equiv/prove.sh $(MUTANTS) && [ $$run -eq 0 ]
 
 formal:
 	$(call formal_cmd,car_fifo.sby,)

@@ -51,6 +51,22 @@ before has formed, together with their overflow and underflow flags, so the roun
 is the only carry chain in it. Every operand of a block is registered before the first wide
 product or compare that it drives.
 
+Reset
+-----
+
+Every register of ``car_fp_mul`` and ``car_fp_add`` resets to a fixed value, and those values
+make the blocks put out +0.0 (``0x00000000``) while the pipeline fills. From reset until the
+enabled rising edge that moves the first operand into the output register, the output is +0.0
+whatever operands are applied and however ``en_i`` toggles. The operands taken on the first
+enabled edge after reset appear after ``CarFmulLat`` or ``CarFaddLat`` enabled edges. A consumer
+that counts its own latency can therefore read a known value in the fill slots.
+
+``make unit UNIT=fp_extra`` checks this over 40 resets, with operands and ``en_i`` driven from
+the first cycle after the release and during reset itself. The operands are negative integers
+and -0, so a wrong sign shows in both the fill and the results. The results that follow the fill
+are compared with an exact model, because every sum and product of those operands is an integer
+below 2^24.
+
 Reciprocal
 ----------
 

@@ -71,7 +71,10 @@ Results
 -------
 
 The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 27 passed and
-3 failed: 25 killed, 2 waived, 2 survived and 1 not run.
+3 failed: 25 killed, 2 waived, 2 survived and 1 not run. Rows M20, M21, M24 and M27 were
+changed after that run and rerun on their own with ``dv/mutants/run.sh M20 M21 M24 M27``, and
+their proofs with ``dv/mutants/equiv/prove.sh`` (see Equivalence proofs). The table gives the
+outcome of those runs for these four rows.
 
 .. list-table::
    :header-rows: 1
@@ -181,12 +184,12 @@ The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 2
      - setup
      - scissor x1 compare with ``<=``
      - ``unit:setup_front``
-     - waived, equivalent by inspection
+     - proved equivalent, survives its test
    * - M21
      - recip
      - adder ``sign_q3`` resets to one
      - ``unit:fp``
-     - waived, equivalent by inspection
+     - proved equivalent from reset, survives its test
    * - M22
      - setup
      - edge stage enable with ``||``
@@ -200,8 +203,8 @@ The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 2
    * - M24
      - recip
      - adder ``both_neg_q2`` resets to one
-     - ``unit:fp``
-     - survived, open
+     - ``unit:fp_extra``
+     - killed by the new test, survived ``unit:fp``
    * - M25
      - setup
      - partial product sign bit set
@@ -216,7 +219,7 @@ The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 2
      - lod
      - ``all_zero_q`` resets to zero
      - ``unit:lod``
-     - survived, open
+     - waived, equivalent by inspection, proof unfinished
    * - M28
      - coarse
      - left end with ``||``
@@ -226,7 +229,7 @@ The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 2
      - regs
      - APB write with ``||``
      - ``top:regs``
-     - not run, the top-level testbench does not build yet
+     - killed (``irq_o`` fell in the cycle the ``ERR`` clear completed)
    * - M30
      - setup
      - carry-select sum subtracts
@@ -239,8 +242,8 @@ Files are still being retimed, so some rows matched away from their recorded lin
 New tests
 ---------
 
-Two testbenches were added. Their expected values come from the interface specification, not
-from the RTL.
+Three testbenches were added. Their expected values come from the interface specification,
+not from the RTL.
 
 - ``make unit UNIT=coarse_extra`` sends tokens to ``car_coarse`` with random output stalls and
   resets the unit at 60 points in that traffic. After each reset it holds the input idle for 100
@@ -251,23 +254,76 @@ from the RTL.
   or two uv sets to ``car_lod``. From the cycle after each item until its last uv beat has been
   written, ``busy_o`` must be high, and the item must give exactly ``nuv`` beats and one slot free
   when it is the last of its primitive. M07 dropped ``busy_o`` in the first cycle.
+- ``make unit UNIT=fp_extra`` checks that ``car_fp_add`` and ``car_fp_mul`` put out +0.0 while
+  the pipeline fills after a reset, and the exact results that follow (Arithmetic, Reset). It
+  resets both blocks 40 times and drives negative operands and -0 from the first cycle. M24 gave
+  -0.0 in the fourth fill slot of the adder.
 
-Both pass under the simulator and were also built and run under Verilator (``make vunit``).
+All three pass under the simulator and were also built and run under Verilator (``make vunit``).
 
-Open rows
----------
+Equivalence proofs
+------------------
 
-M24 and M27 change the reset value of a datapath register in a pipeline that has no valid bits
-(Arithmetic, FP32 pipelines). The change shows at the unit's ports only in the bubble slots right
-after a reset, where the output is not defined, so a test that kills them would have to check an
-undefined value. We left both as survived and did not prove that no consumer reads those slots.
+M20 and M21 cannot be killed by any test, because the faulty design computes the same outputs.
+Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold) with the
+copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every row
+whose result starts with ``proved:``, or of the ids given. It first checks that the copy differs
+from ``rtl/`` in the row's file alone, and runs ``dv/mutants/run.sh ID`` to remake it when not.
+A row is proved only when eqy ends with ``DONE (PASS, rc=0)``. A failed or undecided partition,
+an error or the time limit (``PROOF_TIMEOUT``, 1,800 s by default) gives ``not proved``, and
+the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by default.
 
-M20 and M21 are waived as equivalent by inspection, with the argument in the table. Neither has
-a finished proof. The team's equivalence checker refused the SystemVerilog package sources, so
-eqy was tried in its place. The jobs are in ``dv/mutants/equiv/`` and run in ``build/mutants/ID``
-after ``dv/mutants/run.sh ID``. The M20 job did not get past partitioning within 9 minutes. The
-M21 job failed because eqy cut the partition at ``zero_d`` and started the registers from
-arbitrary values, so the reset argument cannot be expressed in it as written.
+.. list-table::
+   :header-rows: 1
 
-M29 is not run because the top-level testbench does not compile yet (``car_scoreboard`` is not
-declared). It must be run with ``dv/mutants/run.sh M29`` once ``make top TEST=regs`` passes.
+   * - id
+     - design
+     - method
+     - run time
+   * - M20
+     - ``car_setup_front``
+     - combinational, registers matched by name, ``sat`` strategy
+     - 93 s
+   * - M21
+     - ``car_fp_add``
+     - from reset, stages 3 to 5 in one partition, ``abc pdr``
+     - 133 s
+
+Run times are wall-clock times of one ``dv/mutants/equiv/prove.sh`` run with ``EQY_JOBS=2``.
+
+The M20 job keeps ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their sources are
+the same in both trees, which the copy check ensures, so their outputs are matched by instance
+name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader makes of the
+resets back into resets. Without it the registers lose their names, eqy cannot match them, and
+the job of the earlier attempt did not finish partitioning.
+
+The M21 job gives every register its reset value as initial value (``sim -rstlen 1 -n 1 -w``),
+so that both designs start from reset, and the reset input stays free. ``sign_q3``, ``sign_q4``,
+``class_q3``, ``class_q4``, ``sum_q``, ``zero_d``, ``zero_q``, ``s_d`` and ``s_q`` are left
+unmatched. The partition that holds them then sees the zero sum and the normal class that travel
+beside the reset value of ``sign_q3``, and the rest is matched one to one. As a check of the
+method, the same job was run on a copy in which ``sum_q`` also resets to all ones, where the
+reset value of ``sign_q3`` reaches ``s_o``. eqy reported the ``s_o`` partitions as not equivalent.
+For M20 the same check was made on a copy with the compare turned into ``>``. eqy could not
+prove the ``b2_info_q`` partition and failed the job.
+
+``dv/mutants/run.sh`` does not know the ``proved:`` result yet. It shows M20 and M21 as
+survived and counts them as failed, so ``make mutants`` fails on these two rows until the
+runner counts a proved row as passed when its test passes and ``prove.sh`` proves it.
+
+Waived rows
+-----------
+
+M27 is waived as equivalent by inspection. The reset value of ``all_zero_q`` travels through the
+side delay line beside the reset value of ``norm_q``, which is zero. Both squares of a zero are
++0.0, and their sum is +0.0, so ``length_max_q`` has a zero exponent field when the value reaches
+``all_zero_log_q``, which is set in either design. ``lod_o`` therefore never differs. The eqy job
+``dv/mutants/equiv/M27.eqy`` starts both designs from reset and leaves ``norm_q``, the class and
+sign path of the squares, both adders, the delay line and ``length_max_q`` unmatched. The
+``abc pdr`` run on that partition had not finished after more than 11 minutes and was stopped,
+so the row has no proof. A variant of the job with X propagation turned off failed on
+``exp_q``, a register that the mutation does not reach. We did not find the cause.
+
+M27 is the only waived row.
+
+Every row is now killed, proved equivalent or waived.

@@ -97,7 +97,9 @@ while IFS=$'\t' read -r id unit file line class old new test recorded; do
     if [ $waivers -le 2 ]; then shown=waived; detail="$result, ${recorded#waived: }"
     else shown="waived over limit"; fi
   fi
-  case "$shown" in killed | waived) passed=$((passed + 1)) ;; *) failed=$((failed + 1)) ;; esac
+  # A proved row stands only together with equiv/prove.sh, which reruns its proof
+  [ "${recorded%%:*}" = proved ] && [ "$result" = survived ] && shown=proved
+  case "$shown" in killed | waived | proved) passed=$((passed + 1)) ;; *) failed=$((failed + 1)) ;; esac
   printf '%-5s %-10s %-20s %-32s %s\n' "$id" "$shown" "$test" "$location" "$detail"
 done <<<"$rows"
 echo "$passed passed, $failed failed"

@@ -206,10 +206,9 @@ Synthesis
 ---------
 
 Each block was synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps
-clock, ports at 500 ps). The specification's clock is 400 MHz. The report gives WNS and TNS as
-zero once every path meets the clock, so the last column gives the slack of the worst
-endpoint in the same report. The added stages raise the area of ``car_bary`` by about a fifth,
-almost all of it in registers.
+clock, ports at 500 ps). The synthesis script maps for speed, so each netlist is built for a
+period shorter than the clock. The report gives WNS and TNS as zero once every path meets the
+clock, so the table also gives the slack of the worst endpoint in the same report.
 
 .. list-table::
    :header-rows: 1
@@ -217,68 +216,48 @@ almost all of it in registers.
    * - make target
      - WNS (ps)
      - TNS (ps)
-     - area (um^2)
-     - worst slack (ps)
-   * - ``make synth SYNTH_TOP=car_bary``
-     - 0.00
-     - 0.00
-     - 40,685.5
-     - 116.49
-   * - ``make synth SYNTH_TOP=car_fp_add``
-     - 0.00
-     - 0.00
-     - 224.3
-     - 560.09
-   * - ``make synth SYNTH_TOP=car_fp_mul``
-     - 0.00
-     - 0.00
-     - 415.8
-     - 198.25
-   * - ``make synth SYNTH_TOP=car_int2fp``
-     - 0.00
-     - 0.00
-     - 251.3
-     - 73.79
-   * - ``make synth SYNTH_TOP=car_recip``
-     - 0.00
-     - 0.00
-     - 712.7
-     - 188.00
-
-Before this pipelining the same targets gave:
-
-.. list-table::
-   :header-rows: 1
-
-   * - make target
-     - WNS (ps)
-     - TNS (ps)
+     - worst endpoint slack (ps)
      - area (um^2)
    * - ``make synth SYNTH_TOP=car_bary``
-     - -270.87
-     - -32,331.39
-     - 33,963.0
+     - 0
+     - 0
+     - 1,244.6
+     - 47,469.3
    * - ``make synth SYNTH_TOP=car_fp_add``
-     - -107.06
-     - -2,724.72
-     - 187.8
+     - 0
+     - 0
+     - 1,304.6
+     - 288.0
    * - ``make synth SYNTH_TOP=car_fp_mul``
-     - -25.77
-     - -66.65
-     - 263.6
+     - 0
+     - 0
+     - 1,423.6
+     - 560.4
    * - ``make synth SYNTH_TOP=car_int2fp``
-     - -56.78
-     - -188.96
-     - 241.5
+     - 0
+     - 0
+     - 1,433.5
+     - 286.2
    * - ``make synth SYNTH_TOP=car_recip``
-     - -65.65
-     - -140.94
-     - 639.0
+     - 0
+     - 0
+     - 1,282.8
+     - 954.8
+
+Within ``car_bary`` the worst endpoint is the sum register of a depth adder. The slot RAM of
+``car_bary`` is above 4,096 bits, so synthesis cuts it to one word and its read path is not in
+these figures.
+
+Before this pipelining, runs with the balanced goal missed the clock on every block, by 25.8 ps
+(``car_fp_mul``) to 270.9 ps (``car_bary``). After it they met the clock with only
+74 to 560 ps to spare, since the balanced goal spends the slack of a stage on area until its own
+estimate is close to zero. The balanced goal on the current RTL
+(``make synth SYNTH_TOP=car_bary SYNTH_GOAL=balanced``, and the same for the other two) puts
+``car_bary`` 113.1 ps late at 40,424.3 um^2, and ``car_fp_mul`` and ``car_recip`` at 416.3 and
+712.7 um^2. The speed goal therefore costs about a sixth more area on ``car_bary`` and a third
+more on the multiplier and the reciprocal.
 
 The synthesis report does not buffer a net with many loads, while the synthesizer plans as if
 it were buffered. A product that is driven straight from an input port therefore fails in the
-report even where it fits, so the multiplier registers its operands first. The
-slack of a stage is also spent on area until the synthesizer's own estimate is close to zero,
-so the figures above measure the margin that is left and not the depth of the logic. Within
-``car_bary`` the worst paths are the byte products of the depth multipliers and the 12x12
-products of the reciprocal. The place and route flow has not been run on these blocks.
+report even where it fits, so the multiplier registers its operands first. The place and route
+flow has not been run on these blocks.

@@ -199,66 +199,34 @@ low 43 bits of F and checks the range of F beside the add. When F is out of rang
 keeps the clamp value itself in place of the sum, which has the same sign at every later test.
 The prep stages use 25 by 9 bit multiplies and sums of up to four terms ahead of one 40-bit add.
 
-Timing was measured at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock) with
-``make synth SYNTH_TOP=car_coarse``:
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
+shorter than the clock and keeps its slack rather than trading it into area.
 
 .. list-table::
    :header-rows: 1
 
-   * - netlist
+   * - target
      - WNS (ps)
      - TNS (ps)
+     - worst endpoint slack (ps)
      - area (um^2)
-   * - before the changes above
-     - -47.1
-     - -465.1
-     - 9,632.8
-   * - current RTL
-     - -51.0
-     - -381.0
-     - 9,573.8
+   * - ``make synth SYNTH_TOP=car_coarse``
+     - 0
+     - 0
+     - 1,202.3
+     - 11,010.3
 
-The unit does not meet the specification's clock yet. The sum stage, the walk loop and the
-edge-value stage no longer appear among the ten worst endpoints. The worst paths now are the
-product stage (``in_q`` to ``u_prep.prod_q``, the 25 by 9 bit multiply) and the start stage
-(``u_prep.sum_q`` to ``u_prep.start_q``, the 40-bit add of E). Synthesis trades spare time for
-area until its own layout estimate just meets the clock (it reports 22 ps to spare). The
-timing report uses ideal clocks and wires by fan-out, and puts the high-fan-out operand nets of
-these paths about 50 ps later.
+The clock is met. The worst endpoint is the input skid register, reached from the
+``tile_ready_i`` port through ``advance``.
 
-We tried three restructurings of the prep stages, each measured with the same target and then
-taken out again:
-
-.. list-table::
-   :header-rows: 1
-
-   * - change
-     - WNS (ps)
-     - TNS (ps)
-     - area (um^2)
-   * - products split at bit 13 of the coefficient, 1792 alpha formed beside them, low 25 bits of
-       F summed in the sum stage with a carry of up to 3
-     - -129.1
-     - -1,230.4
-     - 9,830.0
-   * - products split as above, and F added over two stages (low 25 bits, then the high 25 bits
-       with the carry)
-     - -117.7
-     - -1,393.7
-     - 10,535.2
-   * - F added over two stages only
-     - -96.1
-     - -1,493.7
-     - 10,346.2
-
-Each removed the paths it aimed at from the worst endpoints. In their place the 40-bit sums of
-the sum stage (``u_prep.corner_q`` to ``u_prep.sum_q``, the accept offset first) came out as
-long ripple chains between 96 and 129 ps late, and the walk loop (``u_walk.f_q``) and the
-edge-value stage (``u_walk.f_q`` to ``u_test.eval_q``) came out near -50 to -62 ps. We read this
-as synthesis spending the time freed in one stage on area, with the timing report placing
-ripple chains later than the layout estimate does. A fix for this unit must therefore shorten the
-sum stage, the walk loop and the edge-value stage as well, so that their smallest form fits the
-clock.
+Earlier runs with the balanced goal missed the clock by 47.1 ps, and by 51.0 ps after the walk
+accumulator was split and the quad offsets were reduced to two terms. Three further
+restructurings of the prep stages (products split at bit 13, F added over two stages, and both)
+each moved the miss into the 40-bit sums, the walk loop and the edge-value stage, 96 to 129 ps
+late, and none was kept. The balanced goal on the current RTL
+(``make synth SYNTH_TOP=car_coarse SYNTH_GOAL=balanced``) still reports -51.0 ps at
+9,573.8 um^2 on the 25 by 9 bit products, while its own layout estimate meets the clock.
 
 Verification
 ------------
@@ -333,7 +301,5 @@ Known limits
   1,000 bits), which costs flops.
 - ``advance`` is combinational from ``tile_ready_i`` and enables every stage after the input
   buffer.
-- The unit misses the 2,500 ps clock by 51 ps (see "Accumulators and timing"). The
-  restructurings tried so far made it worse, and none of them is in the RTL.
 - Verilator's ``-Wall`` lint reports SYNCASYNCNET on ``rst_ni`` in ``car_coarse`` because of the
   assertions' ``disable iff``. It is clean with ``SYNTHESIS`` defined.

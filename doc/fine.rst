@@ -213,52 +213,33 @@ covered once.
 Timing
 ------
 
-Timing was measured at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock) with
-``make synth SYNTH_TOP=car_fine``:
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
+shorter than the clock and keeps its slack rather than trading it into area.
 
 .. list-table::
    :header-rows: 1
 
-   * - netlist
+   * - target
      - WNS (ps)
      - TNS (ps)
+     - worst endpoint slack (ps)
      - area (um^2)
-   * - before the products stage
-     - -150.1
-     - -474.8
-     - 10,063.9
-   * - products stage, selects after the tile register
-     - -51.5
-     - -728.5
-     - 10,030.8
-   * - current RTL (step bases registered)
-     - -12.3
-     - -14.6
-     - 10,283.5
+   * - ``make synth SYNTH_TOP=car_fine``
+     - 0
+     - 0
+     - 1,319.5
+     - 12,464.4
 
-The unit does not meet the specification's clock yet. With the step bases registered and the
-first step and row terms formed in the products stage, the walk-to-test and load paths no longer
-fail (the worst of them has 14.5 ps to spare). Three endpoints still miss, all in
-``car_fine_pack``:
+The clock is met. The worst endpoint is in ``car_fine_pack``, from ``main_q`` to ``emit_q`` (quad
+pick, A-hat terms and the low half of the add).
 
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - slack (ps)
-   * - ``emit_q`` to ``hold_q``, high half of the A-hat add with its carry
-     - -12.3
-   * - ``emit_q`` to ``hold_q``, another edge
-     - -1.5
-   * - ``main_pending_q`` to ``emit_q``, quad pick, A-hat terms and the low half add
-     - -0.8
-
-We also tried resolving the low 40 bits of A-hat in the emit stage and the high 50 bits in the
-hold stage as a carry-select add split at bit 65. That cleared the hold path, but the 50-bit E
-add of the emit stage then fell to -21.3 ps (TNS -67.3 ps, area 10,419.6 um^2), so it was not
-kept. Synthesis trades spare time for area until its own layout estimate just meets the clock,
-and the timing report, which takes wires by fan-out alone, can put such a path later than that
-estimate. A change in one stage can therefore move the miss to another.
+Earlier runs with the balanced goal missed the clock by 150.1 ps before the products stage, by
+51.5 ps with it, and by 12.3 ps once the step bases were registered, the last misses all on
+``emit_q`` to ``hold_q`` and ``main_pending_q`` to ``emit_q``. Splitting the A-hat add at bit 65
+cleared those but moved the miss to the 50-bit E add, so it was not kept. The balanced goal on
+the current RTL (``make synth SYNTH_TOP=car_fine SYNTH_GOAL=balanced``) still reports -12.3 ps
+at 10,283.5 um^2, while its own layout estimate meets the clock.
 
 Known gaps:
 
@@ -267,6 +248,5 @@ Known gaps:
 - A quad outside ``quad_mask`` never holds a covered sample in this stimulus, so dropping the
   mask from the test enables goes unnoticed.
 - Reset in mid-traffic and a random initial state are not run by this testbench.
-- The unit misses the 2,500 ps clock by 12.3 ps (see "Timing").
 - The rate phase measures fully covered tiles only. The rate on partly covered triangles is left
   to the top-level performance tests.

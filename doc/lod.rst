@@ -114,6 +114,32 @@ The LOD is half the log2, rounded to nearest with 8 fractional bits.
    * - otherwise
      - the rounded value, which cannot fall below -126
 
+Timing
+------
+
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
+shorter than the clock and keeps its slack rather than trading it into area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - WNS (ps)
+     - TNS (ps)
+     - worst endpoint slack (ps)
+     - area (um^2)
+   * - ``make synth SYNTH_TOP=car_lod``
+     - 0
+     - 0
+     - 1,311.1
+     - 42,702.4
+
+The clock is met. The worst endpoint is the sum register of a coordinate adder. The lod slot RAM
+is above 4,096 bits, so synthesis cuts it to one word and its read path is not in these figures.
+An earlier run with the balanced goal met the clock with 58.5 ps to spare at 36,997.7 um^2. The
+place and route flow has not been run on this unit.
+
 Checks
 ------
 
@@ -135,7 +161,7 @@ Known limits
 ------------
 
 - Setup stores G and Q in FP32 at the scale of the 40-bit w products, about 2^63 times u. With
-  |u| or |v| above about 2^64 they overflow, and the analytic LOD saturates at CarLodMax. The
+  \|u\| or \|v\| above about 2^64 they overflow, and the analytic LOD saturates at CarLodMax. The
   testbench keeps such triangles and reports them on their own, outside the 99% figure. Storing
   G and Q with a fixed power-of-two offset that lod adds back to 1/S would remove the limit.
 - Coordinates near 2^-126 lose terms to the denormal flush of the FP32 blocks, so u and v can

@@ -104,41 +104,40 @@ kind ``CarItemToken`` and all other fields zero.
 Timing
 ------
 
-Synthesis maps an adder or the final add of a multiplier as a ripple chain wherever its estimate
-shows slack, so a stage holds at most a 12x12 multiply, a compressor tree, or one add of about 25
-bits. The sums of 48 and 50 bits (gamma, E, 2A) are written as parallel-prefix adds in
-``car_setup_edge``. The pixel box compares the three vertices pairwise at once, on pixel
-coordinates (x >> 8), which gives the same box as the subpixel minimum and maximum.
+Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
+chain wherever its estimate shows slack, so a stage holds at most a 12x12 multiply, a compressor
+tree, or one add of about 25 bits. The sums of 48 and 50 bits (gamma, E, 2A) are written as
+parallel-prefix adds in ``car_setup_edge``. The pixel box compares the three vertices pairwise at
+once, on pixel coordinates (x >> 8), which gives the same box as the subpixel minimum and maximum.
 
-The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps, ports at
-a fifth of the period). The figures below cover all of ``car_setup``, the weighting stage and the
-FP32 blocks inside it included.
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
+shorter than the clock and keeps its slack rather than trading it into area. The figures cover
+all of ``car_setup``, the weighting stage and the FP32 blocks inside it included.
 
 .. list-table::
    :header-rows: 1
 
    * - target
-     - RTL
      - WNS (ps)
      - TNS (ps)
+     - worst endpoint slack (ps)
      - area (um^2)
    * - ``make synth SYNTH_TOP=car_setup``
-     - before this pipelining
-     - -247.4
-     - -17084.4
-     - 26090.3
-   * - ``make synth SYNTH_TOP=car_setup``
-     - current
-     - -133.7
-     - -5880.9
-     - 30497.2
+     - 0
+     - 0
+     - 1,037.3
+     - 33,044.6
 
-The clock is not met yet. The report lists its ten worst endpoints, and a report of the 1,000
-worst endpoints of the same synthesis finds 61 failing ones. All of them are inside a
-``car_fp_mul`` of the derivative lanes, on the rounding stage from ``upper_q`` to ``p_q``, where
-``upper_q[31]`` drives about 40 loads. The synthesis estimate for this run reported the clock met with 11 ps to
-spare. ``car_fp_mul`` synthesized alone with the same script and constraints meets the clock
-with about 200 ps to spare, so the fault shows only inside the larger design.
+The clock is met. The worst endpoint is a slot-record bit of the weighting stage, reached from
+the ``tri_ready_i`` port through the stall enable.
+
+Earlier runs with the balanced goal missed the clock, by 247.4 ps before the pipelining and by
+133.7 ps after it, always on the rounding stage of a ``car_fp_mul`` in the derivative lanes,
+where the top bit of ``upper_q`` drives about 40 loads. Since then the multiplier rounds both
+alignments side by side, so that bit only selects. The balanced goal on the current RTL
+(``make synth SYNTH_TOP=car_setup SYNTH_GOAL=balanced``) still reports -125.1 ps on that stage
+at 30,508.2 um^2, while its own layout estimate meets the clock.
 
 Stall behaviour
 ---------------
@@ -191,8 +190,5 @@ the following stream matches a model started from its reset state.
 Known issues
 ------------
 
-- ``car_setup`` misses the clock by 133.7 ps on paths inside the lane instances of
-  ``car_fp_mul`` (see Timing). The fix belongs in the FP32 multiplier, for example a duplicate
-  of the top bit of ``upper_q`` so that its select fan-out is split.
 - The mid-traffic reset is not forced to land inside an open packet. A parser that kept its
   packet state over reset would be caught only with seeds for which it does.

@@ -104,9 +104,9 @@ of the record.
 Integer arithmetic and timing
 -----------------------------
 
-Synthesis maps an adder or the final add of a multiplier as a ripple chain wherever its estimate
-shows slack, so the integer stages hold no product wider than 12x12 and no add wider than a
-16-bit segment with its select chain.
+Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
+chain wherever its estimate shows slack, so the integer stages hold no product wider than 12x12
+and no add wider than a 16-bit segment with its select chain.
 
 A multiplier has three stages. The first forms partial products of the unsigned operand and the
 bit pattern of the signed one, 12x12 for the weighted terms and 8x8 for the mantissa products.
@@ -129,6 +129,28 @@ next, so CswSumLat is 2.
 
 W gamma has no reader after the tile-origin A-hat is formed, so it is not built in hardware. The
 A-hat cross-check forms it in simulation only.
+
+The stage is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
+shorter than the clock and keeps its slack rather than trading it into area. The whole setup
+unit, with this stage inside, is reported in ``setup.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - WNS (ps)
+     - TNS (ps)
+     - worst endpoint slack (ps)
+     - area (um^2)
+   * - ``make synth SYNTH_TOP=car_setup_weight``
+     - 0
+     - 0
+     - 1,129.9
+     - 28,268.4
+
+The clock is met. The worst endpoint is the magnitude register of the W beta conversion, reached
+from the ``tri_ready_i`` port through the global enable.
 
 Number formats
 --------------
@@ -227,5 +249,4 @@ Known issues
   plus that rounding. The testbench counts the triangles over 1 ulp and prints them as a known
   issue without failing. Meeting 1 ulp of the exact value would need a reciprocal with a wider
   input. The interface's accuracy budget does not need it.
-- Synthesis of the whole setup unit, with this stage inside, is reported in ``setup.rst``.
 - The global enable reaches every flop of the unit. Its fan-out has not been through placement.

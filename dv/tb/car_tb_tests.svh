@@ -839,7 +839,8 @@ task automatic test_reset_mid();
     sink_mode = (it == 2) ? 0 : 1;
     drv_mode  = (it == 1) ? 1 : 0;
     send_token(draw);
-    random_triangles(scaled(60), 300);
+    // Not scaled: the stall and the partial packet below need this much traffic in flight
+    random_triangles(60, 300);
 
     // Stall the output or wait for a partial packet at the input
     wait (out_quads > 20);

@@ -9,38 +9,48 @@ mkdir -p "$out/data"
 status=0
 
 build_one() {
-  local kind=$1 target=$2 flist top dir
+  local kind=$1 target=$2 flist top dir opt=-O1
   case "$kind" in
     unit) flist="dv/unit/$target/files.f"; top="car_${target}_tb"; dir="$out/build_unit_$target" ;;
-    top)  flist="dv/tb/files.f"; top="car_tb"; dir="$out/build_top" ;;
+    top)  flist="dv/tb/files.f"; top="car_tb"; dir="$out/build_top"; opt=-O0 ;;
     *)    return 0 ;;
   esac
   [ -x "$dir/V$top" ] && return 0
+  # The whole-block model is one very large function, which only compiles in time unoptimized.
   verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-    -j "$jobs" -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1
+    -j 2 --output-split 20000 -CFLAGS "$opt" -F "$flist" --top-module "$top" -Mdir "$dir" \
+    >"$dir.log" 2>&1 || { echo "coverage build failed: $kind $target"; return 1; }
 }
 
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6 top dir args
   case "$kind" in
     unit) top="car_${target}_tb"; dir="$out/build_unit_$target"; args="" ;;
-    top)  top="car_tb"; dir="$out/build_top"; args="+TEST=$target" ;;
+    top)  top="car_tb"; dir="$out/build_top"; args="+TEST=$target"
+          case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac ;;
     *)    return 0 ;;
   esac
   timeout "${REGRESS_TIMEOUT:-900}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/data/$name.dat" $args $extra >"$out/$name.log" 2>&1
   echo "ran $name rc=$?"
 }
-export -f run_one
+export -f run_one build_one
 export out
 
-# Builds one at a time, each on every core
-while read -r name kind target seed known extra; do
-  build_one "$kind" "$target" || { echo "coverage build failed: $kind $target"; status=1; }
-done < <(grep -v '^[[:space:]]*\(#\|$\)' "$list")
+# Each distinct testbench is built once, several at a time
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $2, $3}' | sort -u |
+  awk '$1 == "top" {print $1, "all"; next} {print}' | sort -u |
+  xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
 
 grep -v '^[[:space:]]*\(#\|$\)' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"'
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' | tee "$out/runs.txt"
+
+# A test that fails under coverage is a failure too
+if grep -v ' rc=0$' "$out/runs.txt" | grep -q .; then
+  echo "coverage: some tests failed under coverage:"
+  grep -v ' rc=0$' "$out/runs.txt"
+  status=1
+fi
 
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt "$out"/data/*.dat || status=1
 exit $status

@@ -22,11 +22,13 @@ module car_coarse_prep
 
   // Sample box products alpha * x0 and so on
   typedef struct packed {
-    car_tri_t       rec;
-    product_t [2:0] ax0;
-    product_t [2:0] ax1;
-    product_t [2:0] by0;
-    product_t [2:0] by1;
+    car_tri_t                       rec;
+    product_t [2:0]                 ax0;
+    product_t [2:0]                 ax1;
+    product_t [2:0]                 by0;
+    product_t [2:0]                 by1;
+    product_t [2:0][CarSamples-1:0] ax_sample;  // alpha times the x offset of sample s
+    product_t [2:0][CarSamples-1:0] by_sample;
   } prod_stage_t;
 
   // Edge terms at the reject and accept corners, and quad corners less the reject corner
@@ -37,7 +39,8 @@ module car_coarse_prep
     car_corner_t [2:0]                 x_quad;
     car_corner_t [2:0]                 y_reject;
     car_corner_t [2:0]                 y_accept;
-    car_corner_t [2:0][CarQuadDim-1:0] y_quad;   // quad row qy
+    car_corner_t [2:0][CarQuadDim-1:0] y_quad;     // quad row qy
+    car_corner_t [2:0]                 to_sample;  // best sample less the pixel box reject corner
   } corner_stage_t;
 
   // Constants of the walk, with the reject corner offset still to be added to E
@@ -83,6 +86,10 @@ module car_coarse_prep
       prod_d.ax1[i] = tri_i.alpha[i] * $signed({1'b0, tri_i.sbox.x1});
       prod_d.by0[i] = tri_i.beta[i] * $signed({1'b0, tri_i.sbox.y0});
       prod_d.by1[i] = tri_i.beta[i] * $signed({1'b0, tri_i.sbox.y1});
+      for (int s = 0; s < CarSamples; s++) begin
+        prod_d.ax_sample[i][s] = tri_i.alpha[i] * $signed({1'b0, tri_i.pattern[s].x});
+        prod_d.by_sample[i][s] = tri_i.beta[i] * $signed({1'b0, tri_i.pattern[s].y});
+      end
     end
   end
 
@@ -90,14 +97,21 @@ module car_coarse_prep
   // The far sample box edge sits 1792 subpixels (seven pixels) from the near one for a tile and
   // 256 subpixels for a quad. A quad corner therefore lies 1536 subpixels before the tile's
   // reject corner on an edge whose coefficient is positive, and on it otherwise, which takes the
-  // quad offsets out of the sums of the next stage.
+  // quad offsets out of the sums of the next stage. The quad test then moves from the box corner
+  // to the best sample of a pixel by to_sample. In 1x the only sample is the pixel center, which
+  // is the box, so to_sample is zero there.
   always_comb begin
-    car_corner_t alpha_w;
-    car_corner_t beta_w;
-    car_corner_t x_far;
-    car_corner_t y_far;
-    logic        alpha_pos;
-    logic        beta_pos;
+    car_corner_t                  alpha_w;
+    car_corner_t                  beta_w;
+    car_corner_t                  x_far;
+    car_corner_t                  y_far;
+    logic                         alpha_pos;
+    logic                         beta_pos;
+    car_corner_t [CarSamples-1:0] value;
+    car_corner_t                  best_low;
+    car_corner_t                  best_high;
+    car_corner_t                  x_box;
+    car_corner_t                  y_box;
 
     corner_d.rec = prod_q.rec;
     for (int i = 0; i < 3; i++) begin
@@ -116,6 +130,19 @@ module car_coarse_prep
       for (int qy = 0; qy < CarQuadDim; qy++) begin
         corner_d.y_quad[i][qy] = beta_pos ? (beta_w * (car_corner_t'(qy) - car_corner_t'(3))) <<< CarQuadStep :
             (beta_w * car_corner_t'(qy)) <<< CarQuadStep;
+      end
+
+      // Best sample of a pixel, which depends on the edge and not on the pixel
+      for (int s = 0; s < CarSamples; s++) begin
+        value[s] = car_corner_t'(prod_q.ax_sample[i][s]) + car_corner_t'(prod_q.by_sample[i][s]);
+      end
+      best_low = (value[0] > value[1]) ? value[0] : value[1];
+      best_high = (value[2] > value[3]) ? value[2] : value[3];
+      x_box = alpha_pos ? car_corner_t'(prod_q.ax1[i]) : car_corner_t'(prod_q.ax0[i]);
+      y_box = beta_pos ? car_corner_t'(prod_q.by1[i]) : car_corner_t'(prod_q.by0[i]);
+      corner_d.to_sample[i] = '0;
+      if (prod_q.rec.msaa4x) begin
+        corner_d.to_sample[i] = ((best_low > best_high) ? best_low : best_high) - x_box - y_box;
       end
     end
   end
@@ -153,9 +180,10 @@ module car_coarse_prep
       sum_d.shape.k.to_edge[i] = bias - reject_sum;
       sum_d.shape.k.to_accept[i] = corner_q.x_accept[i] + corner_q.y_accept[i] - reject_sum;
       for (int qy = 0; qy < CarQuadDim; qy++) begin
-        sum_d.shape.k.to_quad[i][qy] = corner_q.x_quad[i] + corner_q.y_quad[i][qy];
+        sum_d.shape.k.to_quad[i][qy] = corner_q.x_quad[i] + corner_q.y_quad[i][qy] +
+            corner_q.to_sample[i];
       end
-      sum_d.shape.worse_left[i] = !rec.alpha[i][CarAbW-1];
+      sum_d.shape.worse_left[i]  = !rec.alpha[i][CarAbW-1];
       sum_d.shape.worse_right[i] = rec.alpha[i][CarAbW-1] || (rec.alpha[i] == '0);
     end
   end
@@ -215,5 +243,11 @@ module car_coarse_prep
   // ASSERTIONS
   `CAR_ASSERT_KNOWN(start_valid_known_a, start_valid_o)
   `CAR_ASSERT(start_held_a, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o))
+
+  // Setup makes the sample box from the pattern, so no sample lies outside it.
+  for (genvar i = 0; i < 3; i++) begin : g_sample_box
+    `CAR_ASSERT(sample_in_box_a, corner_valid_q |-> corner_q.to_sample[i] <= 0)
+  end
+  `CAR_COVER(sample_inside_box_c, corner_valid_q && corner_q.to_sample[0] < 0)
 
 endmodule

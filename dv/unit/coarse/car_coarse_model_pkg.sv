@@ -235,6 +235,20 @@ package car_coarse_model_pkg;
       end
     endfunction
 
+    // Whether some sample of the quad at (qx, qy) passes edge i, trying all of them
+    function bit quad_edge_reached(int i, longint qx, longint qy);
+      for (int p = 0; p < 4; p++) begin
+        for (int s = 0; s < 4; s++) begin
+          longint x;
+          longint y;
+          x = qx + PixelSub * (p % 2) + (msaa4x ? pat_x[s] : 128);
+          y = qy + PixelSub * (p / 2) + (msaa4x ? pat_y[s] : 128);
+          if (pass(i, edge_at(i, x, y))) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     function void tile_eval(int tx, int ty, output bit reject, output bit accept,
                             output logic [15:0] mask);
       longint bx;
@@ -260,8 +274,7 @@ package car_coarse_model_pkg;
         qy = by + QuadSub * (q / 4);
         ok = 1;
         for (int i = 0; i < 3; i++) begin
-          box_range(i, qx + sx0, qx + PixelSub + sx1, qy + sy0, qy + PixelSub + sy1, hi, lo);
-          if (!pass(i, hi)) ok = 0;
+          if (!quad_edge_reached(i, qx, qy)) ok = 0;
         end
         mask[q] = ok;
       end

@@ -24,6 +24,7 @@ def main():
     parser.add_argument("--require", type=float, default=90.0)
     parser.add_argument("--rtl", default="rtl/")
     parser.add_argument("--exclusions", default=None)
+    parser.add_argument("--missed", default=None, help="file that lists every point not hit")
     args = parser.parse_args()
 
     # Excluded lines: "file:line reason", every one with its reason
@@ -55,8 +56,11 @@ def main():
                 if args.rtl not in source:
                     continue
                 page = info.get("page", "")
-                kind = "branch" if "branch" in page else ("line" if "line" in page else page)
-                if kind not in ("line", "branch"):
+                if page.startswith("v_user"):
+                    kind = "cover"
+                else:
+                    kind = "branch" if "branch" in page else ("line" if "line" in page else page)
+                if kind not in ("line", "branch", "cover"):
                     continue
                 point = (source[source.index(args.rtl):], int(info.get("l", 0)), info.get("n", ""),
                          info.get("o", ""), kind)
@@ -90,9 +94,19 @@ def main():
         print(f"COVERAGE {kind} covered={covered} total={total} pct={share:.2f}")
         if total == 0 or share < args.require:
             status = 1
-    with open("coverage_missed.txt", "w") as handle:
+
+    # Cover points of the test plan: every one must be hit
+    covered, total = totals["cover"]
+    print(f"COVERAGE cover covered={covered} total={total}")
+    if total == 0 or covered < total:
+        status = 1
         for point in missed:
-            handle.write(f"{point[0]}:{point[1]} {point[4]} {point[2]} {point[3]}\n")
+            if point[4] == "cover":
+                print(f"COVERAGE missed cover point {point[0]}:{point[1]} {point[2]}")
+    if args.missed:
+        with open(args.missed, "w") as handle:
+            for point in missed:
+                handle.write(f"{point[0]}:{point[1]} {point[4]} {point[2]} {point[3]}\n")
     return status
 
 

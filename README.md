@@ -1,0 +1,107 @@
+# Caorle-RAST
+
+Caorle-RAST is a GPU rasterizer and perspective-correct interpolation block. It takes triangles
+and draw-state tokens on a 256-bit AXI4-Stream, computes coverage exactly on snapped
+fixed-point edge functions, walks 8x8 tiles, runs sixteen coverage tests a cycle and sends one
+interpolated 2x2 quad a cycle on a second 256-bit AXI4-Stream. Barycentrics are
+perspective-correct, following "Barycentric Coordinates as Interpolants" (Russ Brown): exact
+integer weighted areas, one reciprocal and three multiplies per pixel. An APB4 port holds the
+viewport, scissor, sample pattern, error flags and counters.
+
+```
+            +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
+ s_axis --> | car_setup |-->| car_coarse |-->| car_fine |-->| issue |-->| car_bary |-->| car_lod |
+            +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
+              |  |  ^                                           ^           |   |          |  |
+              |  |  +------------------- slot free -------------+-----------+---+----------+  |
+              |  +-- token FIFO -----------------------------------------> |                 |
+              +----- triangle slots (one RAM per reader) ----------------> +------> <--------+
+                                                                  credits  |                 |
+  APB4 --> car_regs --> committed set (snapshot per token)          +--> car_order (quad and uv queues) --> m_axis
+```
+
+## Features
+
+- Vertices as FP32 screen x, y, z, w and two uv sets, three beats a triangle; tokens in band.
+- Snapping to signed 16.8 with round to nearest even; guard band of [-32768, +32768) pixels
+  checked after rounding; viewports up to 16,384 square.
+- Exact edge functions (25-bit alpha and beta, 48-bit gamma), top-left fill rule, face culling
+  by winding, zero-area and empty-box culling, viewport and scissor clipping.
+- 1x or 4x MSAA with a programmable sample pattern; partly covered 4x pixels are evaluated at a
+  covered sample.
+- Exact weighted areas walked per tile beside the edge values; per-pixel FP32 barycentrics,
+  depth, uv, analytic or quad-difference derivatives and LOD with 8 fractional bits.
+- Strict primitive and token order under output backpressure; malformed-stream recovery with
+  defined primitive IDs.
+- Staged registers with a single commit, sticky errors with interrupt, counters, a C header in
+  `sw/car_regs.h`.
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
+| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
+| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, test plan, design review |
+| `formal/` | proof harnesses |
+| `syn/` | timing constraints |
+| `sw/` | register header |
+| `tools/` | every command that names a tool, with versions (`tools/README.rst`) |
+
+## Running
+
+The CI command is:
+
+```
+make lint test elab coverage formal mutants
+```
+
+- `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
+- `make test`: every unit and top-level test in `dv/regress.list` under the simulator.
+- `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
+  driven nets.
+- `make coverage`, `make formal`, `make mutants`, `make synth`: coverage, proofs, mutation run and
+  synthesis with timing at the slow corner.
+- `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
+  under Verilator.
+
+Which tool runs each step is written in `tools/README.rst`.
+
+## Measured results
+
+Each figure names the make target that measured it. The requirement is given beside it.
+
+| quantity | measured | requirement | target |
+| --- | --- | --- | --- |
+| single-quad triangles, sink always ready, 1x and 4x with 0, 1 and 2 uv sets | 3.00 cycles a triangle in every mode (10,000 triangles) | one triangle every three cycles | `make top TEST=perf_single` |
+| triangles of 64 to 80 pixels, no uv | 0.984 quads a cycle in 1x, 0.904 in 4x | 0.9 | `make top TEST=perf_large` |
+| triangles of 64 pixels or more, no uv | 0.998 quads a cycle in 1x, 0.966 in 4x | 0.9 | `make top TEST=perf_large` |
+| triangles of 64 pixels or more, one uv set | 0.50 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
+| triangles of 64 pixels or more, two uv sets | 0.33 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
+| back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
+| barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6, no miss | 2^-18 | `make test` (SB-STAT lines) |
+| LOD within 1/32 of the model | 100% of checked pixels in every test | 99% | `make test` (SB-STAT lines) |
+| worst slack at 400 MHz, slow corner, whole design | 0 negative slack (WNS 0, TNS 0) | 2,500 ps clock | `make synth` |
+| area after synthesis, whole design | 148,512 um2, 892,758 cells, 216,063 flops | none | `make synth` |
+| line and branch coverage of the RTL over every test | 98.1% of lines, 98.6% of branches | 90% | `make coverage` |
+| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
+| proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
+
+`make synth` cuts every RAM above 4,096 bits to one word (the register-file macros are placed only
+in layout), so its area leaves out the queue and slot storage. Layout (`make pnr`) has not been
+run.
+
+## Known issues
+
+- With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
+  reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.
+- Analytic LOD saturates when |u| or |v| exceeds about 2^63, because the FP32 derivative
+  constants overflow in setup. Quad-difference LOD and uv are not affected.
+- The unbounded proof of packet order, framing and progress through the output queues
+  (`formal/car_order.sby`, task `prove`) is undecided after 900 s; those properties are proved
+  bounded to 14 cycles by `make formal`, and credit conservation is proved unbounded.
+- The testbench does not place an ERR write-one-to-clear in the same cycle as a new error of that
+  bit, nor a counter read in the same cycle as its event; both collisions are specified but
+  only checked at idle points.
+- Layout, the post-synthesis netlist simulation and equivalence of the routed netlist have not
+  been run.

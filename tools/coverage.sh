@@ -17,7 +17,7 @@ build_one() {
   esac
   [ -x "$dir/V$top" ] && return 0
   # The whole-block model is one very large function, which only compiles in time unoptimized.
-  verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     -j 2 --output-split 20000 -CFLAGS "$opt" -F "$flist" --top-module "$top" -Mdir "$dir" \
     >"$dir.log" 2>&1 || { echo "coverage build failed: $kind $target"; return 1; }
 }
@@ -52,5 +52,6 @@ if grep -v ' rc=0$' "$out/runs.txt" | grep -q .; then
   status=1
 fi
 
-python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt "$out"/data/*.dat || status=1
+python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --missed "$out/missed.txt" \
+  "$out"/data/*.dat || status=1
 exit $status

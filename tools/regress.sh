@@ -13,6 +13,7 @@ run_one() {
   local flist top args
   case "$kind" in
     unit) flist="dv/unit/$target/files.f"; top="car_${target}_tb"; args="" ;;
+    ref)  flist="dv/ref/$target.f"; top="car_ref_${target}_tb"; args="" ;;
     top)  flist="dv/tb/files.f"; top="car_tb"
           args="+TEST=$target --two-state=random:$seed --two-state-module car_top" ;;
     *)    echo "FAIL $name (unknown kind $kind)"; return ;;

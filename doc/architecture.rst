@@ -233,8 +233,8 @@ the table also gives the slack of the worst endpoint. ``car_setup_weight`` is pa
    * - ``car_coarse``
      - 0
      - 0
-     - 1,202.3
-     - 11,010.3
+     - 1,006.5
+     - 13,216.0
    * - ``car_fine``
      - 0
      - 0

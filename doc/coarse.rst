@@ -86,15 +86,21 @@ Everything else is a constant offset from F, formed once per triangle in the pre
      - the quad (0, qy) sum plus 512 alpha qx
      - sum >= 0
 
-The quad reject corner lies 1536 subpixels (six pixels) before the tile reject corner on an edge
-whose coefficient is positive, and on it otherwise. The corner stage therefore forms the quad
-offsets from the signs and from 512 times -3 to 3 of alpha and beta, and the constants stage only
-adds an x part to a y part.
+The quad test does not use the corner of the quad's sample box. It uses, for each edge, the best
+sample of the quad, the one where E is largest. We reach it in two steps. The box's reject corner
+lies 1536 subpixels (six pixels) before the tile reject corner on an edge whose coefficient is
+positive, and on it otherwise. From there, ``to_sample`` moves the test to the best sample of a
+pixel. In 4x that is the pattern position maximizing alpha sx + beta sy, and the offset is that
+value less the box corner's, which is zero or negative. In 1x the only sample is the pixel center,
+so ``to_sample`` is zero. The best sample depends only on alpha and beta, never on the pixel, so
+``to_sample`` is one constant per edge and triangle.
 
-The quad mask bit 4 qy + qx is the AND of the three edge tests of that quad. For an accepted
-tile the mask is forced to all ones, which the quad tests give anyway. A tile is sent when it is
-not rejected and its mask is not zero. Coarse clips nothing. The tile box already comes from
-the clip rectangle, and fine clips pixels.
+Quad mask bit 4 qy + qx is the AND over the three edges of the test "some sample of this quad
+passes the edge, fill-rule bias included". Every quad with a covered sample has its bit set, but
+a set bit does not guarantee a covered sample, because different edges may pass at different
+samples. For an accepted tile the mask is forced to all ones, which the quad tests give anyway. A
+tile is sent when it is not rejected and its mask is not zero. Coarse clips nothing. The tile box
+already comes from the clip rectangle, and fine clips pixels.
 
 Walk order
 ----------
@@ -214,19 +220,33 @@ shorter than the clock and keeps its slack rather than trading it into area.
    * - ``make synth SYNTH_TOP=car_coarse``
      - 0
      - 0
-     - 1,202.3
-     - 11,010.3
+     - 1,006.5
+     - 13,216.0
 
-The clock is met. The worst endpoint is the input skid register, reached from the
-``tile_ready_i`` port through ``advance``.
+The clock is met. The worst endpoint is in the constants register of the prep stages
+(``u_prep.sum_q``), reached from the ``tile_ready_i`` port.
 
 Earlier runs with the balanced goal missed the clock by 47.1 ps, and by 51.0 ps after the walk
 accumulator was split and the quad offsets were reduced to two terms. Three further
 restructurings of the prep stages (products split at bit 13, F added over two stages, and both)
 each moved the miss into the 40-bit sums, the walk loop and the edge-value stage, 96 to 129 ps
 late, and none was kept. The balanced goal on the current RTL
-(``make synth SYNTH_TOP=car_coarse SYNTH_GOAL=balanced``) still reports -51.0 ps at
-9,573.8 um^2 on the 25 by 9 bit products, while its own layout estimate meets the clock.
+(``make synth SYNTH_TOP=car_coarse SYNTH_GOAL=balanced``) reports -123.0 ps at 11,568.0 um^2,
+on the three-term quad offset sum from the corner register to the constants register, while its
+own layout estimate meets the clock.
+
+Rate of partly covered tiles
+----------------------------
+
+In 4x mode fine spends one cycle on every quad in the mask, covered or not, so the mask sets the
+output rate of small triangles. We counted fine's cycles on the 4x, no-uv, 64 to 80 pixel phase of
+``make top TEST=perf_large``, seeds 1 to 7, with temporary counters in a copy of the RTL. With a
+mask from the quad's sample box, 274 to 324 quads per run had no coverage. With the best-sample
+mask that fell to 97 to 122, plus 30 to 49 empty quads that end a triangle. Apart from three or
+four cycles at the start of each run, these are the only lost cycles. Tile and triangle changes,
+the last-quad hold and coarse keeping up cost nothing. The measured rate went from 0.891 to 0.909
+to 0.950 to 0.959 quads a cycle, against the specification's 0.9. A test per pixel and edge would
+remove about half of the remaining empty quads, at four times the quad comparators.
 
 Verification
 ------------

@@ -162,6 +162,11 @@ With ``quad_ready_i`` high:
    * - change of tile or primitive
      - none
 
+On partly covered triangles in 4x mode the only loss is the empty quads in coarse's mask, one
+cycle each. The "Rate of partly covered tiles" section of the coarse note gives the figures
+measured by ``make top TEST=perf_large``. In those runs fine waited for a tile only at the start
+of each run.
+
 A quad passes eight registers, from ``in_q`` to ``out_q``, and may wait in the hold register
 for the next item. The product register is an elastic stage, so the walk loads the next tile in
 the cycle after the last step of the current one, as before.
@@ -248,5 +253,5 @@ Known gaps:
 - A quad outside ``quad_mask`` never holds a covered sample in this stimulus, so dropping the
   mask from the test enables goes unnoticed.
 - Reset in mid-traffic and a random initial state are not run by this testbench.
-- The rate phase measures fully covered tiles only. The rate on partly covered triangles is left
-  to the top-level performance tests.
+- The rate phase measures fully covered tiles only. The rate on partly covered triangles is
+  measured by ``make top TEST=perf_large``.

@@ -290,7 +290,7 @@ Every unit meets the clock. The RAMs of ``car_bary``, ``car_lod`` and ``car_orde
 4,096 bits and are cut to one word in these runs, so their read and write paths are not timed.
 
 The whole design (``make synth``, against ``syn/car_top.sdc``) meets the clock with WNS 0, a worst
-endpoint slack of 644.8 ps and 148,511.8 um^2. Every RAM above 4,096 bits is cut to one word in
+endpoint slack of 487.9 ps and 149,077.3 um^2. Every RAM above 4,096 bits is cut to one word in
 that run too, because the register-file macros are placed only in layout, so neither the area
 nor the timing includes the RAM arrays. The figures rest on estimated wires and ideal clocks, and
 place and route has not been run.

@@ -74,15 +74,15 @@ Each figure names the make target that measured it. The requirement is given bes
 | quantity | measured | requirement | target |
 | --- | --- | --- | --- |
 | single-quad triangles, sink always ready, 1x and 4x with 0, 1 and 2 uv sets | 3.00 cycles a triangle in every mode (10,000 triangles) | one triangle every three cycles | `make top TEST=perf_single` |
-| triangles of 64 to 80 pixels, no uv | 0.984 quads a cycle in 1x, 0.904 in 4x | 0.9 | `make top TEST=perf_large` |
-| triangles of 64 pixels or more, no uv | 0.998 quads a cycle in 1x, 0.966 in 4x | 0.9 | `make top TEST=perf_large` |
+| triangles of 64 to 80 pixels, no uv | 0.988 quads a cycle in 1x, 0.955 in 4x | 0.9 | `make top TEST=perf_large` |
+| triangles of 64 pixels or more, no uv | 0.997 quads a cycle in 1x, 0.991 in 4x | 0.9 | `make top TEST=perf_large` |
 | triangles of 64 pixels or more, one uv set | 0.50 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
 | triangles of 64 pixels or more, two uv sets | 0.33 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
-| barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6, no miss | 2^-18 | `make test` (SB-STAT lines) |
-| LOD within 1/32 of the model | 100% of checked pixels in every test | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design | 0 negative slack (WNS 0, TNS 0) | 2,500 ps clock | `make synth` |
-| area after synthesis, whole design | 148,512 um2, 892,758 cells, 216,063 flops | none | `make synth` |
+| barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,234,393 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
+| LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
+| worst slack at 400 MHz, slow corner, whole design | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `make synth` |
+| area after synthesis, whole design | 149,077 um2, 898,929 cells, 217,149 flops | none | `make synth` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.6% of branches | 90% | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |

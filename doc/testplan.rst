@@ -255,3 +255,101 @@ Known issues
 
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
+
+Cover points
+------------
+
+The cover points of this plan are the cover properties in the RTL, one for each situation that
+a test must reach. ``make coverage`` collects them with line and branch coverage over every test
+of the regression and fails when any of them is never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cover point
+     - situation
+   * - ``car_setup_front``
+     - ``slot_stall_c``
+     - a kept triangle waits because every triangle slot is in use
+   * - ``car_setup_front``
+     - ``token_full_stall_c``
+     - a token waits for space in the token FIFO
+   * - ``car_setup_front``
+     - ``malformed_seen_c``
+     - a damaged packet is detected
+   * - ``car_setup_front``
+     - ``input_refused_c``
+     - the input stream is held off
+   * - ``car_setup_weight``
+     - ``out_stall_c``
+     - the triangle record waits for coarse
+   * - ``car_setup_weight``
+     - ``entry_blocked_c``
+     - a triangle is held by the three-cycle interval
+   * - ``car_coarse``
+     - ``backpressure_c``
+     - fine holds off a tile item
+   * - ``car_coarse``
+     - ``end_item_c``
+     - a kept triangle without a tile sends an end item
+   * - ``car_coarse_prep``
+     - ``sample_inside_box_c``
+     - a best sample lies inside the sample box (4x)
+   * - ``car_coarse_test``
+     - ``mask_empty_c``
+     - a tile passes the reject test with an empty quad mask
+   * - ``car_coarse_walk``
+     - ``jump_c``
+     - the walk jumps back right of the row start
+   * - ``car_coarse_walk``
+     - ``row_saved_c``
+     - a row starts from saved values
+   * - ``car_coarse_walk``
+     - ``stop_left_c``
+     - the left search stops on a monotone reject before the box edge
+   * - ``car_fine``
+     - ``skid_full_c``
+     - the input skid buffer holds a second tile
+   * - ``car_fine_test``
+     - ``test_full_step_c``
+     - sixteen tests all pass in a tile that is not accepted
+   * - ``car_fine_test``
+     - ``test_empty_step_c``
+     - a tested step has no covered sample
+   * - ``car_fine_walk``
+     - ``walk_empty_tile_c``
+     - a tile has no step to test
+   * - ``car_fine_pack``
+     - ``absorb_c``
+     - the held quad is replaced by a later quad of its primitive
+   * - ``car_fine_pack``
+     - ``end_from_close_c``
+     - a primitive without quads becomes an end item
+   * - ``car_fine_pack``
+     - ``skid_used_c``
+     - the output skid register is used
+   * - ``car_bary``
+     - ``fallback_pixel_c``
+     - a pixel falls back to screen-space barycentrics
+   * - ``car_bary``
+     - ``token_written_c``
+     - a token beat is written to the quad queue
+   * - ``car_bary``
+     - ``end_passed_c``
+     - an end item passes to lod
+   * - ``car_lod``
+     - ``two_sets_c``
+     - a quad with two uv sets takes its second cycle
+   * - ``car_lod``
+     - ``quad_mode_c``
+     - quad-difference derivatives are used
+   * - ``car_lod``
+     - ``fallback_c``
+     - analytic derivatives at a fallback pixel
+   * - ``car_lod``
+     - ``end_item_c``
+     - an end item frees its slot
+   * - ``car_lod``
+     - ``token_item_c``
+     - a token passes lod

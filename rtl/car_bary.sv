@@ -252,8 +252,8 @@ module car_bary
   `CAR_ASSERT(QueueDataKnown, qq_we_o |-> !$isunknown(qq_wdata_o))
   `CAR_ASSERT(LodItemKnown, bary_valid_o |-> !$isunknown(bary_o))
   `CAR_ASSERT(CountBounded, count_q <= CountW'(Latency))
-  `CAR_COVER(FallbackPixel, out_prim && (inv_s != '0) && (inv_s[0] == CarFpZero))
-  `CAR_COVER(TokenWritten, out_token)
-  `CAR_COVER(EndPassed, control.valid && (control.kind == CarItemEnd))
+  `CAR_COVER(fallback_pixel_c, out_prim && (inv_s != '0) && (inv_s[0] == CarFpZero))
+  `CAR_COVER(token_written_c, out_token)
+  `CAR_COVER(end_passed_c, control.valid && (control.kind == CarItemEnd))
 
 endmodule

@@ -65,7 +65,8 @@ make lint test elab coverage formal mutants
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator.
 
-Which tool runs each step is written in `tools/README.rst`.
+Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
+about 18 minutes on 8 cores, most of it coverage.
 
 ## Measured results
 

@@ -279,7 +279,6 @@ with two-set quads (the uv queue fills), and sink stalled with tokens and quads 
 
 .. code-block:: sh
 
-   poppy sim -F dv/unit/order_sva/files.f --top car_order_sva_tb
+   make unit UNIT=order_sva
 
-The testbench also runs under Verilator with the options of the ``vunit`` target
-(``make vunit UNIT=order_sva``).
+The testbench also runs under Verilator (``make vunit UNIT=order_sva``).

@@ -26,8 +26,14 @@ While ``rst_ni`` is low:
 
 A reset discards every item in flight, including a partially received triangle and every queued
 output beat. Registers, counters, error flags, the draw state and the primitive ID counter return
-to the reset values given below. In the first cycle after ``rst_ni`` rises the block accepts an
-input beat (``s_axis_tready_o`` is high) and completes an APB access.
+to the reset values given below.
+
+No port reads ``rst_ni`` combinationally. Cycle 1 is the first cycle that ends with a rising
+edge of ``clk_i`` at which ``rst_ni`` is high. In cycle 1 ``s_axis_tready_o`` and ``pready_o`` are
+still low, so no input beat is accepted and no APB access completes. From cycle 2 on the block
+accepts an input beat (``s_axis_tready_o`` is high while nothing holds it back) and completes an
+APB access in its access phase. An APB access whose access phase falls in cycle 1 is extended
+by one wait state and completes in cycle 2.
 
 Ports
 -----
@@ -115,7 +121,7 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - high whenever ``rst_ni`` is high; every access completes without wait states
+     - low in reset and in the first cycle after it, high from then on
    * - ``pslverr_o``
      - out
      - 1
@@ -500,13 +506,17 @@ triangles whose largest w is at most 2^16 times their smallest.
    * - LOD
      - within 1/32 of the reference for at least 99% of such pixels
 
+The bounds on u, v and LOD hold for every set whose coordinates are finite and whose
+differences between vertices (u_1 - u_0, u_2 - u_0 and likewise for v) are finite in FP32. The
+analytic derivatives are not limited by the size of u or v.
+
 At other pixels every value is finite and is not otherwise bounded.
 
 Registers
 ---------
 
-The register file is reached through APB4 with 32-bit data. Every access completes in its access
-phase without wait states. Byte lanes whose ``pstrb_i`` bit is low are left unchanged by a write.
+The register file is reached through APB4 with 32-bit data. Apart from the first cycle after a
+reset, every access completes in its access phase without wait states. Byte lanes whose ``pstrb_i`` bit is low are left unchanged by a write.
 An access to an address not in the table, or a write to a read-only register, completes with
 ``pslverr_o`` high and has no effect; such a read returns zero.
 

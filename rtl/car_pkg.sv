@@ -311,6 +311,9 @@ package car_pkg;
     car_ahat_t [2:0]              ahat;
   } car_quad_t;
 
+  // Exponent offset of the analytic derivative constants
+  localparam int unsigned CarDerivExpW = 8;
+
   // Per-triangle constants, one RAM per reader
   typedef struct packed {
     car_wab_t [2:0]  walpha;
@@ -343,6 +346,7 @@ package car_pkg;
     car_lod_set_t [CarUvSets-1:0] set;
     car_fp_t                      qx;     // sum of W*alpha
     car_fp_t                      qy;     // sum of W*beta
+    logic [CarDerivExpW-1:0]      deriv_exp;  // gx, gy, qx and qy are scaled by 2^-deriv_exp
     logic [1:0]                   near;   // n
     logic                         deriv_quad;
     logic [1:0]                   nuv;

@@ -662,6 +662,7 @@ module car_setup_weight
     lod_d            = '0;
     lod_d.qx         = last.qx;
     lod_d.qy         = last.qy;
+    lod_d.deriv_exp  = '0;
     lod_d.near       = last.anchor;
     lod_d.deriv_quad = last.item.draw.deriv_quad;
     lod_d.nuv        = last.item.draw.nuv;

@@ -20,7 +20,7 @@ module car_lod
   `include "car_assert.svh"
 
   localparam int unsigned SlotAddrW = (Slots > 1) ? $clog2(Slots) : 1;
-  localparam int unsigned ShiftW = 5;  // texture size plus the subpixel scale, up to 23
+  localparam int unsigned ShiftW = 9;  // texture size, subpixel scale and deriv_exp, up to 278
   localparam int unsigned Coords = 2;  // u and v
   localparam int unsigned ExpW = 8;
   localparam int unsigned SubpixShift = CarSubpixBits;
@@ -111,30 +111,11 @@ module car_lod
   logic               issue_set;
   logic               free_q;
   car_lod_set_t       set_sel;
-  logic         [1:0] near_j;
-  logic         [1:0] near_k;
 
   assign first_set   = item_valid_q && item_q.kind == CarItemPrim && item_q.nuv != 2'd0;
   assign issue_valid = first_set || second_set_q;
   assign issue_set   = second_set_q;
   assign set_sel     = slot_rdata.set[issue_set];
-
-  always_comb begin
-    unique case (slot_rdata.near)
-      2'd1: begin
-        near_j = 2'd2;
-        near_k = 2'd0;
-      end
-      2'd2: begin
-        near_j = 2'd0;
-        near_k = 2'd1;
-      end
-      default: begin
-        near_j = 2'd1;
-        near_k = 2'd2;
-      end
-    endcase
-  end
 
   // Free one cycle after the item. The second set still uses the read data then, which a write
   // to the freed slot cannot disturb.
@@ -149,6 +130,29 @@ module car_lod
   end
 
   assign slot_free_o = free_q;
+
+  // ANCHOR SELECTION
+  car_fp_t [CarPixels-1:0] bary_j;
+  car_fp_t [CarPixels-1:0] bary_k;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CarPixels; p++) begin
+      unique case (slot_rdata.near)
+        2'd1: begin
+          bary_j[p] = item_q.b[p][2];
+          bary_k[p] = item_q.b[p][0];
+        end
+        2'd2: begin
+          bary_j[p] = item_q.b[p][0];
+          bary_k[p] = item_q.b[p][1];
+        end
+        default: begin
+          bary_j[p] = item_q.b[p][1];
+          bary_k[p] = item_q.b[p][2];
+        end
+      endcase
+    end
+  end
 
   // OPERAND REGISTERS
   logic                                op_valid_q;
@@ -166,6 +170,11 @@ module car_lod
   car_fp_t [CarPixels-1:0]             op_scale_q;
   logic    [   Coords-1:0][ShiftW-1:0] op_shift_q;
   logic                                op_set_q;
+  logic    [   ShiftW-1:0]             shift_extra;
+
+  // Analytic derivatives step per subpixel and carry the 2^-deriv_exp of the slot constants.
+  assign shift_extra = slot_rdata.deriv_quad ? '0 :
+                       ShiftW'(SubpixShift) + ShiftW'(slot_rdata.deriv_exp);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,8 +204,8 @@ module car_lod
       op_shift_q    <= '0;
     end else if (issue_valid) begin
       for (int unsigned p = 0; p < CarPixels; p++) begin
-        op_bary_j_q[p]   <= item_q.b[p][near_j];
-        op_bary_k_q[p]   <= item_q.b[p][near_k];
+        op_bary_j_q[p]   <= bary_j[p];
+        op_bary_k_q[p]   <= bary_k[p];
         op_fallback_q[p] <= item_q.inv_s[p][CarFpW-2 -: ExpW] == '0;
         op_scale_q[p]    <= slot_rdata.deriv_quad ? CarFpOne : item_q.inv_s[p];
       end
@@ -209,8 +218,8 @@ module car_lod
       op_gy_q <= {set_sel.gy_v, set_sel.gy_u};
       op_quad_q <= slot_rdata.deriv_quad;
       op_set_q <= issue_set;
-      op_shift_q[0] <= ShiftW'(set_sel.tex.w) + (slot_rdata.deriv_quad ? '0 : ShiftW'(SubpixShift));
-      op_shift_q[1] <= ShiftW'(set_sel.tex.h) + (slot_rdata.deriv_quad ? '0 : ShiftW'(SubpixShift));
+      op_shift_q[0] <= ShiftW'(set_sel.tex.w) + shift_extra;
+      op_shift_q[1] <= ShiftW'(set_sel.tex.h) + shift_extra;
     end
   end
 

@@ -2,7 +2,7 @@
 module car_lod_level
   import car_pkg::*;
 #(
-  parameter int unsigned ShiftW = 5
+  parameter int unsigned ShiftW = 9
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -20,7 +20,7 @@ module car_lod_level
   localparam int unsigned Derivs = 4;  // dudx, dudy, dvdx, dvdy
   localparam int unsigned ExpW = 8;
   localparam int unsigned ManW = 23;
-  localparam int unsigned WideExpW = ExpW + 3;  // signed, biased exponent after the shift
+  localparam int unsigned WideExpW = ExpW + 4;  // signed, biased exponent after the shift
   localparam int unsigned IndexW = 8;
   localparam int unsigned Log2FracW = 12;
   localparam int unsigned LodFracW = 8;
@@ -31,6 +31,7 @@ module car_lod_level
   localparam int signed ExpBias = 127;
 
   `CAR_ASSERT_INIT(round_shift_a, RoundShift >= 1 && RoundShift + CarLodW <= Log2W)
+  `CAR_ASSERT_INIT(shift_width_a, ShiftW + 2 < WideExpW)
 
   typedef logic signed [WideExpW-1:0] wide_exp_t;
 

@@ -7,6 +7,9 @@ module car_lod_tb;
   localparam real         LodTol      = 1.0 / 32.0;
   localparam real         LodPassRate = 0.99;
   localparam real         LodFracUnit = 256.0;
+  localparam int unsigned HugeTris    = 24;
+  localparam int          DerivTopLog2 = 120;  // largest analytic operand after the offset
+  localparam int          DerivLowLog2 = -90;  // smallest nonzero constant after a random extra
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -117,6 +120,7 @@ module car_lod_tb;
     bit         msaa4x;
     int         tag;           // 0 random, 1 floor 2^8, 2 floor 2^16
     int         range;
+    int         deriv_exp;
     // derived
     longint     alpha[3];
     longint     beta[3];
@@ -130,7 +134,7 @@ module car_lod_tb;
   typedef struct {
     int   set;
     int   tag;
-    bit   known_issue;
+    bit   huge;
     bit   quad_mode;
     int   tri_id;
     int   item_cycle;
@@ -167,8 +171,10 @@ module car_lod_tb;
   int fallbacks_sent;
   int nuv_seen[3];
   int lod_max_seen;
-  int known_checked;
-  int known_within;
+  int huge_checked;
+  int huge_within;
+  int deriv_exp_max;
+  int deriv_exp_nonzero;
 
   function automatic void derive(ref tri_t t);
     real prods[3];
@@ -221,6 +227,7 @@ module car_lod_tb;
   endfunction
 
   // Slot constants as setup computes them, in double and rounded once to FP32
+  // G and Q are stored times 2^-deriv_exp, which the triangle carries.
   function automatic car_lod_slot_t make_slot(tri_t t);
     car_lod_slot_t slot;
     int  n;
@@ -228,18 +235,21 @@ module car_lod_tb;
     int  k;
     real qx;
     real qy;
+    real scale;
     n = t.near;
     j = (n + 1) % 3;
     k = (n + 2) % 3;
     slot = '0;
+    scale = pow2(-t.deriv_exp);
     qx = 0.0;
     qy = 0.0;
     for (int i = 0; i < 3; i++) begin
       qx += t.wprod[i] * real'(t.alpha[i]);
       qy += t.wprod[i] * real'(t.beta[i]);
     end
-    slot.qx = to_f32(qx);
-    slot.qy = to_f32(qy);
+    slot.qx = to_f32(qx * scale);
+    slot.qy = to_f32(qy * scale);
+    slot.deriv_exp = CarDerivExpW'(t.deriv_exp);
     slot.near = 2'(n);
     slot.deriv_quad = t.quad_mode;
     slot.nuv = 2'(t.nuv);
@@ -264,10 +274,10 @@ module car_lod_tb;
       slot.set[s].du_k = to_f32(t.u[s][k] - t.u[s][n]);
       slot.set[s].dv_j = to_f32(t.v[s][j] - t.v[s][n]);
       slot.set[s].dv_k = to_f32(t.v[s][k] - t.v[s][n]);
-      slot.set[s].gx_u = to_f32(gxu);
-      slot.set[s].gy_u = to_f32(gyu);
-      slot.set[s].gx_v = to_f32(gxv);
-      slot.set[s].gy_v = to_f32(gyv);
+      slot.set[s].gx_u = to_f32(gxu * scale);
+      slot.set[s].gy_u = to_f32(gyu * scale);
+      slot.set[s].gx_v = to_f32(gxv * scale);
+      slot.set[s].gy_v = to_f32(gyv * scale);
       slot.set[s].tex.w = 4'(t.tex_w[s]);
       slot.set[s].tex.h = 4'(t.tex_h[s]);
     end
@@ -511,7 +521,7 @@ module car_lod_tb;
       end
       x.set = s;
       x.tag = t.tag;
-      x.known_issue = t.range == 3 && !t.quad_mode;
+      x.huge = t.range == 3 && !t.quad_mode;
       x.quad_mode = t.quad_mode;
       x.tri_id = tri_index;
       x.item_cycle = cycle_count;
@@ -678,14 +688,9 @@ module car_lod_tb;
       if (user.lod[p] == CarLodMax) lod_max_seen++;
       diff = abs_r(lod - x.lod_ref[p]);
       inside_tol = diff <= LodTol;
-      if (x.known_issue) begin
-        known_checked++;
-        if (inside_tol) known_within++;
-        else begin
-          $display("LOD miss, known issue: tri %0d analytic set %0d pixel %0d: %0.5f, reference %0.5f",
-                   x.tri_id, x.set, p, lod, x.lod_ref[p]);
-        end
-        continue;
+      if (x.huge) begin
+        huge_checked++;
+        if (inside_tol) huge_within++;
       end
       lod_checked[x.quad_mode]++;
       if (inside_tol) lod_within[x.quad_mode]++;
@@ -700,12 +705,85 @@ module car_lod_tb;
     end
   endtask
 
+  // DERIVATIVE OFFSET
+  function automatic int log2_ceil(real x);
+    int e;
+    e = 0;
+    while (pow2(e) < x) e++;
+    while (pow2(e - 1) >= x) e--;
+    return e;
+  endfunction
+
+  function automatic int log2_floor(real x);
+    return (pow2(log2_ceil(x)) > x) ? log2_ceil(x) - 1 : log2_ceil(x);
+  endfunction
+
+  // The smallest offset that keeps G, Q and delta Q at covered pixels below 2^DerivTopLog2, plus a
+  // random extra half the time that leaves every nonzero constant above 2^DerivLowLog2.
+  function automatic int choose_deriv_exp(tri_t t);
+    real q_abs;
+    real top;
+    real low;
+    int  base;
+    int  room;
+    q_abs = 0.0;
+    top   = 0.0;
+    low   = -1.0;
+    for (int axis = 0; axis < 2; axis++) begin
+      real q_sum;
+      real q_signed;
+      q_sum    = 0.0;
+      q_signed = 0.0;
+      for (int i = 0; i < 3; i++) begin
+        real edge_coef;
+        edge_coef = real'((axis == 0) ? t.alpha[i] : t.beta[i]);
+        q_sum    += abs_r(t.wprod[i] * edge_coef);
+        q_signed += t.wprod[i] * edge_coef;
+      end
+      if (q_sum > q_abs) q_abs = q_sum;
+      if (q_signed != 0.0 && (low < 0.0 || abs_r(q_signed) < low)) low = abs_r(q_signed);
+    end
+    top = q_abs;
+    for (int s = 0; s < 2; s++) begin
+      for (int coord = 0; coord < 2; coord++) begin
+        real c[3];
+        real spread;
+        c = (coord == 0) ? t.u[s] : t.v[s];
+        spread = 0.0;
+        for (int i = 0; i < 3; i++) begin
+          if (abs_r(c[i] - c[t.near]) > spread) spread = abs_r(c[i] - c[t.near]);
+        end
+        if (2.0 * spread * q_abs > top) top = 2.0 * spread * q_abs;
+        for (int axis = 0; axis < 2; axis++) begin
+          real g_sum;
+          real g_signed;
+          g_sum    = 0.0;
+          g_signed = 0.0;
+          for (int i = 0; i < 3; i++) begin
+            real term;
+            term = t.wprod[i] * real'((axis == 0) ? t.alpha[i] : t.beta[i]) * (c[i] - c[t.near]);
+            g_sum    += abs_r(term);
+            g_signed += term;
+          end
+          if (g_sum > top) top = g_sum;
+          if (g_signed != 0.0 && (low < 0.0 || abs_r(g_signed) < low)) low = abs_r(g_signed);
+        end
+      end
+    end
+    base = log2_ceil(top) - DerivTopLog2;
+    if (base < 0) base = 0;
+    room = (low > 0.0) ? log2_floor(low) - DerivLowLog2 - base : 0;
+    if (room > 60) room = 60;
+    if (room > 0 && ($urandom % 2) == 0) base += urange(1, room);
+    return base;
+  endfunction
+
   // TRIANGLE GENERATION
   function automatic real random_w(real base, real log2_ratio, real position);
     return round32(base * $exp(position * log2_ratio * $ln(2.0)));
   endfunction
 
-  task automatic make_random_triangle(int force_range);
+  task automatic make_random_triangle(int force_range, int force_quad);
     tri_t t;
     int   radius;
     int   center_x;
@@ -738,8 +816,8 @@ module car_lod_tb;
     t.w[order[1]] = random_w(base, real'(ratio_log2), 1.0);
     t.w[order[2]] = random_w(base, real'(ratio_log2), urand());
 
-    // Coordinate range: 0 ordinary, 1 large, 2 tiny, 3 huge (past the range of the FP32 slot
-    // gradients in analytic mode)
+    // Coordinate range: 0 ordinary, 1 large, 2 tiny, 3 huge (magnitudes from 2^64 to 2^120,
+    // where G and Q need a nonzero deriv_exp)
     pick = int'($urandom % 32);
     t.range = (pick == 0) ? 1 : (pick == 1) ? 2 : (pick == 2) ? 3 : 0;
     if (force_range >= 0) t.range = force_range;
@@ -752,7 +830,7 @@ module car_lod_tb;
       offset_v = (($urandom % 4) == 0) ? real'(urange(-64, 64)) : 0.0;
       scale = (t.range == 1) ? pow2(urange(30, 56)) :
               (t.range == 2) ? pow2(urange(-100, -60)) :
-              (t.range == 3) ? pow2(urange(70, 122)) : 1.0;
+              (t.range == 3) ? pow2(urange(64, 113)) : 1.0;
       for (int i = 0; i < 3; i++) begin
         t.u[s][i] = round32(scale * (offset_u + 8.0 * (urand() - 0.5)));
         t.v[s][i] = round32(scale * (offset_v + 8.0 * (urand() - 0.5)));
@@ -761,10 +839,11 @@ module car_lod_tb;
       t.tex_h[s] = huge ? urange(0, 15) : urange(0, 12);
     end
     t.nuv = urange(0, 2);
-    t.quad_mode = (force_range >= 0) ? 1'b1 : 1'($urandom);
+    t.quad_mode = (force_quad >= 0) ? 1'(force_quad) : 1'($urandom);
     t.msaa4x = 1'($urandom);
     t.tag = 0;
     derive(t);
+    t.deriv_exp = choose_deriv_exp(t);
     tris.push_back(t);
   endtask
 
@@ -796,6 +875,7 @@ module car_lod_tb;
     t.tag = (ratio_log2 == 8) ? 1 : 2;
     t.range = 0;
     derive(t);
+    t.deriv_exp = choose_deriv_exp(t);
     tris.push_back(t);
   endtask
 
@@ -835,9 +915,23 @@ module car_lod_tb;
       make_floor(8, 1'b1);
       make_floor(16, 1'b1);
     end
-    // One huge quad-mode triangle, so the saturated level is always seen
-    make_random_triangle(3);
-    for (int i = 0; i < random_tris; i++) make_random_triangle(-1);
+    // Huge coordinates in analytic mode, and a huge quad-mode triangle with the largest texture,
+    // so that the saturated level is always seen
+    for (int i = 0; i < HugeTris; i++) make_random_triangle(3, 0);
+    make_random_triangle(3, 1);
+    for (int s = 0; s < 2; s++) begin
+      tris[$].tex_w[s] = 15;
+      tris[$].tex_h[s] = 15;
+      tris[$].u[s] = '{pow2(119), -pow2(119), 0.0};
+      tris[$].v[s] = '{0.0, pow2(119), -pow2(119)};
+    end
+    tris[$].nuv = 2;
+    tris[$].deriv_exp = choose_deriv_exp(tris[$]);
+    for (int i = 0; i < random_tris; i++) make_random_triangle(-1, -1);
+    foreach (tris[i]) begin
+      if (tris[i].deriv_exp > deriv_exp_max) deriv_exp_max = tris[i].deriv_exp;
+      if (tris[i].deriv_exp != 0) deriv_exp_nonzero++;
+    end
 
     for (int i = 0; i < tris.size(); i++) begin
       bit force_end;
@@ -882,12 +976,14 @@ module car_lod_tb;
                floor_within[f], floor_checked[f], rate);
       if (floor_checked[f] == 0 || rate < LodPassRate) failed = 1'b1;
     end
-    // Known issue: with |u| or |v| above about 2^64 the slot gradients G and Q*u leave the FP32
-    // range, so analytic levels saturate. Reported, and not counted against the 99% target.
-    $display("KNOWN ISSUE analytic LOD with huge coordinates: %0d of %0d within 1/32",
-             known_within, known_checked);
+    rate = (huge_checked == 0) ? 0.0 : real'(huge_within) / real'(huge_checked);
+    $display("analytic LOD with |u| or |v| from 2^64 to 2^120 within 1/32: %0d of %0d (%0.4f)",
+             huge_within, huge_checked, rate);
+    if (huge_checked == 0 || rate < LodPassRate) failed = 1'b1;
+    $display("deriv_exp nonzero in %0d of %0d triangles, largest %0d", deriv_exp_nonzero,
+             tris.size(), deriv_exp_max);
     if (nuv_seen[0] == 0 || nuv_seen[1] == 0 || nuv_seen[2] == 0 || ends_sent == 0 ||
-        tokens_sent == 0 || min_checked == 0 || lod_max_seen == 0) begin
+        tokens_sent == 0 || min_checked == 0 || lod_max_seen == 0 || deriv_exp_nonzero == 0) begin
       $error("a stimulus class was never sent");
       errors++;
     end

@@ -3,9 +3,9 @@ Arithmetic
 
 The arithmetic of the block is built from four shared FP32 pipelines (``car_fp_mul``,
 ``car_fp_add``, ``car_int2fp`` and ``car_recip``) and from the per-pixel datapath of
-``car_bary``. Every pipeline accepts one operation a cycle, advances only while ``en_i`` is high
-and carries no valid bits. Its latency is set in ``car_pkg`` and each module checks the value
-it was built for at elaboration.
+``car_bary``. Every pipeline accepts one operation a cycle and carries a valid bit beside it.
+Its latency is set in ``car_pkg`` and each module checks the value it was built for at
+elaboration.
 
 FP32 pipelines
 --------------
@@ -51,21 +51,44 @@ before has formed, together with their overflow and underflow flags, so the roun
 is the only carry chain in it. Every operand of a block is registered before the first wide
 product or compare that it drives.
 
-Reset
------
+Valid bit and reset
+-------------------
 
-Every register of ``car_fp_mul`` and ``car_fp_add`` resets to a fixed value, and those values
-make the blocks put out +0.0 (``0x00000000``) while the pipeline fills. From reset until the
-enabled rising edge that moves the first operand into the output register, the output is +0.0
-whatever operands are applied and however ``en_i`` toggles. The operands taken on the first
-enabled edge after reset appear after ``CarFmulLat`` or ``CarFaddLat`` enabled edges. A consumer
-that counts its own latency can therefore read a known value in the fill slots.
+.. list-table::
+   :header-rows: 1
 
-``make unit UNIT=fp_extra`` checks this over 40 resets, with operands and ``en_i`` driven from
-the first cycle after the release and during reset itself. The operands are negative integers
-and -0, so a wrong sign shows in both the fill and the results. The results that follow the fill
-are compared with an exact model, because every sum and product of those operands is an integer
-below 2^24.
+   * - port
+     - direction
+     - meaning
+   * - ``valid_i``
+     - in
+     - the operands on ``a_i`` and ``b_i`` (``x_i`` for the reciprocal) form an item
+   * - ``valid_o``
+     - out
+     - ``valid_i`` delayed by the block's latency; the result port holds that item's result
+   * - result (``p_o``, ``s_o``, ``f_o``, ``r_o``)
+     - out
+     - undefined while ``valid_o`` is low (X in a four-state simulation)
+
+Only the valid chain is reset. The data registers have no reset, and a stage loads only when
+the item entering it is valid, so an idle pipeline does not toggle and synthesis can gate the
+clocks of each stage. The pipelines cannot be held: an item leaves exactly the latency after it
+entered, whatever follows it.
+
+The assertions on results are qualified by the stage's valid bit. They also require that the
+item's operands were known when it entered. A caller that ties ``valid_i`` high sends undefined
+operands while its own pipeline fills after reset, and its result is then undefined too.
+
+``make unit UNIT=fp_extra`` resets the adder and multiplier 40 times in the middle of traffic,
+with operands and ``valid_i`` driven during reset and from the first cycle after the release.
+No item sent before a reset may come out, ``valid_o`` must follow ``valid_i`` by exactly the
+latency, and each result must match an exact model. The operands are negative integers and -0,
+so a wrong sign shows, and every sum and product of them is an integer below 2^24.
+
+Until ``car_setup_weight`` carries valid bits it uses ``car_fp_mul_hold``, ``car_fp_add_hold``,
+``car_int2fp_hold`` and ``car_recip_hold``. These are the earlier versions of the four blocks
+under new names, with ``en_i``, reset data registers and no valid bit, because that unit holds
+its whole pipeline, shared FP32 units included, while its output is stalled.
 
 Reciprocal
 ----------
@@ -190,7 +213,8 @@ Verification
        screen-space fallback
      - 0 errors, worst barycentric error 1.6e-7, worst depth error 1.6e-7 of max \|z_i\|
 
-All three also run under Verilator (``make vunit``). The bounds in the bary testbench are the
+Each also checks that ``valid_o`` follows ``valid_i`` by exactly the latency and that every
+operand sent comes out. All three also run under Verilator (``make vunit``). The bounds in the bary testbench are the
 specification's.
 
 The pipelines compute the same bits as the versions with ``CarFmulLat`` = 3, ``CarFaddLat`` = 4,

@@ -102,43 +102,47 @@ module car_bary_pixel
     car_int2fp #(
         .InW(CarAhatW)
     ) u_ahat_fp (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (ahat[i]),
-        .f_o   (ahat_fp[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (ahat[i]),
+        .valid_o(),
+        .f_o    (ahat_fp[i])
     );
 
     car_int2fp #(
         .InW(CarEdgeW)
     ) u_edge_fp (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (edge_value[i]),
-        .f_o   (edge_fp[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (edge_value[i]),
+        .valid_o(),
+        .f_o    (edge_fp[i])
     );
   end
 
   car_int2fp #(
       .InW(CarAsumW)
   ) u_sum_fp (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (weight_sum),
-      .f_o   (sum_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (weight_sum),
+      .valid_o(),
+      .f_o    (sum_fp)
   );
 
   // RECIPROCAL OF THE SUM
   car_fp_t inv_sum;
 
   car_recip u_recip (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .x_i   (sum_fp),
-      .r_o   (inv_sum)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .x_i    (sum_fp),
+      .valid_o(),
+      .r_o    (inv_sum)
   );
 
   // PERSPECTIVE-CORRECT BARYCENTRICS
@@ -157,12 +161,13 @@ module car_bary_pixel
 
   for (genvar i = 0; i < 3; i++) begin : gen_persp
     car_fp_mul u_mul (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (ahat_fp_late[i]),
-        .b_i   (inv_sum),
-        .p_o   (persp[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (ahat_fp_late[i]),
+        .b_i    (inv_sum),
+        .valid_o(),
+        .p_o    (persp[i])
     );
   end
 
@@ -182,12 +187,13 @@ module car_bary_pixel
 
   for (genvar i = 0; i < 3; i++) begin : gen_screen
     car_fp_mul u_mul (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (edge_fp[i]),
-        .b_i   (inv_area2_late),
-        .p_o   (screen[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (edge_fp[i]),
+        .b_i    (inv_area2_late),
+        .valid_o(),
+        .p_o    (screen[i])
     );
   end
 
@@ -214,21 +220,23 @@ module car_bary_pixel
   );
 
   car_fp_mul u_depth_mul1 (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (screen[1]),
-      .b_i   (depth_terms_late[1]),
-      .p_o   (depth_one)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (screen[1]),
+      .b_i    (depth_terms_late[1]),
+      .valid_o(),
+      .p_o    (depth_one)
   );
 
   car_fp_mul u_depth_mul2 (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (screen[2]),
-      .b_i   (depth_terms_late[2]),
-      .p_o   (depth_two)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (screen[2]),
+      .b_i    (depth_terms_late[2]),
+      .valid_o(),
+      .p_o    (depth_two)
   );
 
   car_bary_delay #(
@@ -242,12 +250,13 @@ module car_bary_pixel
   );
 
   car_fp_add u_depth_add1 (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (z0_late),
-      .b_i   (depth_one),
-      .s_o   (depth_partial)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (z0_late),
+      .b_i    (depth_one),
+      .valid_o(),
+      .s_o    (depth_partial)
   );
 
   car_bary_delay #(
@@ -261,12 +270,13 @@ module car_bary_pixel
   );
 
   car_fp_add u_depth_add2 (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (depth_partial),
-      .b_i   (depth_two_late),
-      .s_o   (depth)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (depth_partial),
+      .b_i    (depth_two_late),
+      .valid_o(),
+      .s_o    (depth)
   );
 
   // ALIGN AND SELECT

@@ -4,9 +4,10 @@ module car_fp_add
 (
     input  logic    clk_i,
     input  logic    rst_ni,
-    input  logic    en_i,
+    input  logic    valid_i,
     input  car_fp_t a_i,
     input  car_fp_t b_i,
+    output logic    valid_o,
     output car_fp_t s_o
 );
 
@@ -49,6 +50,17 @@ module car_fp_add
     return count;
   endfunction
 
+  // VALID
+  logic [Stages-1:0] valid_q;  // bit k: stage k + 1 holds an item
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
+
   // STAGE 1: COMPARE MAGNITUDES
   logic a_sign, b_sign;
   logic [ExpW-1:0] a_exp, b_exp;
@@ -88,18 +100,8 @@ module car_fp_add
 
   assign inf_sign_d = a_inf ? a_sign : b_sign;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q1    <= ClassNormal;
-      sign_q1     <= 1'b0;
-      sub_q1      <= 1'b0;
-      both_neg_q1 <= 1'b0;
-      swap_q      <= 1'b0;
-      a_mag_q     <= '0;
-      b_mag_q     <= '0;
-      diff_ab_q   <= '0;
-      diff_ba_q   <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
       class_q1    <= class_d;
       sign_q1     <= (class_d == ClassInf) ? inf_sign_d : ((b_mag > a_mag) ? b_sign : a_sign);
       sub_q1      <= a_sign ^ b_sign;
@@ -118,9 +120,9 @@ module car_fp_add
   logic [ ExpW-1:0] diff;
   logic [ ManW-1:0] small_man;
   logic [WideW-1:0] wide;
-  logic [ ExtW-1:0] aligned_d, aligned_q;
-  logic [ ExtW-1:0] big_ext_q;
-  logic [ ExpW-1:0] exp_q2, exp_q3;
+  logic [ExtW-1:0] aligned_d, aligned_q;
+  logic [ExtW-1:0] big_ext_q;
+  logic [ExpW-1:0] exp_q2, exp_q3;
 
   assign big_mag   = swap_q ? b_mag_q : a_mag_q;
   assign small_mag = swap_q ? a_mag_q : b_mag_q;
@@ -136,16 +138,8 @@ module car_fp_add
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q2    <= ClassNormal;
-      sign_q2     <= 1'b0;
-      sub_q2      <= 1'b0;
-      both_neg_q2 <= 1'b0;
-      exp_q2      <= '0;
-      big_ext_q   <= '0;
-      aligned_q   <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
       class_q2    <= class_q1;
       sign_q2     <= sign_q1;
       sub_q2      <= sub_q1;
@@ -159,24 +153,18 @@ module car_fp_add
   // STAGE 3: ADD
   // The upper half is formed for both carries of the lower half and selected.
   logic [SumW-1:0] addend;
-  logic [ LowW:0] low_sum;
+  logic [  LowW:0] low_sum;
   logic [HighW-1:0] high_sum, high_sum_inc;
   logic [SumW-1:0] sum_d, sum_q;
 
-  assign addend       = sub_q2 ? ~{1'b0, aligned_q} : {1'b0, aligned_q};
-  assign low_sum      = {1'b0, big_ext_q[LowW-1:0]} + {1'b0, addend[LowW-1:0]} + (LowW + 1)'(sub_q2);
-  assign high_sum     = {1'b0, big_ext_q[ExtW-1:LowW]} + addend[SumW-1:LowW];
+  assign addend = sub_q2 ? ~{1'b0, aligned_q} : {1'b0, aligned_q};
+  assign low_sum = {1'b0, big_ext_q[LowW-1:0]} + {1'b0, addend[LowW-1:0]} + (LowW + 1)'(sub_q2);
+  assign high_sum = {1'b0, big_ext_q[ExtW-1:LowW]} + addend[SumW-1:LowW];
   assign high_sum_inc = {1'b0, big_ext_q[ExtW-1:LowW]} + addend[SumW-1:LowW] + 1'b1;
-  assign sum_d        = {low_sum[LowW] ? high_sum_inc : high_sum, low_sum[LowW-1:0]};
+  assign sum_d = {low_sum[LowW] ? high_sum_inc : high_sum, low_sum[LowW-1:0]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q3    <= ClassNormal;
-      sign_q3     <= 1'b0;
-      both_neg_q3 <= 1'b0;
-      exp_q3      <= '0;
-      sum_q       <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
       class_q3    <= class_q2;
       sign_q3     <= sign_q2;
       both_neg_q3 <= both_neg_q2;
@@ -189,18 +177,18 @@ module car_fp_add
   // A left shift by more than one only follows a near cancellation, where the aligned operand
   // had no sticky bits, so the shift is exact. The exponent is prepared with and without the
   // rounding carry.
-  logic        [    LzW-1:0] shift;
-  logic        [   ExtW-1:0] norm;
-  logic        [   ManW-1:0] man_d, man_q;
-  logic                      guard_d, guard_q;
-  logic                      sticky_d, sticky_q;
-  logic                      zero_d, zero_q;
+  logic [ LzW-1:0] shift;
+  logic [ExtW-1:0] norm;
+  logic [ManW-1:0] man_d, man_q;
+  logic guard_d, guard_q;
+  logic sticky_d, sticky_q;
+  logic zero_d, zero_q;
   logic signed [ExpSumW-1:0] exp_norm;
-  logic signed [ExpSumW-1:0] exp_plus[2];
-  logic        [        1:0] overflow_d, overflow_q;
-  logic        [        1:0] underflow_d, underflow_q;
-  logic        [   ExpW-1:0] field_d   [2];
-  logic        [   ExpW-1:0] field_q   [2];
+  logic signed [ExpSumW-1:0] exp_plus [2];
+  logic [1:0] overflow_d, overflow_q;
+  logic [1:0] underflow_d, underflow_q;
+  logic [ExpW-1:0] field_d[2];
+  logic [ExpW-1:0] field_q[2];
 
   assign shift = lead_zeros(sum_q[ExtW-1:0]);
   assign norm  = sum_q[ExtW-1:0] << shift;
@@ -230,21 +218,8 @@ module car_fp_add
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q4    <= ClassNormal;
-      sign_q4     <= 1'b0;
-      both_neg_q4 <= 1'b0;
-      man_q       <= '0;
-      guard_q     <= 1'b0;
-      sticky_q    <= 1'b0;
-      zero_q      <= 1'b1;
-      overflow_q  <= '0;
-      underflow_q <= '0;
-      for (int k = 0; k < 2; k++) begin
-        field_q[k] <= '0;
-      end
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
       class_q4    <= class_q3;
       sign_q4     <= sign_q3;
       both_neg_q4 <= both_neg_q3;
@@ -287,17 +262,29 @@ module car_fp_add
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_q <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
       s_q <= s_d;
     end
   end
 
-  assign s_o = s_q;
+  assign valid_o = valid_q[Stages-1];
+  assign s_o     = s_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarFaddLat == Stages)
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+
+`ifndef SYNTHESIS
+  // Results are checked only for items whose operands were known. A caller that ties valid_i
+  // high sends undefined operands while its own pipeline fills after reset.
+  logic [Stages-1:0] known_q;
+
+  always_ff @(posedge clk_i) begin
+    known_q <= {known_q[Stages-2:0], !$isunknown({a_i, b_i})};
+  end
+
+  `CAR_ASSERT(sum_known_a, valid_o && known_q[Stages-1] |-> !$isunknown(s_o))
+`endif
 
 endmodule

@@ -4,9 +4,10 @@ module car_fp_mul
 (
     input  logic    clk_i,
     input  logic    rst_ni,
-    input  logic    en_i,
+    input  logic    valid_i,
     input  car_fp_t a_i,
     input  car_fp_t b_i,
+    output logic    valid_o,
     output car_fp_t p_o
 );
 
@@ -34,6 +35,17 @@ module car_fp_mul
     ClassInf    = 2'd2,
     ClassNan    = 2'd3
   } class_e;
+
+  // VALID
+  logic [Stages-1:0] valid_q;  // bit k: stage k + 1 holds an item
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
 
   // UNPACK
   logic a_sign, b_sign;
@@ -75,14 +87,8 @@ module car_fp_mul
 
   assign exp_d = ExpSumW'(signed'({2'b00, a_exp})) + ExpSumW'(signed'({2'b00, b_exp})) - Bias;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q1 <= ClassZero;
-      sign_q1  <= 1'b0;
-      exp_q1   <= '0;
-      a_man_q  <= '0;
-      b_man_q  <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
       class_q1 <= class_d;
       sign_q1  <= a_sign ^ b_sign;
       exp_q1   <= exp_d;
@@ -106,17 +112,8 @@ module car_fp_mul
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q2 <= ClassZero;
-      sign_q2  <= 1'b0;
-      exp_q2   <= '0;
-      for (int i = 0; i < Bytes; i++) begin
-        for (int j = 0; j < Bytes; j++) begin
-          part_q[i][j] <= '0;
-        end
-      end
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
       class_q2 <= class_q1;
       sign_q2  <= sign_q1;
       exp_q2   <= exp_q1;
@@ -127,11 +124,11 @@ module car_fp_mul
   // STAGE 3: ROWS, LOWER HALF
   // Products 16 bits apart in weight do not overlap, so the nine products form five rows. The
   // lower half passes its carry of up to four to the upper half.
-  logic [ProdW-1:0] row[Rows];
+  logic [ProdW-1:0] row         [Rows];
   logic [HalfW+2:0] low_sum;
   logic [HalfW-1:0] low_q;
   logic [      2:0] low_carry_q;
-  logic [HalfW-1:0] row_high_q[Rows];
+  logic [HalfW-1:0] row_high_q  [Rows];
 
   assign row[0] = {part_q[2][2], part_q[1][1], part_q[0][0]};
   assign row[1] = ProdW'({part_q[1][2], part_q[0][1]}) << ByteW;
@@ -146,17 +143,8 @@ module car_fp_mul
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q3    <= ClassZero;
-      sign_q3     <= 1'b0;
-      exp_q3      <= '0;
-      low_q       <= '0;
-      low_carry_q <= '0;
-      for (int k = 0; k < Rows; k++) begin
-        row_high_q[k] <= '0;
-      end
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
       class_q3    <= class_q2;
       sign_q3     <= sign_q2;
       exp_q3      <= exp_q2;
@@ -173,11 +161,11 @@ module car_fp_mul
   logic        [  HalfW-1:0] high_sum;
   logic        [   SumW-1:0] upper_q;
   logic                      sticky_q4;
-  logic signed [ExpSumW-1:0] exp_plus   [3];
-  logic        [        2:0] overflow_d, overflow_q;
-  logic        [        2:0] underflow_d, underflow_q;
-  logic        [   ExpW-1:0] field_d    [3];
-  logic        [   ExpW-1:0] field_q    [3];
+  logic signed [ExpSumW-1:0] exp_plus  [3];
+  logic [2:0] overflow_d, overflow_q;
+  logic [2:0] underflow_d, underflow_q;
+  logic [ExpW-1:0] field_d[3];
+  logic [ExpW-1:0] field_q[3];
 
   always_comb begin
     high_sum = HalfW'(low_carry_q);
@@ -195,18 +183,8 @@ module car_fp_mul
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_q4    <= ClassZero;
-      sign_q4     <= 1'b0;
-      upper_q     <= '0;
-      sticky_q4   <= 1'b0;
-      overflow_q  <= '0;
-      underflow_q <= '0;
-      for (int k = 0; k < 3; k++) begin
-        field_q[k] <= '0;
-      end
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
       class_q4    <= class_q3;
       sign_q4     <= sign_q3;
       upper_q     <= {high_sum, low_q[HalfW-1:StickyW]};
@@ -242,10 +220,10 @@ module car_fp_mul
   assign sticky_high = sticky_q4 | (|upper_q[SumW-2-ManW:0]);
   assign sticky_low  = sticky_q4 | (|upper_q[SumW-3-ManW:0]);
 
-  assign round_high = {1'b0, man_high} + (ManW + 1)'(guard_high && (sticky_high || man_high[0]));
-  assign round_low  = {1'b0, man_low} + (ManW + 1)'(guard_low && (sticky_low || man_low[0]));
-  assign man_round  = top ? round_high : round_low;
-  assign exp_step   = 2'(top) + 2'(man_round[ManW]);
+  assign round_high  = {1'b0, man_high} + (ManW + 1)'(guard_high && (sticky_high || man_high[0]));
+  assign round_low   = {1'b0, man_low} + (ManW + 1)'(guard_low && (sticky_low || man_low[0]));
+  assign man_round   = top ? round_high : round_low;
+  assign exp_step    = 2'(top) + 2'(man_round[ManW]);
 
   always_comb begin
     unique case (class_q4)
@@ -265,18 +243,31 @@ module car_fp_mul
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_q <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
       p_q <= p_d;
     end
   end
 
-  assign p_o = p_q;
+  assign valid_o = valid_q[Stages-1];
+  assign p_o     = p_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarFmulLat == Stages)
-  `CAR_ASSERT(exp_step_in_range_a, (class_q4 != ClassNormal) || (exp_step != 2'd3))
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+
+`ifndef SYNTHESIS
+  // Results are checked only for items whose operands were known. A caller that ties valid_i
+  // high sends undefined operands while its own pipeline fills after reset.
+  logic [Stages-1:0] known_q;
+
+  always_ff @(posedge clk_i) begin
+    known_q <= {known_q[Stages-2:0], !$isunknown({a_i, b_i})};
+  end
+
+  `CAR_ASSERT(exp_step_in_range_a,
+              valid_q[3] && known_q[3] && (class_q4 == ClassNormal) |-> exp_step != 2'd3)
+  `CAR_ASSERT(product_known_a, valid_o && known_q[Stages-1] |-> !$isunknown(p_o))
+`endif
 
 endmodule

@@ -6,8 +6,9 @@ module car_int2fp
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    input  logic                  en_i,
+    input  logic                  valid_i,
     input  logic signed [InW-1:0] a_i,
+    output logic                  valid_o,
     output car_fp_t               f_o
 );
 
@@ -23,6 +24,17 @@ module car_int2fp
   localparam int unsigned Segments = (InW + SegW - 1) / SegW;
   localparam int unsigned SegPadW = Segments * SegW;
   localparam int unsigned Stages = 4;
+
+  // VALID
+  logic [Stages-1:0] valid_q;  // bit k: stage k + 1 holds an item
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
 
   // STAGE 1: MAGNITUDE
   // The negation adds one to the inverted input. Each segment is incremented on its own and
@@ -54,11 +66,8 @@ module car_int2fp
     assign unused_pad = ^incremented[SegPadW-1:InW];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sign_q1 <= 1'b0;
-      mag_q1  <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
       sign_q1 <= a_i[InW-1];
       mag_q1  <= mag_d;
     end
@@ -76,12 +85,8 @@ module car_int2fp
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sign_q2       <= 1'b0;
-      mag_q2        <= '0;
-      lead_zeros_q2 <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
       sign_q2       <= sign_q1;
       mag_q2        <= mag_q1;
       lead_zeros_q2 <= lead_zeros_d;
@@ -101,15 +106,8 @@ module car_int2fp
   assign sticky_d = |norm[PadW-2-ManW:0];
   assign zero_d   = (mag_q2 == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sign_q3       <= 1'b0;
-      lead_zeros_q3 <= '0;
-      man_q         <= '0;
-      guard_q       <= 1'b0;
-      sticky_q      <= 1'b0;
-      zero_q        <= 1'b1;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
       sign_q3       <= sign_q2;
       lead_zeros_q3 <= lead_zeros_q2;
       man_q         <= man_d;
@@ -128,18 +126,30 @@ module car_int2fp
   assign exp_round = ExpW'(Bias + InW - 1) - ExpW'(lead_zeros_q3) + ExpW'(man_round[ManW]);
   assign f_d       = zero_q ? CarFpZero : {sign_q3, exp_round, man_round[FracW-1:0]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f_q <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
       f_q <= f_d;
     end
   end
 
-  assign f_o = f_q;
+  assign valid_o = valid_q[Stages-1];
+  assign f_o     = f_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarI2fLat == Stages)
   `CAR_ASSERT_INIT(width_fits_exponent_a, (InW >= 2) && (InW <= 128))
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+
+`ifndef SYNTHESIS
+  // Results are checked only for items whose operands were known. A caller that ties valid_i
+  // high sends undefined operands while its own pipeline fills after reset.
+  logic [Stages-1:0] known_q;
+
+  always_ff @(posedge clk_i) begin
+    known_q <= {known_q[Stages-2:0], !$isunknown(a_i)};
+  end
+
+  `CAR_ASSERT(result_known_a, valid_o && known_q[Stages-1] |-> !$isunknown(f_o))
+`endif
 
 endmodule

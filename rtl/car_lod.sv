@@ -293,40 +293,44 @@ module car_lod
 
       // B_J DU_J + B_K DU_K
       car_fp_mul u_term_j (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (op_bary_j_q[p]),
-        .b_i   (op_delta_j_q[c]),
-        .p_o   (term_j[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (op_bary_j_q[p]),
+        .b_i    (op_delta_j_q[c]),
+        .valid_o(),
+        .p_o    (term_j[c][p])
       );
 
       car_fp_mul u_term_k (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (op_bary_k_q[p]),
-        .b_i   (op_delta_k_q[c]),
-        .p_o   (term_k[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (op_bary_k_q[p]),
+        .b_i    (op_delta_k_q[c]),
+        .valid_o(),
+        .p_o    (term_k[c][p])
       );
 
       car_fp_add u_delta (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (term_j[c][p]),
-        .b_i   (term_k[c][p]),
-        .s_o   (delta[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (term_j[c][p]),
+        .b_i    (term_k[c][p]),
+        .valid_o(),
+        .s_o    (delta[c][p])
       );
 
       // COORDINATE
       car_fp_add u_coord (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (anchor_du[c]),
-        .b_i   (delta[c][p]),
-        .s_o   (coord[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (anchor_du[c]),
+        .b_i    (delta[c][p]),
+        .valid_o(),
+        .s_o    (coord[c][p])
       );
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,21 +343,23 @@ module car_lod
 
       // DELTA TIMES Q
       car_fp_mul u_slope_x (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (delta[c][p]),
-        .b_i   (qx_du),
-        .p_o   (slope_x[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (delta[c][p]),
+        .b_i    (qx_du),
+        .valid_o(),
+        .p_o    (slope_x[c][p])
       );
 
       car_fp_mul u_slope_y (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (delta[c][p]),
-        .b_i   (qy_du),
-        .p_o   (slope_y[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (delta[c][p]),
+        .b_i    (qy_du),
+        .valid_o(),
+        .p_o    (slope_y[c][p])
       );
 
       car_lod_delay #(
@@ -394,40 +400,44 @@ module car_lod
       end
 
       car_fp_add u_sum_x (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (diff_x_a_q[c][p]),
-        .b_i   (diff_x_b_q[c][p]),
-        .s_o   (sum_x[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (diff_x_a_q[c][p]),
+        .b_i    (diff_x_b_q[c][p]),
+        .valid_o(),
+        .s_o    (sum_x[c][p])
       );
 
       car_fp_add u_sum_y (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (diff_y_a_q[c][p]),
-        .b_i   (diff_y_b_q[c][p]),
-        .s_o   (sum_y[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (diff_y_a_q[c][p]),
+        .b_i    (diff_y_b_q[c][p]),
+        .valid_o(),
+        .s_o    (sum_y[c][p])
       );
 
       // TIMES 1/S, OR ONE IN QUAD MODE
       car_fp_mul u_deriv_x (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (sum_x[c][p]),
-        .b_i   (scale_sum[p]),
-        .p_o   (deriv_x[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (sum_x[c][p]),
+        .b_i    (scale_sum[p]),
+        .valid_o(),
+        .p_o    (deriv_x[c][p])
       );
 
       car_fp_mul u_deriv_y (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (sum_y[c][p]),
-        .b_i   (scale_sum[p]),
-        .p_o   (deriv_y[c][p])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(1'b1),
+        .a_i    (sum_y[c][p]),
+        .b_i    (scale_sum[p]),
+        .valid_o(),
+        .p_o    (deriv_y[c][p])
       );
     end
   end

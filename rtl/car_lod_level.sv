@@ -117,12 +117,13 @@ module car_lod_level
 
   for (genvar i = 0; i < Derivs; i++) begin : gen_square
     car_fp_mul u_square (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (norm_q[i]),
-      .b_i   (norm_q[i]),
-      .p_o   (square[i])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    (norm_q[i]),
+      .b_i    (norm_q[i]),
+      .valid_o(),
+      .p_o    (square[i])
     );
   end
 
@@ -131,21 +132,23 @@ module car_lod_level
   car_fp_t length_y;
 
   car_fp_add u_length_x (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .a_i   (square[0]),
-    .b_i   (square[2]),
-    .s_o   (length_x)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(1'b1),
+    .a_i    (square[0]),
+    .b_i    (square[2]),
+    .valid_o(),
+    .s_o    (length_x)
   );
 
   car_fp_add u_length_y (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .en_i  (1'b1),
-    .a_i   (square[1]),
-    .b_i   (square[3]),
-    .s_o   (length_y)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(1'b1),
+    .a_i    (square[1]),
+    .b_i    (square[3]),
+    .valid_o(),
+    .s_o    (length_y)
   );
 
   wide_exp_t exp_top_late;

@@ -4,8 +4,9 @@ module car_recip
 (
     input  logic    clk_i,
     input  logic    rst_ni,
-    input  logic    en_i,
+    input  logic    valid_i,
     input  car_fp_t x_i,
+    output logic    valid_o,
     output car_fp_t r_o
 );
 
@@ -44,6 +45,17 @@ module car_recip
     logic signed [FieldW-1:0] field;  // result exponent before the rounding carry
   } side_t;
 
+  // VALID
+  logic [Stages-1:0] valid_q;  // bit k: stage k + 1 holds an item
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
+
   // SIDE PIPELINE
   side_t side_d;
   side_t side_q [Stages-1];
@@ -60,14 +72,12 @@ module car_recip
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Stages - 1; i++) begin
-        side_q[i] <= '{kind: ClassZero, sign: 1'b0, field: '0};
-      end
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
       side_q[0] <= side_d;
-      for (int i = 1; i < Stages - 1; i++) begin
+    end
+    for (int i = 1; i < Stages - 1; i++) begin
+      if (valid_q[i-1]) begin
         side_q[i] <= side_q[i-1];
       end
     end
@@ -87,7 +97,7 @@ module car_recip
   // Only the low 28 bits of M Y0 are formed, because M Y0 is within 2^-8 of one and stage 3
   // keeps bits 27:12 of its negation.
   logic [PartW-1:0] seed_low_q2;  // M[11:0] Y0
-  logic [ E0W-1:0] seed_high_q2;  // M[23:12] Y0, low bits
+  logic [E0W-1:0] seed_high_q2;  // M[23:12] Y0, low bits
   logic [ManW-1:0] man_q2;
   logic [SeedW-1:0] seed_q2;
 
@@ -146,74 +156,64 @@ module car_recip
   // STAGE 10: Y2 = Y1 + Y1 E1
   logic [Y2W-1:0] y2_q10;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      man_q1        <= '0;
-      seed_q1       <= '0;
-      seed_low_q2   <= '0;
-      seed_high_q2  <= '0;
-      man_q2        <= '0;
-      seed_q2       <= '0;
-      error0_q3     <= '0;
-      man_q3        <= '0;
-      seed_q3       <= '0;
-      step0_low_q4  <= '0;
-      step0_high_q4 <= '0;
-      man_q4        <= '0;
-      seed_q4       <= '0;
-      y1_q5         <= '0;
-      man_q5        <= '0;
-      low_low_q6    <= '0;
-      low_high_q6   <= '0;
-      high_low_q6   <= '0;
-      high_high_q6  <= '0;
-      y1_q6         <= '0;
-      error1_q7     <= '0;
-      y1_q7         <= '0;
-      step1_low_q8  <= '0;
-      step1_high_q8 <= '0;
-      y1_q8         <= '0;
-      step1_q9      <= '0;
-      y1_q9         <= '0;
-      y2_q10        <= '0;
-    end else if (en_i) begin
-      man_q1        <= {1'b1, x_i[FracW-1:0]};
-      seed_q1       <= seed;
+  // STAGE REGISTERS
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      man_q1  <= {1'b1, x_i[FracW-1:0]};
+      seed_q1 <= seed;
+    end
 
-      seed_low_q2   <= man_q1[PieceW-1:0] * seed_q1;
-      seed_high_q2  <= E0W'(man_q1[ManW-1:PieceW] * seed_q1);
-      man_q2        <= man_q1;
-      seed_q2       <= seed_q1;
+    if (valid_q[0]) begin
+      seed_low_q2  <= man_q1[PieceW-1:0] * seed_q1;
+      seed_high_q2 <= E0W'(man_q1[ManW-1:PieceW] * seed_q1);
+      man_q2       <= man_q1;
+      seed_q2      <= seed_q1;
+    end
 
-      error0_q3     <= ErrTopW'(error0 >> PieceW);
-      man_q3        <= man_q2;
-      seed_q3       <= seed_q2;
+    if (valid_q[1]) begin
+      error0_q3 <= ErrTopW'(error0 >> PieceW);
+      man_q3    <= man_q2;
+      seed_q3   <= seed_q2;
+    end
 
+    if (valid_q[2]) begin
       step0_low_q4  <= seed_q3 * error0_q3[ByteW-1:0];
       step0_high_q4 <= $signed({1'b0, seed_q3}) * $signed(error0_q3[ErrTopW-1:ByteW]);
       man_q4        <= man_q3;
       seed_q4       <= seed_q3;
+    end
 
-      y1_q5         <= Y1tW'(y1 >> 4);
-      man_q5        <= man_q4;
+    if (valid_q[3]) begin
+      y1_q5  <= Y1tW'(y1 >> 4);
+      man_q5 <= man_q4;
+    end
 
-      low_low_q6    <= man_q5[PieceW-1:0] * y1_q5[PieceW-1:0];
-      low_high_q6   <= (ErrW - PieceW)'(man_q5[PieceW-1:0] * y1_q5[2*PieceW-1:PieceW]);
-      high_low_q6   <= (ErrW - PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[PieceW-1:0]);
-      high_high_q6  <= (ErrW - 2 * PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[2*PieceW-1:PieceW]);
-      y1_q6         <= y1_q5;
+    if (valid_q[4]) begin
+      low_low_q6   <= man_q5[PieceW-1:0] * y1_q5[PieceW-1:0];
+      low_high_q6  <= (ErrW - PieceW)'(man_q5[PieceW-1:0] * y1_q5[2*PieceW-1:PieceW]);
+      high_low_q6  <= (ErrW - PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[PieceW-1:0]);
+      high_high_q6 <= (ErrW - 2 * PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[2*PieceW-1:PieceW]);
+      y1_q6        <= y1_q5;
+    end
 
-      error1_q7     <= ErrTopW'(error1_upper >> (ErrW - PieceW - ErrTopW));
-      y1_q7         <= y1_q6;
+    if (valid_q[5]) begin
+      error1_q7 <= ErrTopW'(error1_upper >> (ErrW - PieceW - ErrTopW));
+      y1_q7     <= y1_q6;
+    end
 
+    if (valid_q[6]) begin
       step1_low_q8  <= y1_q7[Y1tW-1-:Y1hW] * error1_q7[ByteW-1:0];
       step1_high_q8 <= $signed({1'b0, y1_q7[Y1tW-1-:Y1hW]}) * $signed(error1_q7[ErrTopW-1:ByteW]);
       y1_q8         <= y1_q7;
+    end
 
-      step1_q9      <= Step1W'(step1_high_q8) + Step1W'(step1_low_q8 >> ByteW);
-      y1_q9         <= y1_q8;
+    if (valid_q[7]) begin
+      step1_q9 <= Step1W'(step1_high_q8) + Step1W'(step1_low_q8 >> ByteW);
+      y1_q9    <= y1_q8;
+    end
 
-      y2_q10        <= Y2W'((Y2W'(y1_q9) << 6) + Y2W'(step1_q9 >>> ByteW));
+    if (valid_q[8]) begin
+      y2_q10 <= Y2W'((Y2W'(y1_q9) << 6) + Y2W'(step1_q9 >>> ByteW));
     end
   end
 
@@ -249,19 +249,34 @@ module car_recip
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_q <= '0;
-    end else if (en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[Stages-2]) begin
       r_q <= r_d;
     end
   end
 
-  assign r_o = r_q;
+  assign valid_o = valid_q[Stages-1];
+  assign r_o     = r_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(latency_matches_package_a, CarRecipLat == Stages)
-  `CAR_ASSERT(estimate_in_range_a,
-              (side.kind != ClassNormal) || (y2_q10[Y2W-1] == 1'b0 && y2_q10[Y2W-2] == 1'b1))
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+
+`ifndef SYNTHESIS
+  // Results are checked only for items whose operands were known. A caller that ties valid_i
+  // high sends undefined operands while its own pipeline fills after reset.
+  logic [Stages-1:0] known_q;
+
+  always_ff @(posedge clk_i) begin
+    known_q <= {known_q[Stages-2:0], !$isunknown(x_i)};
+  end
+
+  logic estimate_check;
+
+  assign estimate_check = valid_q[Stages-2] && known_q[Stages-2] && (side.kind == ClassNormal);
+
+  `CAR_ASSERT(estimate_in_range_a, estimate_check |-> y2_q10[Y2W-1-:2] == 2'b01)
+  `CAR_ASSERT(result_known_a, valid_o && known_q[Stages-1] |-> !$isunknown(r_o))
+`endif
 
 endmodule

@@ -258,7 +258,7 @@ module car_setup_weight
   car_fp_t walpha_fp;
   car_fp_t wbeta_fp;
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarWabW)
   ) u_walpha_i2f (
       .clk_i (clk_i),
@@ -268,7 +268,7 @@ module car_setup_weight
       .f_o   (walpha_fp)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarWabW)
   ) u_wbeta_i2f (
       .clk_i (clk_i),
@@ -346,7 +346,7 @@ module car_setup_weight
       .s_o  (qy_int)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CswWSumW)
   ) u_qx_i2f (
       .clk_i (clk_i),
@@ -356,7 +356,7 @@ module car_setup_weight
       .f_o   (qx_fp)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CswWSumW)
   ) u_qy_i2f (
       .clk_i (clk_i),
@@ -373,7 +373,7 @@ module car_setup_weight
 
   assign area2_in = prim[0] ? rec_q[0].item.area2 : '0;
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarEdgeW)
   ) u_area2_i2f (
       .clk_i (clk_i),
@@ -383,7 +383,7 @@ module car_setup_weight
       .f_o   (area2_fp)
   );
 
-  car_recip u_recip (
+  car_recip_hold u_recip (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (en),
@@ -453,7 +453,7 @@ module car_setup_weight
 
     assign b_neg = {~sub_b_q[u][FpSignBit], sub_b_q[u][FpSignBit-1:0]};
 
-    car_fp_add u_add (
+    car_fp_add_hold u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
@@ -526,7 +526,7 @@ module car_setup_weight
   end
 
   for (genvar l = 0; l < CswLodLanes; l++) begin : g_lane
-    car_fp_mul u_mul_j (
+    car_fp_mul_hold u_mul_j (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
@@ -535,7 +535,7 @@ module car_setup_weight
         .p_o   (lane_pj[l])
     );
 
-    car_fp_mul u_mul_k (
+    car_fp_mul_hold u_mul_k (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),
@@ -544,7 +544,7 @@ module car_setup_weight
         .p_o   (lane_pk[l])
     );
 
-    car_fp_add u_add (
+    car_fp_add_hold u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (en),

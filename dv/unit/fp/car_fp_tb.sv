@@ -13,38 +13,42 @@ module car_fp_tb;
 
   logic    clk;
   logic    rst_n;
-  logic    en;
+  logic    valid;
+  logic    mul_valid, add_valid, conv_valid;
   car_fp_t mul_a, mul_b, mul_p;
   car_fp_t add_a, add_b, add_s;
   int_t    conv_a;
   car_fp_t conv_f;
 
   car_fp_mul u_mul (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .a_i   (mul_a),
-    .b_i   (mul_b),
-    .p_o   (mul_p)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .a_i    (mul_a),
+    .b_i    (mul_b),
+    .valid_o(mul_valid),
+    .p_o    (mul_p)
   );
 
   car_fp_add u_add (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .a_i   (add_a),
-    .b_i   (add_b),
-    .s_o   (add_s)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .a_i    (add_a),
+    .b_i    (add_b),
+    .valid_o(add_valid),
+    .s_o    (add_s)
   );
 
   car_int2fp #(
     .InW(IntW)
   ) u_conv (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .a_i   (conv_a),
-    .f_o   (conv_f)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .a_i    (conv_a),
+    .valid_o(conv_valid),
+    .f_o    (conv_f)
   );
 
   initial clk = 1'b0;
@@ -216,28 +220,38 @@ module car_fp_tb;
     add_a  <= aa;
     add_b  <= ab;
     conv_a <= ca;
-    en     <= enable;
+    valid  <= enable;
   endtask
 
-  // Inputs sampled on an enabled edge go into the expectation queues, and the output is
-  // compared once a queue holds more than the unit latency.
+  // Inputs sampled with valid go into the expectation queues, and each output taken with its
+  // valid is compared with the head of its queue.
+  bit [15:0] valid_history;  // valid at the last 16 rising edges, newest in bit 0
+
   always @(posedge clk) begin
-    if (rst_n && en) begin
+    valid_history <= rst_n ? {valid_history[14:0], valid} : '0;
+    if (rst_n && valid) begin
       mul_expect.push_back(mul_model(mul_a, mul_b));
       add_expect.push_back(add_model(add_a, add_b));
       conv_input.push_back(conv_a);
     end
   end
 
-  // An output is compared only on the falling edge after an enabled rising edge.
-  bit en_seen;
-  always @(posedge clk) en_seen <= rst_n && en;
+  // Each valid output must come exactly the unit latency after its input.
+  task automatic check_valid(string name, logic got, int unsigned latency);
+    if (got !== valid_history[latency-1]) begin
+      errors++;
+      if (errors < 20) $display("%s valid_o: got %b want %b", name, got, valid_history[latency-1]);
+    end
+  endtask
 
   always @(negedge clk) begin
     car_fp_t want;
     int_t    value;
     string   why;
-    if (rst_n && (mul_expect.size() > CarFmulLat - 1) && en_seen) begin
+    check_valid("MUL", mul_valid, CarFmulLat);
+    check_valid("ADD", add_valid, CarFaddLat);
+    check_valid("I2F", conv_valid, CarI2fLat);
+    if (mul_valid === 1'b1) begin
       want = mul_expect.pop_front();
       checks++;
       mul_ops++;
@@ -246,7 +260,7 @@ module car_fp_tb;
         if (errors < 20) $display("MUL mismatch: got %h want %h", mul_p, want);
       end
     end
-    if (rst_n && (add_expect.size() > CarFaddLat - 1) && en_seen) begin
+    if (add_valid === 1'b1) begin
       want = add_expect.pop_front();
       checks++;
       add_ops++;
@@ -255,7 +269,7 @@ module car_fp_tb;
         if (errors < 20) $display("ADD mismatch: got %h want %h", add_s, want);
       end
     end
-    if (rst_n && (conv_input.size() > CarI2fLat - 1) && en_seen) begin
+    if (conv_valid === 1'b1) begin
       value = conv_input.pop_front();
       checks++;
       conv_ops++;
@@ -287,7 +301,7 @@ module car_fp_tb;
       random_count = RandomOps;
     end
     rst_n  = 1'b0;
-    en     = 1'b0;
+    valid  = 1'b0;
     mul_a  = '0;
     mul_b  = '0;
     add_a  = '0;
@@ -304,7 +318,7 @@ module car_fp_tb;
       end
     end
 
-    // Random operands, with idle cycles in which the pipelines hold
+    // Random operands, with idle cycles
     for (int unsigned n = 0; n < random_count; n++) begin
       car_fp_t a, b, c;
       a = random_fp();
@@ -317,8 +331,13 @@ module car_fp_tb;
     end
 
     drive('0, '0, '0, '0, '0, 1'b1);
-    repeat (8) drive('0, '0, '0, '0, '0, 1'b1);
+    repeat (8) drive('0, '0, '0, '0, '0, 1'b0);
     repeat (2) @(negedge clk);
+    if ((mul_expect.size() != 0) || (add_expect.size() != 0) || (conv_input.size() != 0)) begin
+      errors++;
+      $display("results missing: %0d multiplies, %0d adds, %0d conversions", mul_expect.size(),
+               add_expect.size(), conv_input.size());
+    end
 
     $display("fp: %0d multiplies, %0d adds, %0d conversions checked, %0d errors", mul_ops,
              add_ops, conv_ops, errors);

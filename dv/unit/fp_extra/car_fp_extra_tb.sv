@@ -1,4 +1,4 @@
-// Fill of the FP32 adder and multiplier after a reset, with operands from the first cycle.
+// Reset of the FP32 adder and multiplier in the middle of traffic, with operands from the first cycle.
 module car_fp_extra_tb;
   import car_pkg::*;
 
@@ -16,28 +16,32 @@ module car_fp_extra_tb;
   always #5 clk = ~clk;
 
   // DUT
-  logic    en;
+  logic    valid;
+  logic    sum_valid;
+  logic    product_valid;
   car_fp_t a;
   car_fp_t b;
   car_fp_t sum;
   car_fp_t product;
 
   car_fp_add u_add (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .a_i   (a),
-    .b_i   (b),
-    .s_o   (sum)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .a_i    (a),
+    .b_i    (b),
+    .valid_o(sum_valid),
+    .s_o    (sum)
   );
 
   car_fp_mul u_mul (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .a_i   (a),
-    .b_i   (b),
-    .p_o   (product)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .a_i    (a),
+    .b_i    (b),
+    .valid_o(product_valid),
+    .p_o    (product)
   );
 
   // REFERENCE MODEL
@@ -78,7 +82,8 @@ module car_fp_extra_tb;
   int unsigned fill_checks = 0;
   int unsigned result_checks = 0;
   int unsigned cycles = 0;
-  int unsigned edges;  // enabled rising edges since the reset was released
+  int unsigned edges;  // rising edges since the reset was released
+  bit          sent[$];  // valid at each of those edges
   car_fp_t     add_expect[$];
   car_fp_t     mul_expect[$];
 
@@ -87,29 +92,37 @@ module car_fp_extra_tb;
     if (cycles > Watchdog) $fatal(1, "watchdog: %0d cycles", cycles);
   end
 
-  task automatic expect_fp(string name, car_fp_t got, car_fp_t want, string when);
+  task automatic expect_fp(string name, car_fp_t got, car_fp_t want);
     if (got !== want) begin
       errors++;
-      if (errors <= 20) $display("%s %s: got %h want %h", name, when, got, want);
+      if (errors <= 20) $display("%s: got %h want %h", name, got, want);
     end
   endtask
 
-  // Called on a falling edge, when the outputs show the state after `edges` enabled edges
+  // No item sent before the reset may come out, and each item sent after it comes out exactly
+  // the latency later.
+  task automatic check_unit(string name, logic got_valid, car_fp_t got, int unsigned latency,
+                            ref car_fp_t expect_queue[$]);
+    bit want_valid;
+    want_valid = rst_n && (edges >= latency) && sent[edges-latency];
+    if (got_valid !== want_valid) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("%s valid_o after %0d edges: got %b want %b", name, edges, got_valid, want_valid);
+      end
+    end else if (!want_valid) begin
+      fill_checks++;
+    end
+    if ((got_valid === 1'b1) && want_valid) begin
+      expect_fp(name, got, expect_queue.pop_front());
+      result_checks++;
+    end
+  endtask
+
+  // Called on a falling edge, when the outputs show the state after `edges` rising edges
   task automatic check_outputs();
-    if (!rst_n || (edges < CarFaddLat)) begin
-      expect_fp("add", sum, CarFpZero, $sformatf("fill after %0d edges", edges));
-      fill_checks++;
-    end else begin
-      expect_fp("add", sum, add_expect[edges-CarFaddLat], "result");
-      result_checks++;
-    end
-    if (!rst_n || (edges < CarFmulLat)) begin
-      expect_fp("mul", product, CarFpZero, $sformatf("fill after %0d edges", edges));
-      fill_checks++;
-    end else begin
-      expect_fp("mul", product, mul_expect[edges-CarFmulLat], "result");
-      result_checks++;
-    end
+    check_unit("add", sum_valid, sum, CarFaddLat, add_expect);
+    check_unit("mul", product_valid, product, CarFmulLat, mul_expect);
   endtask
 
   // STIMULUS
@@ -125,20 +138,19 @@ module car_fp_extra_tb;
   endtask
 
   initial begin
-    en = 1'b0;
-    a  = '0;
-    b  = '0;
+    valid = 1'b0;
+    a     = '0;
+    b     = '0;
     for (int unsigned trial = 0; trial < Resets; trial++) begin
-      // Reset in the middle of traffic, which must not leak into the fill
+      // Reset in the middle of traffic, which must not leak into the outputs
       rst_n = 1'b0;
       edges = 0;
-      add_expect.delete();
-      mul_expect.delete();
+      sent.delete();
       repeat (2) begin
         @(negedge clk);
         check_outputs();
         drive_random();
-        en = $urandom % 2;
+        valid = $urandom % 2;
       end
       add_expect.delete();
       mul_expect.delete();
@@ -148,10 +160,11 @@ module car_fp_extra_tb;
       rst_n = 1'b1;
       for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
         check_outputs();
-        en = (trial < Resets / 2) ? 1'b1 : ($urandom % 3 != 0);
-        if (en) drive_random();
+        valid = (trial < Resets / 2) ? 1'b1 : ($urandom % 3 != 0);
+        if (valid) drive_random();
         @(posedge clk);
-        if (en) edges++;
+        sent.push_back(valid);
+        edges++;
         @(negedge clk);
       end
     end

@@ -11,16 +11,18 @@ module car_recip_tb;
 
   logic    clk;
   logic    rst_n;
-  logic    en;
+  logic    valid;
+  logic    r_valid;
   car_fp_t x;
   car_fp_t r;
 
   car_recip u_recip (
-    .clk_i (clk),
-    .rst_ni(rst_n),
-    .en_i  (en),
-    .x_i   (x),
-    .r_o   (r)
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(valid),
+    .x_i    (x),
+    .valid_o(r_valid),
+    .r_o    (r)
   );
 
   initial clk = 1'b0;
@@ -74,17 +76,22 @@ module car_recip_tb;
 
   // PIPELINE SCOREBOARD
   car_fp_t operands[$];
-  bit      en_seen;
+  bit      [CarRecipLat-1:0] valid_history;  // valid at the last rising edges, newest in bit 0
 
   always @(posedge clk) begin
-    en_seen <= rst_n && en;
-    if (rst_n && en) operands.push_back(x);
+    valid_history <= rst_n ? {valid_history[CarRecipLat-2:0], valid} : '0;
+    if (rst_n && valid) operands.push_back(x);
   end
 
+  // Each valid output must come exactly the latency after its operand.
   always @(negedge clk) begin
     car_fp_t operand;
     string   why;
-    if (rst_n && en_seen && (operands.size() >= CarRecipLat)) begin
+    if (r_valid !== valid_history[CarRecipLat-1]) begin
+      errors++;
+      if (errors < 20) $display("valid_o: got %b want %b", r_valid, valid_history[CarRecipLat-1]);
+    end
+    if (r_valid === 1'b1) begin
       operand = operands.pop_front();
       checks++;
       why = check(operand, r);
@@ -97,8 +104,8 @@ module car_recip_tb;
 
   task automatic drive(car_fp_t operand, bit enable);
     @(negedge clk);
-    x  <= operand;
-    en <= enable;
+    x     <= operand;
+    valid <= enable;
   endtask
 
   // WATCHDOG
@@ -128,7 +135,7 @@ module car_recip_tb;
     sweep_count = MantissaCount / stride;
     watchdog    = 2 * (longint'(sweep_count) + RandomOps + Segments * SegmentOps) + 10000;
     rst_n = 1'b0;
-    en    = 1'b0;
+    valid = 1'b0;
     x     = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -158,8 +165,13 @@ module car_recip_tb;
       drive({1'b0, SweepExponent[7:0], m[22:0]}, 1'b1);
     end
 
-    repeat (CarRecipLat + 2) drive('0, 1'b1);
+    drive('0, 1'b1);
+    repeat (CarRecipLat + 2) drive('0, 1'b0);
     repeat (2) @(negedge clk);
+    if (operands.size() != 0) begin
+      errors++;
+      $display("%0d results missing", operands.size());
+    end
 
     $display("recip: %0d results checked, sweep stride %0d, worst %f ulp, %0d not nearest, %0d errors",
              checks, stride, worst_ulp, not_nearest, errors);

@@ -1,0 +1,282 @@
+// FP32 multiplier that holds its whole pipeline while en_i is low, for the stalling setup pipeline.
+module car_fp_mul_hold
+  import car_pkg::*;
+(
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    en_i,
+    input  car_fp_t a_i,
+    input  car_fp_t b_i,
+    output car_fp_t p_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned FracW = 23;
+  localparam int unsigned ManW = FracW + 1;
+  localparam int unsigned ByteW = 8;  // mantissas split into three bytes
+  localparam int unsigned Bytes = ManW / ByteW;
+  localparam int unsigned PartW = 2 * ByteW;  // one partial product
+  localparam int unsigned Rows = 5;
+  localparam int unsigned ProdW = 2 * ManW;
+  localparam int unsigned HalfW = ProdW / 2;  // the rows are added in two halves
+  localparam int unsigned SumW = 32;  // product bits 47:16
+  localparam int unsigned StickyW = ProdW - SumW;
+  localparam int unsigned ExpSumW = ExpW + 2;  // signed, holds the unbiased sum
+  localparam int unsigned Stages = 5;
+  localparam logic signed [ExpSumW-1:0] Bias = 10'sd127;
+  localparam logic signed [ExpSumW-1:0] ExpInf = 10'sd255;
+
+  typedef enum logic [1:0] {
+    ClassNormal = 2'd0,
+    ClassZero   = 2'd1,
+    ClassInf    = 2'd2,
+    ClassNan    = 2'd3
+  } class_e;
+
+  // UNPACK
+  logic a_sign, b_sign;
+  logic [ExpW-1:0] a_exp, b_exp;
+  logic [FracW-1:0] a_frac, b_frac;
+  logic a_zero, b_zero, a_inf, b_inf, a_nan, b_nan;
+  logic [ManW-1:0] a_man, b_man;
+
+  assign {a_sign, a_exp, a_frac} = a_i;
+  assign {b_sign, b_exp, b_frac} = b_i;
+
+  assign a_zero = (a_exp == '0);
+  assign b_zero = (b_exp == '0);
+  assign a_inf = (a_exp == '1) && (a_frac == '0);
+  assign b_inf = (b_exp == '1) && (b_frac == '0);
+  assign a_nan = (a_exp == '1) && (a_frac != '0);
+  assign b_nan = (b_exp == '1) && (b_frac != '0);
+  assign a_man = {1'b1, a_frac};
+  assign b_man = {1'b1, b_frac};
+
+  // STAGE 1: UNPACK
+  // The operands are registered before the products, so an input drives one flop.
+  class_e class_d, class_q1;
+  logic sign_q1;
+  logic signed [ExpSumW-1:0] exp_d, exp_q1;
+  logic [ManW-1:0] a_man_q, b_man_q;
+
+  always_comb begin
+    if (a_nan || b_nan || (a_zero && b_inf) || (a_inf && b_zero)) begin
+      class_d = ClassNan;
+    end else if (a_inf || b_inf) begin
+      class_d = ClassInf;
+    end else if (a_zero || b_zero) begin
+      class_d = ClassZero;
+    end else begin
+      class_d = ClassNormal;
+    end
+  end
+
+  assign exp_d = ExpSumW'(signed'({2'b00, a_exp})) + ExpSumW'(signed'({2'b00, b_exp})) - Bias;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q1 <= ClassZero;
+      sign_q1  <= 1'b0;
+      exp_q1   <= '0;
+      a_man_q  <= '0;
+      b_man_q  <= '0;
+    end else if (en_i) begin
+      class_q1 <= class_d;
+      sign_q1  <= a_sign ^ b_sign;
+      exp_q1   <= exp_d;
+      a_man_q  <= a_man;
+      b_man_q  <= b_man;
+    end
+  end
+
+  // STAGE 2: PARTIAL PRODUCTS
+  class_e class_q2, class_q3, class_q4;
+  logic sign_q2, sign_q3, sign_q4;
+  logic signed [ExpSumW-1:0] exp_q2, exp_q3;
+  logic [PartW-1:0] part_d[Bytes][Bytes];  // byte i of a times byte j of b
+  logic [PartW-1:0] part_q[Bytes][Bytes];
+
+  always_comb begin
+    for (int i = 0; i < Bytes; i++) begin
+      for (int j = 0; j < Bytes; j++) begin
+        part_d[i][j] = a_man_q[ByteW*i+:ByteW] * b_man_q[ByteW*j+:ByteW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q2 <= ClassZero;
+      sign_q2  <= 1'b0;
+      exp_q2   <= '0;
+      for (int i = 0; i < Bytes; i++) begin
+        for (int j = 0; j < Bytes; j++) begin
+          part_q[i][j] <= '0;
+        end
+      end
+    end else if (en_i) begin
+      class_q2 <= class_q1;
+      sign_q2  <= sign_q1;
+      exp_q2   <= exp_q1;
+      part_q   <= part_d;
+    end
+  end
+
+  // STAGE 3: ROWS, LOWER HALF
+  // Products 16 bits apart in weight do not overlap, so the nine products form five rows. The
+  // lower half passes its carry of up to four to the upper half.
+  logic [ProdW-1:0] row[Rows];
+  logic [HalfW+2:0] low_sum;
+  logic [HalfW-1:0] low_q;
+  logic [      2:0] low_carry_q;
+  logic [HalfW-1:0] row_high_q[Rows];
+
+  assign row[0] = {part_q[2][2], part_q[1][1], part_q[0][0]};
+  assign row[1] = ProdW'({part_q[1][2], part_q[0][1]}) << ByteW;
+  assign row[2] = ProdW'({part_q[2][1], part_q[1][0]}) << ByteW;
+  assign row[3] = ProdW'(part_q[0][2]) << (2 * ByteW);
+  assign row[4] = ProdW'(part_q[2][0]) << (2 * ByteW);
+
+  always_comb begin
+    low_sum = '0;
+    for (int k = 0; k < Rows; k++) begin
+      low_sum = low_sum + (HalfW + 3)'(row[k][HalfW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q3    <= ClassZero;
+      sign_q3     <= 1'b0;
+      exp_q3      <= '0;
+      low_q       <= '0;
+      low_carry_q <= '0;
+      for (int k = 0; k < Rows; k++) begin
+        row_high_q[k] <= '0;
+      end
+    end else if (en_i) begin
+      class_q3    <= class_q2;
+      sign_q3     <= sign_q2;
+      exp_q3      <= exp_q2;
+      low_q       <= low_sum[HalfW-1:0];
+      low_carry_q <= low_sum[HalfW+:3];
+      for (int k = 0; k < Rows; k++) begin
+        row_high_q[k] <= row[k][ProdW-1:HalfW];
+      end
+    end
+  end
+
+  // STAGE 4: UPPER HALF
+  // The exponent is prepared for every normalize and rounding carry, so stage 5 only selects.
+  logic        [  HalfW-1:0] high_sum;
+  logic        [   SumW-1:0] upper_q;
+  logic                      sticky_q4;
+  logic signed [ExpSumW-1:0] exp_plus   [3];
+  logic        [        2:0] overflow_d, overflow_q;
+  logic        [        2:0] underflow_d, underflow_q;
+  logic        [   ExpW-1:0] field_d    [3];
+  logic        [   ExpW-1:0] field_q    [3];
+
+  always_comb begin
+    high_sum = HalfW'(low_carry_q);
+    for (int k = 0; k < Rows; k++) begin
+      high_sum = high_sum + row_high_q[k];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      exp_plus[k]    = exp_q3 + ExpSumW'(k);
+      overflow_d[k]  = exp_plus[k] >= ExpInf;
+      underflow_d[k] = exp_plus[k] <= 0;
+      field_d[k]     = exp_plus[k][ExpW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q4    <= ClassZero;
+      sign_q4     <= 1'b0;
+      upper_q     <= '0;
+      sticky_q4   <= 1'b0;
+      overflow_q  <= '0;
+      underflow_q <= '0;
+      for (int k = 0; k < 3; k++) begin
+        field_q[k] <= '0;
+      end
+    end else if (en_i) begin
+      class_q4    <= class_q3;
+      sign_q4     <= sign_q3;
+      upper_q     <= {high_sum, low_q[HalfW-1:StickyW]};
+      sticky_q4   <= |low_q[StickyW-1:0];
+      overflow_q  <= overflow_d;
+      underflow_q <= underflow_d;
+      for (int k = 0; k < 3; k++) begin
+        field_q[k] <= field_d[k];
+      end
+    end
+  end
+
+  // STAGE 5: NORMALIZE AND ROUND
+  // Both alignments are rounded side by side, so the heavily loaded top bit only selects a result.
+  logic            top;
+  logic [ManW-1:0] man_high;
+  logic [ManW-1:0] man_low;
+  logic            guard_high;
+  logic            guard_low;
+  logic            sticky_high;
+  logic            sticky_low;
+  logic [  ManW:0] round_high;
+  logic [  ManW:0] round_low;
+  logic [  ManW:0] man_round;
+  logic [     1:0] exp_step;  // normalize plus rounding carry
+  car_fp_t p_d, p_q;
+
+  assign top         = upper_q[SumW-1];
+  assign man_high    = upper_q[SumW-1-:ManW];
+  assign man_low     = upper_q[SumW-2-:ManW];
+  assign guard_high  = upper_q[SumW-1-ManW];
+  assign guard_low   = upper_q[SumW-2-ManW];
+  assign sticky_high = sticky_q4 | (|upper_q[SumW-2-ManW:0]);
+  assign sticky_low  = sticky_q4 | (|upper_q[SumW-3-ManW:0]);
+
+  assign round_high = {1'b0, man_high} + (ManW + 1)'(guard_high && (sticky_high || man_high[0]));
+  assign round_low  = {1'b0, man_low} + (ManW + 1)'(guard_low && (sticky_low || man_low[0]));
+  assign man_round  = top ? round_high : round_low;
+  assign exp_step   = 2'(top) + 2'(man_round[ManW]);
+
+  always_comb begin
+    unique case (class_q4)
+      ClassNan:  p_d = CarFpQnan;
+      ClassInf:  p_d = {sign_q4, CarFpPosInf[CarFpW-2:0]};
+      ClassZero: p_d = {sign_q4, {(CarFpW - 1) {1'b0}}};
+      default: begin
+        if (overflow_q[exp_step]) begin
+          p_d = {sign_q4, CarFpPosInf[CarFpW-2:0]};
+        end else if (underflow_q[exp_step]) begin
+          p_d = {sign_q4, {(CarFpW - 1) {1'b0}}};
+        end else begin
+          // A carry out of the rounding leaves a zero fraction.
+          p_d = {sign_q4, field_q[exp_step], man_round[FracW-1:0]};
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_q <= '0;
+    end else if (en_i) begin
+      p_q <= p_d;
+    end
+  end
+
+  assign p_o = p_q;
+
+  // ASSERTIONS
+  `CAR_ASSERT_INIT(latency_matches_package_a, CarFmulLat == Stages)
+  `CAR_ASSERT(exp_step_in_range_a, (class_q4 != ClassNormal) || (exp_step != 2'd3))
+
+endmodule

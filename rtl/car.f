@@ -40,7 +40,6 @@ car_bary_eval.sv
 car_bary_pixel.sv
 car_bary.sv
 car_lod_log2_table.sv
-car_lod_delay.sv
 car_lod_level.sv
 car_lod.sv
 car_order.sv

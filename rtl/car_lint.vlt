@@ -22,6 +22,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'item'*"
 // Carry-out bits of the three-input adder above the 92-bit sum are zero by range.
 lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"
 // The FP32 blocks' valid_o stays open where the caller's pipeline does not carry a valid bit yet.
-lint_off -rule PINCONNECTEMPTY -file "*/car_lod.sv" -match "*'valid_o'*"
-lint_off -rule PINCONNECTEMPTY -file "*/car_lod_level.sv" -match "*'valid_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*/car_bary_pixel.sv" -match "*'valid_o'*"

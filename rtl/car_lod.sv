@@ -23,6 +23,8 @@ module car_lod
   localparam int unsigned ShiftW = 9;  // texture size, subpixel scale and deriv_exp, up to 278
   localparam int unsigned Coords = 2;  // u and v
   localparam int unsigned ExpW = 8;
+  localparam int unsigned IndexW = 8;
+  localparam int unsigned Log2FracW = 12;
   localparam int unsigned SubpixShift = CarSubpixBits;
 
   // Stage times, counted from the operand registers
@@ -30,13 +32,16 @@ module car_lod
   localparam int unsigned TimeUv = TimeDu + CarFaddLat + 1;
   localparam int unsigned TimeDiff = TimeDu + CarFmulLat;
   localparam int unsigned TimeSum = TimeDiff + 1 + CarFaddLat;
-  localparam int unsigned TimeLevel = TimeSum + CarFmulLat;
-  localparam int unsigned LevelLat = CarFmulLat + CarFaddLat + 5;  // car_lod_level, input to lod_o
-  localparam int unsigned TimeLod = TimeLevel + LevelLat;
+  localparam int unsigned LevelLat = CarFmulLat + CarFaddLat + 7;  // car_lod_level, input to lod_o
+  localparam int unsigned TimeLevel = TimeSum + LevelLat;
+  // The uv beat keeps the latency that the queue sizes and throughput figures were set for. The
+  // level block finishes earlier, and its result waits in a short delay line.
+  localparam int unsigned TimeLod = 4 * CarFmulLat + 3 * CarFaddLat + 6;
 
   localparam int unsigned ManW = 23;
   localparam logic [CarFpW-1:0] FpMaxFinite = 32'h7f7f_ffff;
   localparam logic [CarFpW-1:0] FpSign = 32'h8000_0000;
+  localparam logic [ExpW-1:0] ExpOne = 8'd127;
 
   `CAR_ASSERT_INIT(slots_range_a, Slots >= 2 && Slots <= (1 << CarSlotW))
 
@@ -105,12 +110,12 @@ module car_lod
 
   // SET SEQUENCING
   // The read data holds through the gap cycle because nothing is read then.
-  logic               first_set;
-  logic               second_set_q;
-  logic               issue_valid;
-  logic               issue_set;
-  logic               free_q;
-  car_lod_set_t       set_sel;
+  logic         first_set;
+  logic         second_set_q;
+  logic         issue_valid;
+  logic         issue_set;
+  logic         free_q;
+  car_lod_set_t set_sel;
 
   assign first_set   = item_valid_q && item_q.kind == CarItemPrim && item_q.nuv != 2'd0;
   assign issue_valid = first_set || second_set_q;
@@ -154,23 +159,35 @@ module car_lod
     end
   end
 
+  // COMMON FACTOR OF THE DERIVATIVES
+  // 1/S goes to the level block as an exponent and the log2 of its mantissa. Quad mode uses one.
+  logic [CarPixels-1:0][Log2FracW-1:0] inv_s_log;
+
+  for (genvar p = 0; p < CarPixels; p++) begin : gen_inv_s_log
+    car_lod_log2_table u_inv_s_log (
+      .index_i(item_q.inv_s[p][ManW-1-:IndexW]),
+      .log2_o (inv_s_log[p])
+    );
+  end
+
   // OPERAND REGISTERS
-  logic                                op_valid_q;
-  car_fp_t [CarPixels-1:0]             op_bary_j_q;
-  car_fp_t [CarPixels-1:0]             op_bary_k_q;
-  car_fp_t [   Coords-1:0]             op_delta_j_q;
-  car_fp_t [   Coords-1:0]             op_delta_k_q;
-  car_fp_t [   Coords-1:0]             op_anchor_q;
-  car_fp_t                             op_qx_q;
-  car_fp_t                             op_qy_q;
-  car_fp_t [   Coords-1:0]             op_gx_q;
-  car_fp_t [   Coords-1:0]             op_gy_q;
-  logic                                op_quad_q;
-  logic    [CarPixels-1:0]             op_fallback_q;
-  car_fp_t [CarPixels-1:0]             op_scale_q;
-  logic    [   Coords-1:0][ShiftW-1:0] op_shift_q;
-  logic                                op_set_q;
-  logic    [   ShiftW-1:0]             shift_extra;
+  logic                                   op_valid_q;
+  car_fp_t [CarPixels-1:0]                op_bary_j_q;
+  car_fp_t [CarPixels-1:0]                op_bary_k_q;
+  car_fp_t [   Coords-1:0]                op_delta_j_q;
+  car_fp_t [   Coords-1:0]                op_delta_k_q;
+  car_fp_t [   Coords-1:0]                op_anchor_q;
+  car_fp_t                                op_qx_q;
+  car_fp_t                                op_qy_q;
+  car_fp_t [   Coords-1:0]                op_gx_q;
+  car_fp_t [   Coords-1:0]                op_gy_q;
+  logic                                   op_quad_q;
+  logic    [CarPixels-1:0]                op_fallback_q;
+  logic    [CarPixels-1:0][     ExpW-1:0] op_scale_exp_q;
+  logic    [CarPixels-1:0][Log2FracW-1:0] op_scale_log_q;
+  logic    [   Coords-1:0][   ShiftW-1:0] op_shift_q;
+  logic                                   op_set_q;
+  logic    [   ShiftW-1:0]                shift_extra;
 
   // Analytic derivatives step per subpixel and carry the 2^-deriv_exp of the slot constants.
   assign shift_extra = slot_rdata.deriv_quad ? '0 :
@@ -184,113 +201,144 @@ module car_lod
     end
   end
 
-  // The FP32 blocks check that their inputs are known from reset on, so the operands are reset
-  // and hold between sets.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_bary_j_q   <= '0;
-      op_bary_k_q   <= '0;
-      op_fallback_q <= '0;
-      op_scale_q    <= '0;
-      op_delta_j_q  <= '0;
-      op_delta_k_q  <= '0;
-      op_anchor_q   <= '0;
-      op_qx_q       <= '0;
-      op_qy_q       <= '0;
-      op_gx_q       <= '0;
-      op_gy_q       <= '0;
-      op_quad_q     <= 1'b0;
-      op_set_q      <= 1'b0;
-      op_shift_q    <= '0;
-    end else if (issue_valid) begin
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
       for (int unsigned p = 0; p < CarPixels; p++) begin
-        op_bary_j_q[p]   <= bary_j[p];
-        op_bary_k_q[p]   <= bary_k[p];
-        op_fallback_q[p] <= item_q.inv_s[p][CarFpW-2 -: ExpW] == '0;
-        op_scale_q[p]    <= slot_rdata.deriv_quad ? CarFpOne : item_q.inv_s[p];
+        op_bary_j_q[p]    <= bary_j[p];
+        op_bary_k_q[p]    <= bary_k[p];
+        op_fallback_q[p]  <= item_q.inv_s[p][CarFpW-2 -: ExpW] == '0;
+        op_scale_exp_q[p] <= slot_rdata.deriv_quad ? ExpOne : item_q.inv_s[p][CarFpW-2 -: ExpW];
+        op_scale_log_q[p] <= slot_rdata.deriv_quad ? '0 : inv_s_log[p];
       end
-      op_delta_j_q <= {set_sel.dv_j, set_sel.du_j};
-      op_delta_k_q <= {set_sel.dv_k, set_sel.du_k};
-      op_anchor_q <= {set_sel.vn, set_sel.un};
-      op_qx_q <= slot_rdata.qx;
-      op_qy_q <= slot_rdata.qy;
-      op_gx_q <= {set_sel.gx_v, set_sel.gx_u};
-      op_gy_q <= {set_sel.gy_v, set_sel.gy_u};
-      op_quad_q <= slot_rdata.deriv_quad;
-      op_set_q <= issue_set;
+      op_delta_j_q  <= {set_sel.dv_j, set_sel.du_j};
+      op_delta_k_q  <= {set_sel.dv_k, set_sel.du_k};
+      op_anchor_q   <= {set_sel.vn, set_sel.un};
+      op_qx_q       <= slot_rdata.qx;
+      op_qy_q       <= slot_rdata.qy;
+      op_gx_q       <= {set_sel.gx_v, set_sel.gx_u};
+      op_gy_q       <= {set_sel.gy_v, set_sel.gy_u};
+      op_quad_q     <= slot_rdata.deriv_quad;
+      op_set_q      <= issue_set;
       op_shift_q[0] <= ShiftW'(set_sel.tex.w) + shift_extra;
       op_shift_q[1] <= ShiftW'(set_sel.tex.h) + shift_extra;
     end
   end
 
-  // SIDE DATA DELAYS
-  car_fp_t [   Coords-1:0]             anchor_du;
-  car_fp_t                             qx_du;
-  car_fp_t                             qy_du;
-  car_fp_t [   Coords-1:0]             gx_diff;
-  car_fp_t [   Coords-1:0]             gy_diff;
-  logic                                quad_diff;
-  logic    [CarPixels-1:0]             fallback_diff;
-  car_fp_t [CarPixels-1:0]             scale_sum;
-  logic    [   Coords-1:0][ShiftW-1:0] shift_level;
+  // SIDE DATA TO THE DELTA STAGE
+  // Gradients, mode, fallback flags, 1/S and shifts, which travel on to the difference stage
+  localparam int unsigned SideW = 2 * Coords * CarFpW + 1 + CarPixels * (1 + ExpW + Log2FracW) +
+                                  Coords * ShiftW;
 
-  car_lod_delay #(
-    .Width(Coords * CarFpW + 2 * CarFpW),
-    .Depth(TimeDu)
-  ) u_delay_anchor (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   ({op_anchor_q, op_qx_q, op_qy_q}),
-    .q_o   ({anchor_du, qx_du, qy_du})
-  );
+  logic                                   du_valid;
+  car_fp_t [   Coords-1:0]                anchor_du;
+  car_fp_t                                qx_du;
+  car_fp_t                                qy_du;
+  car_fp_t [   Coords-1:0]                gx_du;
+  car_fp_t [   Coords-1:0]                gy_du;
+  logic                                   quad_du;
+  logic    [CarPixels-1:0]                fallback_du;
+  logic    [CarPixels-1:0][     ExpW-1:0] scale_exp_du;
+  logic    [CarPixels-1:0][Log2FracW-1:0] scale_log_du;
+  logic    [   Coords-1:0][   ShiftW-1:0] shift_du;
 
-  car_lod_delay #(
-    .Width(2 * Coords * CarFpW + 1 + CarPixels),
-    .Depth(TimeDiff)
-  ) u_delay_grad (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   ({op_gx_q, op_gy_q, op_quad_q, op_fallback_q}),
-    .q_o   ({gx_diff, gy_diff, quad_diff, fallback_diff})
-  );
-
-  car_lod_delay #(
-    .Width(CarPixels * CarFpW),
-    .Depth(TimeSum)
-  ) u_delay_scale (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (op_scale_q),
-    .q_o   (scale_sum)
-  );
-
-  car_lod_delay #(
-    .Width(Coords * ShiftW),
-    .Depth(TimeLevel)
-  ) u_delay_shift (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (op_shift_q),
-    .q_o   (shift_level)
+  car_delay #(
+    .Width (SideW + Coords * CarFpW + 2 * CarFpW),
+    .Cycles(TimeDu)
+  ) u_delay_du (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(op_valid_q),
+    .d_i    ({
+      op_gx_q,
+      op_gy_q,
+      op_quad_q,
+      op_fallback_q,
+      op_scale_exp_q,
+      op_scale_log_q,
+      op_shift_q,
+      op_anchor_q,
+      op_qx_q,
+      op_qy_q
+    }),
+    .valid_o(du_valid),
+    .q_o    ({
+      gx_du,
+      gy_du,
+      quad_du,
+      fallback_du,
+      scale_exp_du,
+      scale_log_du,
+      shift_du,
+      anchor_du,
+      qx_du,
+      qy_du
+    })
   );
 
   // INTERPOLATION AND DERIVATIVES
-  car_fp_t [Coords-1:0][CarPixels-1:0] term_j;
-  car_fp_t [Coords-1:0][CarPixels-1:0] term_k;
-  car_fp_t [Coords-1:0][CarPixels-1:0] delta;
-  car_fp_t [Coords-1:0][CarPixels-1:0] delta_late;
-  car_fp_t [Coords-1:0][CarPixels-1:0] coord;
-  car_fp_t [Coords-1:0][CarPixels-1:0] coord_q;
-  car_fp_t [Coords-1:0][CarPixels-1:0] slope_x;
-  car_fp_t [Coords-1:0][CarPixels-1:0] slope_y;
-  car_fp_t [Coords-1:0][CarPixels-1:0] diff_x_a_q;
-  car_fp_t [Coords-1:0][CarPixels-1:0] diff_x_b_q;
-  car_fp_t [Coords-1:0][CarPixels-1:0] diff_y_a_q;
-  car_fp_t [Coords-1:0][CarPixels-1:0] diff_y_b_q;
-  car_fp_t [Coords-1:0][CarPixels-1:0] sum_x;
-  car_fp_t [Coords-1:0][CarPixels-1:0] sum_y;
-  car_fp_t [Coords-1:0][CarPixels-1:0] deriv_x;
-  car_fp_t [Coords-1:0][CarPixels-1:0] deriv_y;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] term_j;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] term_k;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] delta;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] delta_late;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] coord;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] coord_finite;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] slope_x;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] slope_y;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] diff_x_a_q;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] diff_x_b_q;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] diff_y_a_q;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] diff_y_b_q;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] sum_x;
+  car_fp_t [   Coords-1:0][CarPixels-1:0] sum_y;
+  logic                                   diff_valid;
+  car_fp_t [   Coords-1:0]                gx_diff;
+  car_fp_t [   Coords-1:0]                gy_diff;
+  logic                                   quad_diff;
+  logic    [CarPixels-1:0]                fallback_diff;
+  logic    [CarPixels-1:0][     ExpW-1:0] scale_exp_diff;
+  logic    [CarPixels-1:0][Log2FracW-1:0] scale_log_diff;
+  logic    [   Coords-1:0][   ShiftW-1:0] shift_diff;
+  logic                                   sum_in_valid_q;
+
+  // Valid outputs of the FP32 blocks, checked against the delay lines
+  logic    [   Coords-1:0][CarPixels-1:0] term_j_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] term_k_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] delta_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] coord_fp_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] slope_x_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] slope_y_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] sum_x_valid;
+  logic    [   Coords-1:0][CarPixels-1:0] sum_y_valid;
+
+  // The delta of every pixel waits beside the slope products, for quad differences.
+  car_delay #(
+    .Width (SideW + Coords * CarPixels * CarFpW),
+    .Cycles(TimeDiff - TimeDu)
+  ) u_delay_diff (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(du_valid),
+    .d_i    ({gx_du, gy_du, quad_du, fallback_du, scale_exp_du, scale_log_du, shift_du, delta}),
+    .valid_o(diff_valid),
+    .q_o    ({
+      gx_diff,
+      gy_diff,
+      quad_diff,
+      fallback_diff,
+      scale_exp_diff,
+      scale_log_diff,
+      shift_diff,
+      delta_late
+    })
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_in_valid_q <= 1'b0;
+    end else begin
+      sum_in_valid_q <= diff_valid;
+    end
+  end
 
   for (genvar c = 0; c < Coords; c++) begin : gen_coord
     for (genvar p = 0; p < CarPixels; p++) begin : gen_pixel
@@ -304,30 +352,30 @@ module car_lod
       car_fp_mul u_term_j (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(op_valid_q),
         .a_i    (op_bary_j_q[p]),
         .b_i    (op_delta_j_q[c]),
-        .valid_o(),
+        .valid_o(term_j_valid[c][p]),
         .p_o    (term_j[c][p])
       );
 
       car_fp_mul u_term_k (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(op_valid_q),
         .a_i    (op_bary_k_q[p]),
         .b_i    (op_delta_k_q[c]),
-        .valid_o(),
+        .valid_o(term_k_valid[c][p]),
         .p_o    (term_k[c][p])
       );
 
       car_fp_add u_delta (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(term_j_valid[c][p]),
         .a_i    (term_j[c][p]),
         .b_i    (term_k[c][p]),
-        .valid_o(),
+        .valid_o(delta_valid[c][p]),
         .s_o    (delta[c][p])
       );
 
@@ -335,157 +383,172 @@ module car_lod
       car_fp_add u_coord (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(delta_valid[c][p]),
         .a_i    (anchor_du[c]),
         .b_i    (delta[c][p]),
-        .valid_o(),
+        .valid_o(coord_fp_valid[c][p]),
         .s_o    (coord[c][p])
       );
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          coord_q[c][p] <= CarFpZero;
-        end else begin
-          coord_q[c][p] <= make_finite(coord[c][p]);
-        end
-      end
+      assign coord_finite[c][p] = make_finite(coord[c][p]);
 
       // DELTA TIMES Q
       car_fp_mul u_slope_x (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(delta_valid[c][p]),
         .a_i    (delta[c][p]),
         .b_i    (qx_du),
-        .valid_o(),
+        .valid_o(slope_x_valid[c][p]),
         .p_o    (slope_x[c][p])
       );
 
       car_fp_mul u_slope_y (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(delta_valid[c][p]),
         .a_i    (delta[c][p]),
         .b_i    (qy_du),
-        .valid_o(),
+        .valid_o(slope_y_valid[c][p]),
         .p_o    (slope_y[c][p])
-      );
-
-      car_lod_delay #(
-        .Width(CarFpW),
-        .Depth(CarFmulLat)
-      ) u_delay_delta (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (delta[c][p]),
-        .q_o   (delta_late[c][p])
       );
 
       // DIFFERENCE OPERANDS
       // Analytic mode takes G - delta Q, quad mode the neighbour differences of delta. A
       // fallback pixel adds two zeros, so an overflowed product cannot turn into NaN.
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          diff_x_a_q[c][p] <= CarFpZero;
-          diff_x_b_q[c][p] <= CarFpZero;
-          diff_y_a_q[c][p] <= CarFpZero;
-          diff_y_b_q[c][p] <= CarFpZero;
-        end else if (quad_diff) begin
-          diff_x_a_q[c][p] <= delta_late[c][RowRight];
-          diff_x_b_q[c][p] <= delta_late[c][RowLeft] ^ FpSign;
-          diff_y_a_q[c][p] <= delta_late[c][ColBot];
-          diff_y_b_q[c][p] <= delta_late[c][ColTop] ^ FpSign;
-        end else if (fallback_diff[p]) begin
-          diff_x_a_q[c][p] <= CarFpZero;
-          diff_x_b_q[c][p] <= CarFpZero;
-          diff_y_a_q[c][p] <= CarFpZero;
-          diff_y_b_q[c][p] <= CarFpZero;
-        end else begin
-          diff_x_a_q[c][p] <= gx_diff[c];
-          diff_x_b_q[c][p] <= slope_x[c][p] ^ FpSign;
-          diff_y_a_q[c][p] <= gy_diff[c];
-          diff_y_b_q[c][p] <= slope_y[c][p] ^ FpSign;
+      always_ff @(posedge clk_i) begin
+        if (diff_valid) begin
+          if (quad_diff) begin
+            diff_x_a_q[c][p] <= delta_late[c][RowRight];
+            diff_x_b_q[c][p] <= delta_late[c][RowLeft] ^ FpSign;
+            diff_y_a_q[c][p] <= delta_late[c][ColBot];
+            diff_y_b_q[c][p] <= delta_late[c][ColTop] ^ FpSign;
+          end else if (fallback_diff[p]) begin
+            diff_x_a_q[c][p] <= CarFpZero;
+            diff_x_b_q[c][p] <= CarFpZero;
+            diff_y_a_q[c][p] <= CarFpZero;
+            diff_y_b_q[c][p] <= CarFpZero;
+          end else begin
+            diff_x_a_q[c][p] <= gx_diff[c];
+            diff_x_b_q[c][p] <= slope_x[c][p] ^ FpSign;
+            diff_y_a_q[c][p] <= gy_diff[c];
+            diff_y_b_q[c][p] <= slope_y[c][p] ^ FpSign;
+          end
         end
       end
 
       car_fp_add u_sum_x (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(sum_in_valid_q),
         .a_i    (diff_x_a_q[c][p]),
         .b_i    (diff_x_b_q[c][p]),
-        .valid_o(),
+        .valid_o(sum_x_valid[c][p]),
         .s_o    (sum_x[c][p])
       );
 
       car_fp_add u_sum_y (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(sum_in_valid_q),
         .a_i    (diff_y_a_q[c][p]),
         .b_i    (diff_y_b_q[c][p]),
-        .valid_o(),
+        .valid_o(sum_y_valid[c][p]),
         .s_o    (sum_y[c][p])
-      );
-
-      // TIMES 1/S, OR ONE IN QUAD MODE
-      car_fp_mul u_deriv_x (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(1'b1),
-        .a_i    (sum_x[c][p]),
-        .b_i    (scale_sum[p]),
-        .valid_o(),
-        .p_o    (deriv_x[c][p])
-      );
-
-      car_fp_mul u_deriv_y (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(1'b1),
-        .a_i    (sum_y[c][p]),
-        .b_i    (scale_sum[p]),
-        .valid_o(),
-        .p_o    (deriv_y[c][p])
       );
     end
   end
 
   // LEVEL OF DETAIL
-  car_lod_t [CarPixels-1:0] lod;
+  // The derivatives are the sums times 1/S, which the level block applies in its log.
+  logic                                   level_in_valid;
+  logic    [CarPixels-1:0][     ExpW-1:0] scale_exp_level;
+  logic    [CarPixels-1:0][Log2FracW-1:0] scale_log_level;
+  logic    [   Coords-1:0][   ShiftW-1:0] shift_level;
+  logic    [CarPixels-1:0]                level_valid;
+  car_lod_t [CarPixels-1:0]               lod;
+
+  car_delay #(
+    .Width (CarPixels * (ExpW + Log2FracW) + Coords * ShiftW),
+    .Cycles(TimeSum - TimeDiff)
+  ) u_delay_sum (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(diff_valid),
+    .d_i    ({scale_exp_diff, scale_log_diff, shift_diff}),
+    .valid_o(level_in_valid),
+    .q_o    ({scale_exp_level, scale_log_level, shift_level})
+  );
 
   for (genvar p = 0; p < CarPixels; p++) begin : gen_level
     car_lod_level #(
       .ShiftW(ShiftW)
     ) u_level (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .dudx_i   (deriv_x[0][p]),
-      .dudy_i   (deriv_y[0][p]),
-      .dvdx_i   (deriv_x[1][p]),
-      .dvdy_i   (deriv_y[1][p]),
-      .shift_u_i(shift_level[0]),
-      .shift_v_i(shift_level[1]),
-      .lod_o    (lod[p])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (level_in_valid),
+      .dudx_i     (sum_x[0][p]),
+      .dudy_i     (sum_y[0][p]),
+      .dvdx_i     (sum_x[1][p]),
+      .dvdy_i     (sum_y[1][p]),
+      .shift_u_i  (shift_level[0]),
+      .shift_v_i  (shift_level[1]),
+      .scale_exp_i(scale_exp_level[p]),
+      .scale_log_i(scale_log_level[p]),
+      .valid_o    (level_valid[p]),
+      .lod_o      (lod[p])
     );
   end
 
-  // UV ALIGNMENT
-  car_fp_t [Coords-1:0][CarPixels-1:0] coord_out;
+  logic                     lod_valid;
+  car_lod_t [CarPixels-1:0] lod_out;
 
-  car_lod_delay #(
-    .Width(Coords * CarPixels * CarFpW),
-    .Depth(TimeLod - TimeUv)
-  ) u_delay_coord (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (coord_q),
-    .q_o   (coord_out)
+  car_delay #(
+    .Width (CarPixels * CarLodW),
+    .Cycles(TimeLod - TimeLevel)
+  ) u_delay_lod (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(level_valid[0]),
+    .d_i    (lod),
+    .valid_o(lod_valid),
+    .q_o    (lod_out)
   );
 
-  // VALID AND SET INDEX
+  // UV ALIGNMENT
+  // The set index joins u and v where the coordinate adders finish.
+  logic                                coord_valid;
+  logic                                coord_set;
+  logic                                uv_valid;
+  logic                                out_set;
+  car_fp_t [Coords-1:0][CarPixels-1:0] coord_out;
+
+  car_delay #(
+    .Width (1),
+    .Cycles(TimeUv - 1)
+  ) u_delay_set (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(op_valid_q),
+    .d_i    (op_set_q),
+    .valid_o(coord_valid),
+    .q_o    (coord_set)
+  );
+
+  car_delay #(
+    .Width (1 + Coords * CarPixels * CarFpW),
+    .Cycles(TimeLod - TimeUv + 1)
+  ) u_delay_coord (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(coord_valid),
+    .d_i    ({coord_set, coord_finite}),
+    .valid_o(uv_valid),
+    .q_o    ({out_set, coord_out})
+  );
+
+  // VALID
   logic [TimeLod-1:0] out_valid_q;
-  logic               out_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,16 +557,6 @@ module car_lod
       out_valid_q <= {out_valid_q[TimeLod-2:0], op_valid_q};
     end
   end
-
-  car_lod_delay #(
-    .Width(1),
-    .Depth(TimeLod)
-  ) u_delay_set (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (op_set_q),
-    .q_o   (out_set)
-  );
 
   // UV BEAT
   car_uv_data_t uv_data;
@@ -515,7 +568,7 @@ module car_lod
       uv_data[p].v = coord_out[1][p];
     end
     uv_user      = '0;
-    uv_user.lod  = lod;
+    uv_user.lod  = lod_out;
     uv_user.set  = out_set;
     uv_user.kind = CarBeatUv;
   end
@@ -528,10 +581,8 @@ module car_lod
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uvq_wdata_o <= '0;
-    end else begin
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q[TimeLod-1]) begin
       uvq_wdata_o.user <= uv_user;
       uvq_wdata_o.data <= uv_data;
     end
@@ -541,7 +592,7 @@ module car_lod
                   uvq_we_o;
 
   // CHECKS
-  `CAR_ASSERT_INIT(stage_order_a, TimeLod > TimeUv)
+  `CAR_ASSERT_INIT(stage_order_a, TimeLod > TimeUv && TimeLod >= TimeLevel)
 
   `CAR_ASSERT_KNOWN(bary_valid_known_a, bary_valid_i)
   `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_i)
@@ -555,6 +606,15 @@ module car_lod
   `CAR_ASSERT(slot_in_use_not_written_a, slot_re && slot_we_i |-> slot_idx_i != bary_i.slot)
   `CAR_ASSERT(near_range_a, first_set |-> slot_rdata.near != 2'd3)
   `CAR_ASSERT(uv_finite_a, uvq_we_o |-> beat_finite(car_uv_data_t'(uvq_wdata_o.data)))
+  `CAR_ASSERT(uv_known_a, uvq_we_o |-> !$isunknown(uvq_wdata_o))
+  `CAR_ASSERT(uv_valid_aligned_a, uv_valid == out_valid_q[TimeLod-1])
+  `CAR_ASSERT(lod_valid_aligned_a, lod_valid == out_valid_q[TimeLod-1])
+  `CAR_ASSERT(level_valid_equal_a, level_valid == {CarPixels{level_valid[0]}})
+  `CAR_ASSERT(term_valid_a, term_j_valid == term_k_valid)
+  `CAR_ASSERT(delta_valid_a, delta_valid == {(Coords * CarPixels) {du_valid}})
+  `CAR_ASSERT(coord_valid_a, coord_fp_valid == {(Coords * CarPixels) {coord_valid}})
+  `CAR_ASSERT(slope_valid_a, {slope_x_valid, slope_y_valid} == {(2 * Coords * CarPixels) {diff_valid}})
+  `CAR_ASSERT(sum_valid_a, {sum_x_valid, sum_y_valid} == {(2 * Coords * CarPixels) {level_in_valid}})
   `CAR_ASSERT(free_per_end_a, bary_valid_i && ends_primitive(bary_i) |-> ##2 slot_free_o)
   `CAR_ASSERT(free_has_end_a, slot_free_o |-> $past(bary_valid_i && ends_primitive(bary_i), 2))
 

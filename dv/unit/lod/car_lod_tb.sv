@@ -919,6 +919,8 @@ module car_lod_tb;
     // so that the saturated level is always seen
     for (int i = 0; i < HugeTris; i++) make_random_triangle(3, 0);
     make_random_triangle(3, 1);
+    tris[$].x = '{100 * 256 + 3, 80 * 256 + 7, 120 * 256 + 11};
+    tris[$].y = '{100 * 256 + 5, 130 * 256 + 1, 128 * 256 + 9};
     for (int s = 0; s < 2; s++) begin
       tris[$].tex_w[s] = 15;
       tris[$].tex_h[s] = 15;
@@ -926,6 +928,7 @@ module car_lod_tb;
       tris[$].v[s] = '{0.0, pow2(119), -pow2(119)};
     end
     tris[$].nuv = 2;
+    derive(tris[$]);
     tris[$].deriv_exp = choose_deriv_exp(tris[$]);
     for (int i = 0; i < random_tris; i++) make_random_triangle(-1, -1);
     foreach (tris[i]) begin
@@ -935,7 +938,7 @@ module car_lod_tb;
 
     for (int i = 0; i < tris.size(); i++) begin
       bit force_end;
-      force_end = (tris[i].tag == 0) && (($urandom % 16) == 0);
+      force_end = (tris[i].tag == 0) && (tris[i].range != 3) && (($urandom % 16) == 0);
       send_triangle(i, next_slot, force_end, (tris[i].tag == 0) ? 4 : 0);
       next_slot = (next_slot + 1) % Slots;
       if (($urandom % 4) == 0) send_token();

@@ -4,7 +4,7 @@
 ../../../rtl/car_fp_mul.sv
 ../../../rtl/car_fp_add.sv
 ../../../rtl/car_lod_log2_table.sv
-../../../rtl/car_lod_delay.sv
+../../../rtl/car_delay.sv
 ../../../rtl/car_lod_level.sv
 ../../../rtl/car_lod.sv
 car_lod_tb.sv

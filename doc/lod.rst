@@ -40,31 +40,47 @@ pixel and coordinate (u shown) goes through these stages:
    * - difference
      - gx_u - du qx and gy_u - du qy, or neighbour differences of du
      - 2 adders
-   * - scale
-     - times 1/S in analytic mode, times one in quad mode
-     - 2 multipliers
    * - level
-     - power-of-two texture scale, squares, sums, larger sum, log2
+     - scale, squares, sums, larger sum, log2, times 1/S in the log
      - 4 multipliers, 2 adders per pixel
 
-Both modes use the same adders and multipliers, so the latency does not depend on the mode.
-The slot constants that later stages need (u_n, Q, G, 1/S, shift counts) travel in reset delay
-lines beside the FP32 pipelines. The unit holds 48 multipliers and 32 adders for the
-coordinates and derivatives plus 16 multipliers and 8 adders in the four level blocks.
+The anchor barycentrics b_j and b_k are picked by an explicit decode of n, so no index can pass
+the end of the three-entry array. Both modes use the same adders and multipliers, so the latency
+does not depend on the mode. The unit holds 32 multipliers and 32 adders for the coordinates and
+derivatives plus 16 multipliers and 8 adders in the four level blocks.
 
-The latency from ``bary_valid_i`` to ``uvq_we_o`` is 9 + 4 CarFmulLat + 3 CarFaddLat cycles for
-set 0 and one more for set 1. The unit testbench prints the latency it measured. The slot free
-pulse follows its last quad or end item by two cycles. The read of the slot happens in the item
-cycle, and the second set only uses the RAM's output register, which a write cannot disturb.
+The latency from ``bary_valid_i`` to ``uvq_we_o`` is 9 + 4 CarFmulLat + 3 CarFaddLat cycles
+(44) for set 0 and one more for set 1. The level block finishes four cycles before the uv beat
+is due, and its result waits in a delay line, so that the latency the queue sizes were set for
+stays as it was. The unit testbench prints the latency it measured. The slot free pulse follows
+its last quad or end item by two cycles. The read of the slot happens in the item cycle, and the
+second set only uses the RAM's output register, which a write cannot disturb.
+
+Valid bits and resets
+---------------------
+
+A valid bit travels with each set from the operand registers to the uv beat. Only the valid bits
+and the control state (input valid, second-set flag, free pulse, ``uvq_we_o``) are reset. Every
+data register has no reset and loads only in a cycle in which the item entering it is valid,
+which synthesis can turn into clock gating. The FP32 blocks take the same valid bit on
+``valid_i``. The slot constants that later stages need (u_n, Q, G, 1/S, fallback flags, shift
+counts and the set index) travel in ``car_delay`` lines beside the FP32 pipelines, chained so that
+each line's valid output starts the next.
+
+Every assertion on data is qualified by a valid bit. The module checks that the FP32 blocks'
+``valid_o`` agree with the delay lines at every stage, that the level blocks finish together and
+in step with the uv beat, and that every uv beat is known and finite. ``busy_o`` still reads a
+41-bit shift register of the operand valid bit.
 
 Derivative modes
 ----------------
 
 In analytic mode (``deriv_quad`` = 0) the derivative of u per subpixel is
 (G - du Q) / S, where G = gx_u or gy_u and Q = qx or qy are sums of weighted edge coefficients
-from setup and 1/S comes from ``car_bary`` at the same scale. A fallback pixel has 1/S = 0.
-Its difference operands are forced to zero, so an overflowed product cannot turn into NaN, and
-its derivatives are zero.
+from setup and 1/S comes from ``car_bary`` at the same scale. The difference G - du Q is formed
+in FP32, and the level block applies 1/S (see below). A fallback pixel has 1/S = 0. Its
+difference operands are forced to zero, so an overflowed product cannot turn into NaN, and its
+derivatives are zero.
 
 In quad mode (``deriv_quad`` = 1) the x derivative of pixels 0 and 1 is du(1) - du(0), of
 pixels 2 and 3 du(3) - du(2). The y derivative of pixels 0 and 2 is du(2) - du(0), of pixels 1
@@ -73,17 +89,26 @@ and 3 du(3) - du(1). Differences of du rather than of u keep the bits that u_n w
 Units and scaling
 -----------------
 
+Setup stores gx, gy, qx and qy multiplied by 2^-deriv_exp, with ``deriv_exp`` (8 bits, in the
+lod slot record) chosen per triangle so that nothing on the analytic path overflows FP32. The
+analytic difference therefore comes out scaled by 2^-deriv_exp, and du alone is not scaled.
 The weighted terms step per subpixel, so the analytic derivative is multiplied by 256 to get
 units per pixel. Both modes then multiply the u derivatives by 2^log2_w and the v derivatives by
-2^log2_h of the set. Both factors are powers of two and are applied as one exponent add with a
-shift of up to 23.
+2^log2_h of the set. In analytic mode the shift of a coordinate is log2_w (or log2_h) + 8 +
+deriv_exp, up to 278, and in quad mode log2_w (or log2_h) alone. Quad mode ignores
+``deriv_exp``.
 
-The level block never forms the scaled derivatives in FP32. It adds the shift into an 11-bit
-exponent and scales all four derivatives of a pixel by a common power of two, so that the
-largest lies in [1, 2). The squares and sums then stay in [2^-252, 8), and the common exponent
-is added back after the log. Derivatives more than 2^126 below the largest are flushed, which
-moves the squared length by less than 2^-250 of itself. The two squared lengths are compared as
-integers and the larger one goes to the log.
+The level block never forms the scaled derivatives in FP32. It adds the shift and the unbiased
+exponent of 1/S into a 12-bit signed exponent and scales all four derivatives of a pixel by a
+common power of two, so that the largest lies in [1, 2). The squares and sums then stay in
+[2^-252, 8), and the common exponent is added back after the log. Derivatives more than 2^126
+below the largest are flushed, which moves the squared length by less than 2^-250 of itself.
+The two squared lengths are compared as integers and the larger one goes to the log. The log2 of
+the mantissa of 1/S enters the log of the squared length twice, in a stage of its own. In quad
+mode the level block sees 1/S = 1.
+
+Because 1/S is applied as a log, the derivative never has to hold the product (G - du Q) / S in
+FP32, so a small 1/S cannot flush it to zero and a large one cannot make it infinite.
 
 log2 table
 ----------
@@ -91,9 +116,10 @@ log2 table
 The log of the larger squared length is its exponent plus log2 of its mantissa. The mantissa log
 comes from ``car_lod_log2_table``, which ``rtl/gen/log2_table.py`` generates. It has 256 entries
 indexed by the top eight mantissa bits, each the mean of log2 at the two ends of its interval,
-with 12 fractional bits. Its worst error is 0.0029 in log2, which is 0.0015 in LOD, about a
-tenth of 1/64. Rounding the result to 8 fractional bits adds at most 1/512. No interpolation is
-needed at this size.
+with 12 fractional bits. Its worst error is 0.0029 in log2. The same table, instanced once per
+pixel at the operand registers, gives log2 of the mantissa of 1/S. The LOD therefore carries at
+most 0.0015 from the length and 0.0029 from 1/S, together under a seventh of 1/32. Rounding the
+result to 8 fractional bits adds at most 1/512.
 
 Clamping
 --------
@@ -107,45 +133,86 @@ The LOD is half the log2, rounded to nearest with 8 fractional bits.
      - LOD
    * - every derivative zero, including every fallback pixel in analytic mode
      - CarLodMin (0x8000)
-   * - a derivative is infinite or NaN
+   * - a derivative or 1/S is infinite or NaN
      - CarLodMax (0x7fff)
    * - result above 127 + 255/256
      - CarLodMax
+   * - result below -128
+     - CarLodMin
    * - otherwise
-     - the rounded value, which cannot fall below -126
+     - the rounded value
 
 Timing
 ------
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
-shorter than the clock and keeps its slack rather than trading it into area.
+ports at 500 ps). The figures below come from ``make synth SYNTH_TOP=car_lod``, with
+``SYNTH_GOAL=balanced`` where the table says so. The earlier design is the tree before this
+rework, synthesized from the same script. Registers are counted in the netlist, split by
+whether the cell has an asynchronous reset.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
+   * - design, goal
      - WNS (ps)
      - TNS (ps)
-     - worst endpoint slack (ps)
      - area (um^2)
-   * - ``make synth SYNTH_TOP=car_lod``
+     - cells
+     - registers with reset
+     - registers without reset
+   * - earlier, balanced
+     - -119.2
+     - -1,997.0
+     - 36,990.9
+     - 211,699
+     - 52,072
+     - 1,959
+   * - reworked, balanced
+     - -269.3
+     - -30,317.3
+     - 33,526.0
+     - 240,075
+     - 46
+     - 48,586
+   * - earlier, speed (default)
      - 0
      - 0
-     - 1,311.1
-     - 42,702.4
+     - 42,894.9
+     - 271,039
+     - 52,072
+     - 1,959
+   * - reworked, speed (default)
+     - 0
+     - 0
+     - 38,960.5
+     - 289,984
+     - 46
+     - 48,586
 
-The clock is met. The worst endpoint is the sum register of a coordinate adder. The lod slot RAM
-is above 4,096 bits, so synthesis cuts it to one word and its read path is not in these figures.
-An earlier run with the balanced goal met the clock with 58.5 ps to spare at 36,997.7 um^2. The
-place and route flow has not been run on this unit.
+Under the default goal the clock is met, with a worst endpoint slack of 1,351.3 ps (earlier
+1,330.2 ps). Under the balanced goal the clock is missed. In the earlier design the worst path
+started at an operand register inside the four multipliers by 1/S of a pixel, which share that
+operand, so synthesis merged their operand registers and the fan-out grew fourfold. Those
+multipliers are gone. An intermediate tree, with the reworked lod and the FP32 blocks from before
+their valid-bit change, met the clock under the balanced goal with the same script (WNS 0,
+32,850.9 um^2). With the valid-gated FP32 blocks every failing endpoint lies inside a
+``car_fp_mul`` instance: the upper half of the product (stage 4) of the square and slope
+multipliers, and the rounding (stage 5) of the slope and term multipliers. None lies in lod's
+own logic, so the remaining misses are left to the FP32 blocks. The synthesis script does
+not use the library's clock-gating cells, so each load enable is built as a multiplexer in front
+of its flop.
+
+The lod slot RAM is above 4,096 bits, so synthesis cuts it to one word and its read path is not
+in these figures. The place and route flow has not been run on this unit.
 
 Checks
 ------
 
 The module carries concurrent assertions for the empty cycle after a two-set quad, the item
-kinds, a write to a slot that is being read, the anchor index, finite u and v in every uv beat,
-and a free pulse exactly two cycles after each last quad or end item and at no other time.
+kinds, a write to a slot that is being read, the anchor index, known and finite u and v in every
+uv beat, the valid bits of the FP32 blocks, the level blocks and the delay lines, and a free
+pulse exactly two cycles after each last quad or end item and at no other time.
 
 The unit testbench (``make unit UNIT=lod``) computes the slot constants, barycentrics and 1/S
 as setup and bary would, in double rounded to FP32, and compares the unit against a
@@ -153,18 +220,26 @@ double-precision model written from ``interface.rst``. The model uses the true w
 takes the analytic derivative by the quotient rule, not the anchored form. It runs 400 random
 triangles with w ratios up to 2^16, both modes, zero, one and two sets, 1x and 4x evaluation
 positions, injected fallback pixels, tokens and end items through four slots, plus a
-perspective floor with the far vertex as vertex 0 at w ratios 2^8 and 2^16 in both modes. It
-fails below 99% of covered pixels within 1/32 in either mode or in either floor, and prints
-every miss.
+perspective floor with the far vertex as vertex 0 at w ratios 2^8 and 2^16 in both modes.
+
+The testbench picks ``deriv_exp`` per triangle as the smallest offset that keeps G, Q and du Q at
+covered pixels below 2^120, and half the time adds a random extra that keeps every nonzero
+constant above 2^-90. It stores G and Q scaled to match, and sends a random offset in quad mode
+too. One triangle in 32, and 24 more in analytic mode, have u and v of magnitude 2^64 to 2^120;
+one quad-mode triangle with the largest texture saturates the LOD. It fails below 99% of covered
+pixels within 1/32 in either mode, in either floor or among the large coordinates, and prints
+every miss. With seed 1 every checked pixel is within 1/32, and about half the triangles carry a
+nonzero offset, the largest 107.
+
+``make unit UNIT=lod_extra`` checks that ``busy_o`` stays high while any item owes a uv beat.
 
 Known limits
 ------------
 
-- Setup stores G and Q in FP32 at the scale of the 40-bit w products, about 2^63 times u. With
-  \|u\| or \|v\| above about 2^64 they overflow, and the analytic LOD saturates at CarLodMax. The
-  testbench keeps such triangles and reports them on their own, outside the 99% figure. Storing
-  G and Q with a fixed power-of-two offset that lod adds back to 1/S would remove the limit.
 - Coordinates near 2^-126 lose terms to the denormal flush of the FP32 blocks, so u and v can
   miss the 2^-16 bound there. The testbench does not go below 2^-100.
-- A wrongly rounded last LOD bit or a dropped fallback zeroing is not visible to the testbench,
-  because both stay inside 1/32 for finite inputs.
+- A wrongly rounded last LOD bit, a dropped fallback zeroing, or a lost log2 of the mantissa of
+  1/S is not visible to the testbench, because each stays inside 1/32 for finite inputs. A wrong
+  exponent of 1/S or a missing ``deriv_exp`` is caught.
+- The testbench's choice of ``deriv_exp`` is its own. It does not use setup's rule, which the
+  top-level tests exercise.

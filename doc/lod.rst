@@ -241,5 +241,5 @@ Known limits
 - A wrongly rounded last LOD bit, a dropped fallback zeroing, or a lost log2 of the mantissa of
   1/S is not visible to the testbench, because each stays inside 1/32 for finite inputs. A wrong
   exponent of 1/S or a missing ``deriv_exp`` is caught.
-- The testbench's choice of ``deriv_exp`` is its own. It does not use setup's rule, which the
-  top-level tests exercise.
+- The testbench's choice of ``deriv_exp`` is its own and does not follow setup's rule. Lod runs
+  with the offset that setup actually sends only in the top-level tests.

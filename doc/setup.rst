@@ -148,9 +148,11 @@ The pipeline is held as a whole when any of the following is true:
 - a token sits in B2 while ``tok_full_i`` is high,
 - a kept triangle sits in T7 while all ``Slots`` slots are in use.
 
-``s_axis_tready_o`` comes from the skid register, gated by ``rst_ni``. A beat that arrives
-during a stall is caught by the skid register, and ready then falls. After the stall ends,
-ready returns one cycle later. The record in the output register can still be taken while a
+``s_axis_tready_o`` is driven by its own flop, which is low in reset and holds the inverse of
+the skid register's next state, so no path runs from ``rst_ni`` to the port. Ready is therefore
+still low in the first cycle after reset and rises in the second. A beat that arrives during a
+stall is caught by the skid register, and ready then falls. After the stall ends, ready returns
+one cycle later. The record in the output register can still be taken while a
 token or the slot ring holds the stages behind it.
 
 The slot count goes up when a kept triangle enters the output register and down on
@@ -184,8 +186,9 @@ the ring.
 Two phases test reset. The first asserts reset at an idle point. The second asserts it while the
 sink stalls and the pipeline is backed up to the input, with at least three records in flight,
 then offers the first beat of a triangle in the first cycle after reset. The testbench checks
-that this beat is accepted in that cycle, that nothing from before the reset comes out, and that
-the following stream matches a model started from its reset state.
+that ready is low in that cycle and the beat is accepted in the second, that nothing from before
+the reset comes out, and that the following stream matches a model started from its reset
+state.
 
 Known issues
 ------------

@@ -138,11 +138,13 @@ module car_setup_front
   beat_t skid_q;
   beat_t b0_q;
   logic  skid_valid_q;
+  logic  skid_valid_d;
+  logic  ready_q;  // low in reset and in the first cycle after it
   logic  b0_valid_q;
   logic  accept;
 
-  assign s_axis_tready_o = rst_ni & ~skid_valid_q;
-  assign accept = s_axis_tvalid_i & s_axis_tready_o;
+  assign s_axis_tready_o = ready_q;
+  assign accept = s_axis_tvalid_i & ready_q;
 
   // Register snapshot taken at the handshake
   assign in_beat = '{
@@ -152,15 +154,19 @@ module car_setup_front
           regs: regs_i
       };
 
+  assign skid_valid_d = adv ? 1'b0 : (skid_valid_q | accept);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
       b0_valid_q   <= 1'b0;
-    end else if (adv) begin
-      skid_valid_q <= 1'b0;
-      b0_valid_q   <= skid_valid_q | accept;
-    end else if (accept) begin
-      skid_valid_q <= 1'b1;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      ready_q      <= ~skid_valid_d;
+      if (adv) begin
+        b0_valid_q <= skid_valid_q | accept;
+      end
     end
   end
 
@@ -548,6 +554,7 @@ module car_setup_front
   `CAR_ASSERT(slot_take_free_a, slot_take |-> !slots_full)
   `CAR_ASSERT(push_not_full_a, !(tok_push_o && tok_full_i))
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
+  `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
   `CAR_ASSERT_KNOWN(edge_valid_known_a, edge_valid_o)
   `CAR_ASSERT_KNOWN(push_known_a, tok_push_o)

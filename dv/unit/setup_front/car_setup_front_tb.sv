@@ -749,8 +749,9 @@ module car_setup_front_tb;
     rst_n = 1'b1;
     sink  = SinkRandom;
     run_phase("reset_in_traffic");
-    if (accept_cycles.size() == 0 || accept_cycles[0] != release_cycle + 1) begin
-      fail("first beat after reset not accepted in the first cycle");
+    // Offered from cycle 1, refused in cycle 1 and accepted in cycle 2
+    if (accept_cycles.size() == 0 || accept_cycles[0] != release_cycle + 2) begin
+      fail("first beat after reset not accepted in the second cycle");
     end
   endtask
 
@@ -773,13 +774,15 @@ module car_setup_front_tb;
     tok_full   = 1'b0;
     slot_free  = 1'b0;
 
-    // Reset: not ready while held, ready in the first cycle after
+    // Reset: not ready while held and in cycle 1, ready from cycle 2
     rst_n      = 1'b0;
     repeat (3) @(negedge clk);
     if (s_ready !== 1'b0) fail("tready high during reset");
     rst_n = 1'b1;
+    #1;
+    if (s_ready !== 1'b0) fail("tready high in the first cycle after reset");
     @(negedge clk);
-    if (s_ready !== 1'b1) fail("tready low in the first cycle after reset");
+    if (s_ready !== 1'b1) fail("tready low in the second cycle after reset");
 
     phase_guard();
     phase_invalid();
@@ -805,8 +808,10 @@ module car_setup_front_tb;
     model.reset();
     seen = '{default: 0};
     regs = CarStateRegsReset;
+    #1;
+    if (s_ready !== 1'b0) fail("tready high in the first cycle after the second reset");
     @(negedge clk);
-    if (s_ready !== 1'b1) fail("tready low after the second reset");
+    if (s_ready !== 1'b1) fail("tready low in the second cycle after the second reset");
     phase_random("after_reset", SinkRandom, 400, 2);
     phase_reset_in_traffic();
 

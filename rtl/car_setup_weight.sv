@@ -22,16 +22,16 @@ module car_setup_weight
 
   // SCHEDULE
   // Stage numbers count enabled cycles after entry. A shared unit takes phase p of a triangle
-  // from stage s + p into its operand register, and the result of that phase is written into
-  // the record on the way to stage s + CswOpLat + latency + p + 1.
+  // from stage s + p into its operand register, and the result of that phase reaches the
+  // context no later than the cycle in which the triangle leaves stage s + CswOpLat + latency + p.
   localparam int unsigned Phases = 3;
   localparam int unsigned StNorm = CswMulLat;  // w products ready
-  localparam int unsigned StTerm = StNorm + 1;  // W in the record
+  localparam int unsigned StTerm = StNorm + 1;  // W in the context
   localparam int unsigned StTermOut = StTerm + CswOpLat + CswMulLat;  // edge 0 terms ready
-  localparam int unsigned StSum = StTermOut + Phases;  // all terms in the record
+  localparam int unsigned StSum = StTermOut + Phases;  // all terms in the context
   localparam int unsigned StQOut = StSum + CswSumLat + CarI2fLat;  // qx, qy ready
   localparam int unsigned StConvOut = StTermOut + CarI2fLat;  // edge 0 FP32 terms ready
-  localparam int unsigned StLod = StConvOut + Phases;  // all FP32 terms in the record
+  localparam int unsigned StLod = StConvOut + Phases;  // all FP32 terms and deriv_exp ready
   localparam int unsigned StGradOut = StLod + CswOpLat + CarFmulLat + CarFaddLat;
   localparam int unsigned StSub = 1;  // after the anchor index
   localparam int unsigned StSubOut = StSub + CswOpLat + CarFaddLat;
@@ -71,10 +71,43 @@ module car_setup_weight
     return (n == '0) ? csw_vertex_t'(2) : n - 1'b1;
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic csw_exp_t exp_of(car_fp_t value);
+    return value[CarFpW-2-:CswExpW];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic csw_exp_t exp_max(csw_exp_t a, csw_exp_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Multiply by 2^-shift. W alpha, W beta and their sums are integers of at most 67 bits, so
+  // nothing reaches the denormal range for any shift the rule can give.
+  function automatic car_fp_t scale_down(car_fp_t value, logic [CarDerivExpW-1:0] shift);
+    car_fp_t result;
+    result = value;
+    if (exp_of(value) <= CswExpW'(shift)) begin
+      result[CarFpW-2:0] = '0;
+    end else begin
+      result[CarFpW-2-:CswExpW] = exp_of(value) - CswExpW'(shift);
+    end
+    return result;
+  endfunction
+
   localparam int unsigned StLast = max2(
       max2(StGradOut + Phases, StQOut + 1), max2(StRecipOut + 1, StSubOut + Phases)
   );
   localparam int unsigned Stages = StLast + 1;
+
+  // One context per triangle in flight. Triangles are at least three stages apart, so the
+  // context of a new triangle was last read by the triangle Contexts ahead, which is then at
+  // stage StLast or beyond.
+  localparam int unsigned Contexts = (Stages + Phases - 1) / Phases;
+  localparam int unsigned CtxW = $clog2(Contexts);
+  localparam int unsigned PhaseW = 2;
+
+  typedef logic [CtxW-1:0] ctx_t;
+  typedef logic [PhaseW-1:0] phase_t;
 
   localparam int unsigned FpSignBit = CarFpW - 1;
   localparam int unsigned GapW = 2;
@@ -89,14 +122,28 @@ module car_setup_weight
   car_edge_rec_t               head;
   logic                        head_blocked;
   logic                        load;
+  logic                        load_prim;
   logic                        en;
 
   // PIPELINE
+  // Each stage holds a valid bit, the item kind and, for a triangle, its context index.
   logic           [Stages-1:0] valid_q;
-  logic           [Stages-1:0] valid_d;
+  logic           [Stages-1:0] prim_q;
   logic           [Stages-1:0] prim;
-  csw_rec_t                    rec_q        [Stages];
-  csw_rec_t                    rec_d        [Stages];
+  ctx_t                        tag_q        [  Stages];
+  ctx_t                        alloc_q;
+  csw_ctx_t                    ctx_q        [Contexts];
+
+  // Context read by each unit, which uses a few of its fields
+  // verilator lint_off UNUSEDSIGNAL
+  csw_ctx_t                    term_ctx;
+  csw_ctx_t                    sub_ctx;
+  csw_ctx_t                    lane_ctx;
+  csw_ctx_t                    conv_ctx;
+  csw_ctx_t                    sum_ctx;
+  csw_ctx_t                    q_ctx;
+  csw_ctx_t                    diff_ctx;
+  // verilator lint_on UNUSEDSIGNAL
 
   // OUTPUT REGISTERS
   logic                        tri_valid_q;
@@ -109,12 +156,10 @@ module car_setup_weight
   car_lod_slot_t               lod_q;
   car_lod_slot_t               lod_d;
 
-  // A stalled output holds the whole pipeline, shared units included.
-  assign en = !tri_valid_q || tri_ready_i;
-
-  for (genvar k = 0; k < Stages; k++) begin : g_prim
-    assign prim[k] = valid_q[k] && (rec_q[k].item.kind == CarItemPrim);
-  end
+  // A stalled output holds every stage. Shared units run on and write their results into the
+  // context, which the triangle reads once it reaches the stage that needs them.
+  assign en           = !tri_valid_q || tri_ready_i;
+  assign prim         = valid_q & prim_q;
 
   // ENTRY
   assign edge_ready_o = !skid_valid_q && (gap_q == '0);
@@ -126,6 +171,7 @@ module car_setup_weight
   // three-stage windows of the shared units free after a stall.
   assign head_blocked = (head.kind == CarItemPrim) && (prim[0] || prim[1]);
   assign load         = en && head_valid && !head_blocked;
+  assign load_prim    = load && (head.kind == CarItemPrim);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,16 +198,53 @@ module car_setup_weight
     end
   end
 
-  // ANCHOR VERTEX
-  csw_vertex_t       anchor_d;
-  car_fp_t     [2:0] entry_w;
+  // STAGE ADVANCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      prim_q  <= '0;
+      alloc_q <= '0;
+    end else if (en) begin
+      valid_q <= {valid_q[Stages-2:0], load};
+      prim_q  <= {prim_q[Stages-2:0], load_prim};
+      if (load_prim) begin
+        alloc_q <= (alloc_q == ctx_t'(Contexts - 1)) ? '0 : alloc_q + 1'b1;
+      end
+    end
+  end
 
-  assign entry_w = rec_q[0].item.w;
+  always_ff @(posedge clk_i) begin
+    if (load_prim) begin
+      tag_q[0] <= alloc_q;
+    end
+    for (int unsigned k = 1; k < Stages; k++) begin
+      if (en && prim[k-1]) begin
+        tag_q[k] <= tag_q[k-1];
+      end
+    end
+  end
+
+  // STAGE 0 COPIES
+  car_fp_t   [2:0] entry_w_q;
+  car_edge_t       entry_area2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_prim) begin
+      entry_w_q     <= head.w;
+      entry_area2_q <= head.area2;
+    end
+  end
+
+  // ANCHOR VERTEX
+  csw_vertex_t anchor_d;
+  logic        anchor_we;
+
+  assign anchor_we = en && prim[0];
 
   always_comb begin
-    if ((entry_w[0] <= entry_w[1]) && (entry_w[0] <= entry_w[2])) begin
+    if ((entry_w_q[0] <= entry_w_q[1]) && (entry_w_q[0] <= entry_w_q[2])) begin
       anchor_d = csw_vertex_t'(0);
-    end else if (entry_w[1] <= entry_w[2]) begin
+    end else if (entry_w_q[1] <= entry_w_q[2]) begin
       anchor_d = csw_vertex_t'(1);
     end else begin
       anchor_d = csw_vertex_t'(2);
@@ -169,52 +252,111 @@ module car_setup_weight
   end
 
   // W PRODUCTS
-  car_wprod_t [2:0] wprod_d;
+  car_wprod_t [2:0] wprod;
+  logic             wprod_valid;
+  logic             wprod_tag_valid;
+  ctx_t             wprod_tag;
 
   car_setup_weight_wprod u_wprod (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (en),
-      .load_i (load),
+      .valid_i(load_prim),
       .w_i    (head.w),
-      .valid_i(prim[0]),
-      .wprod_o(wprod_d)
+      .valid_o(wprod_valid),
+      .wprod_o(wprod)
   );
 
-  // WEIGHTED TERMS
-  car_wprod_t term_w_d;
-  car_ab_t    term_alpha_d;
-  car_ab_t    term_beta_d;
-  car_edge_t  term_e_d;
-  car_wprod_t term_w_q     [Phases];  // one copy per multiplier
-  car_ab_t    term_alpha_q;
-  car_ab_t    term_beta_q;
-  car_edge_t  term_e_q;
-  car_wab_t   walpha_prod;
-  car_wab_t   wbeta_prod;
-  car_ahat_t  ahat_prod;
+  car_delay #(
+      .Width (CtxW),
+      .Cycles(1 + CswMulLat)
+  ) u_wprod_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(load_prim),
+      .d_i    (alloc_q),
+      .valid_o(wprod_tag_valid),
+      .q_o    (wprod_tag)
+  );
+
+  // ISSUE OF THE SHARED UNITS
+  // At most one of the three stages in front of a unit holds a triangle.
+  logic   term_issue;
+  ctx_t   term_tag;
+  phase_t term_phase;
+  logic   sub_issue;
+  ctx_t   sub_tag;
+  phase_t sub_phase;
+  logic   lane_issue;
+  ctx_t   lane_tag;
+  phase_t lane_phase;
 
   always_comb begin
-    term_w_d     = '0;
-    term_alpha_d = '0;
-    term_beta_d  = '0;
-    term_e_d     = '0;
+    term_issue = 1'b0;
+    term_tag   = '0;
+    term_phase = '0;
+    sub_issue  = 1'b0;
+    sub_tag    = '0;
+    sub_phase  = '0;
+    lane_issue = 1'b0;
+    lane_tag   = '0;
+    lane_phase = '0;
     for (int unsigned p = 0; p < Phases; p++) begin
       if (prim[StTerm+p]) begin
-        term_w_d     = rec_q[StTerm+p].wprod[p];
-        term_alpha_d = rec_q[StTerm+p].item.alpha[p];
-        term_beta_d  = rec_q[StTerm+p].item.beta[p];
-        term_e_d     = rec_q[StTerm+p].item.e[p];
+        term_issue = en;
+        term_tag   = tag_q[StTerm+p];
+        term_phase = phase_t'(p);
+      end
+      if (prim[StSub+p]) begin
+        sub_issue = en;
+        sub_tag   = tag_q[StSub+p];
+        sub_phase = phase_t'(p);
+      end
+      if (prim[StLod+p]) begin
+        lane_issue = en;
+        lane_tag   = tag_q[StLod+p];
+        lane_phase = phase_t'(p);
       end
     end
   end
 
+  assign term_ctx = ctx_q[term_tag];
+  assign sub_ctx  = ctx_q[sub_tag];
+  assign lane_ctx = ctx_q[lane_tag];
+
+  // WEIGHTED TERMS
+  logic       term_valid_q;
+  ctx_t       term_tag_q;
+  phase_t     term_phase_q;
+  car_wprod_t term_w_q       [Phases];  // one copy per multiplier
+  car_ab_t    term_alpha_q;
+  car_ab_t    term_beta_q;
+  car_edge_t  term_e_q;
+  logic       walpha_valid;
+  logic       wbeta_valid;
+  logic       ahat_valid;
+  car_wab_t   walpha_prod;
+  car_wab_t   wbeta_prod;
+  car_ahat_t  ahat_prod;
+  logic       prod_tag_valid;
+  ctx_t       prod_tag;
+  phase_t     prod_phase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= term_issue;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (en) begin
-      term_w_q     <= '{default: term_w_d};
-      term_alpha_q <= term_alpha_d;
-      term_beta_q  <= term_beta_d;
-      term_e_q     <= term_e_d;
+    if (term_issue) begin
+      term_tag_q   <= term_tag;
+      term_phase_q <= term_phase;
+      term_w_q     <= '{default: term_ctx.wprod[term_phase]};
+      term_alpha_q <= term_ctx.item.alpha[term_phase];
+      term_beta_q  <= term_ctx.item.beta[term_phase];
+      term_e_q     <= term_ctx.item.e[term_phase];
     end
   end
 
@@ -223,11 +365,13 @@ module car_setup_weight
       .BW     (CarAbW),
       .BSigned(1'b1)
   ) u_walpha_mul (
-      .clk_i(clk_i),
-      .en_i (en),
-      .a_i  (term_w_q[0]),
-      .b_i  (term_alpha_q),
-      .p_o  (walpha_prod)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(term_valid_q),
+      .a_i    (term_w_q[0]),
+      .b_i    (term_alpha_q),
+      .valid_o(walpha_valid),
+      .p_o    (walpha_prod)
   );
 
   car_setup_weight_mul #(
@@ -235,11 +379,13 @@ module car_setup_weight
       .BW     (CarAbW),
       .BSigned(1'b1)
   ) u_wbeta_mul (
-      .clk_i(clk_i),
-      .en_i (en),
-      .a_i  (term_w_q[1]),
-      .b_i  (term_beta_q),
-      .p_o  (wbeta_prod)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(term_valid_q),
+      .a_i    (term_w_q[1]),
+      .b_i    (term_beta_q),
+      .valid_o(wbeta_valid),
+      .p_o    (wbeta_prod)
   );
 
   car_setup_weight_mul #(
@@ -247,23 +393,43 @@ module car_setup_weight
       .BW     (CarEdgeW),
       .BSigned(1'b1)
   ) u_ahat_mul (
-      .clk_i(clk_i),
-      .en_i (en),
-      .a_i  (term_w_q[2]),
-      .b_i  (term_e_q),
-      .p_o  (ahat_prod)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(term_valid_q),
+      .a_i    (term_w_q[2]),
+      .b_i    (term_e_q),
+      .valid_o(ahat_valid),
+      .p_o    (ahat_prod)
+  );
+
+  car_delay #(
+      .Width (CtxW + PhaseW),
+      .Cycles(CswMulLat)
+  ) u_prod_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(term_valid_q),
+      .d_i    ({term_tag_q, term_phase_q}),
+      .valid_o(prod_tag_valid),
+      .q_o    ({prod_tag, prod_phase})
   );
 
   // FP32 OF W*ALPHA AND W*BETA
-  car_fp_t walpha_fp;
-  car_fp_t wbeta_fp;
+  logic                        conv_valid;
+  ctx_t                        conv_tag;
+  phase_t                      conv_phase;
+  car_fp_t                     walpha_fp;
+  car_fp_t                     wbeta_fp;
+  csw_exp_t                    term_exp;
+  logic     [  CswExpAddW-1:0] exp_total;
+  logic     [CarDerivExpW-1:0] deriv_exp;
 
   car_int2fp #(
       .InW(CarWabW)
   ) u_walpha_i2f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
+      .en_i  (1'b1),
       .a_i   (walpha_prod),
       .f_o   (walpha_fp)
   );
@@ -273,10 +439,40 @@ module car_setup_weight
   ) u_wbeta_i2f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
+      .en_i  (1'b1),
       .a_i   (wbeta_prod),
       .f_o   (wbeta_fp)
   );
+
+  car_delay #(
+      .Width (CtxW + PhaseW),
+      .Cycles(CarI2fLat)
+  ) u_conv_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(walpha_valid),
+      .d_i    ({prod_tag, prod_phase}),
+      .valid_o(conv_valid),
+      .q_o    ({conv_tag, conv_phase})
+  );
+
+  // DERIVATIVE EXPONENT OFFSET
+  // The largest term exponent builds up over the three phases. The differences of both sets are
+  // in the context before the last phase arrives, so deriv_exp is set with it.
+  assign conv_ctx = ctx_q[conv_tag];
+
+  always_comb begin
+    term_exp = exp_max(exp_of(walpha_fp), exp_of(wbeta_fp));
+    if (conv_phase != '0) begin
+      term_exp = exp_max(term_exp, conv_ctx.term_exp);
+    end
+    exp_total = CswExpAddW'(term_exp) + CswExpAddW'(conv_ctx.diff_exp);
+    if (exp_total > CswExpAddW'(CswDerivBias)) begin
+      deriv_exp = CarDerivExpW'(exp_total - CswExpAddW'(CswDerivBias));
+    end else begin
+      deriv_exp = '0;
+    end
+  end
 
   // SUMS OF W*ALPHA AND W*BETA
   logic        [         2:0][CswWSumW-1:0] qx_rows;
@@ -285,18 +481,28 @@ module car_setup_weight
   logic        [CswWSumW-1:0]               qx_carry;
   logic        [CswWSumW-1:0]               qy_sum;
   logic        [CswWSumW-1:0]               qy_carry;
+  logic                                     sum_issue;
+  logic                                     sum_valid_q;
+  ctx_t                                     sum_tag_q;
   logic        [CswWSumW-1:0]               qx_sum_q;
   logic        [CswWSumW-1:0]               qx_carry_q;
   logic        [CswWSumW-1:0]               qy_sum_q;
   logic        [CswWSumW-1:0]               qy_carry_q;
+  logic                                     qx_int_valid;
+  logic                                     qy_int_valid;
   logic signed [CswWSumW-1:0]               qx_int;
   logic signed [CswWSumW-1:0]               qy_int;
   car_fp_t                                  qx_fp;
   car_fp_t                                  qy_fp;
+  logic                                     q_valid;
+  ctx_t                                     q_tag;
+
+  assign sum_issue = en && prim[StSum];
+  assign sum_ctx   = ctx_q[tag_q[StSum]];
 
   for (genvar i = 0; i < 3; i++) begin : g_qrows
-    assign qx_rows[i] = prim[StSum] ? CswWSumW'(rec_q[StSum].walpha[i]) : '0;
-    assign qy_rows[i] = prim[StSum] ? CswWSumW'(rec_q[StSum].wbeta[i]) : '0;
+    assign qx_rows[i] = CswWSumW'(sum_ctx.walpha[i]);
+    assign qy_rows[i] = CswWSumW'(sum_ctx.wbeta[i]);
   end
 
   car_setup_weight_csa #(
@@ -317,8 +523,17 @@ module car_setup_weight
       .carry_o(qy_carry)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= sum_issue;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (en) begin
+    if (sum_issue) begin
+      sum_tag_q  <= tag_q[StSum];
       qx_sum_q   <= qx_sum;
       qx_carry_q <= qx_carry;
       qy_sum_q   <= qy_sum;
@@ -329,21 +544,25 @@ module car_setup_weight
   car_setup_weight_cpa #(
       .Width(CswWSumW)
   ) u_qx_cpa (
-      .clk_i(clk_i),
-      .en_i (en),
-      .a_i  (qx_sum_q),
-      .b_i  (qx_carry_q),
-      .s_o  (qx_int)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sum_valid_q),
+      .a_i    (qx_sum_q),
+      .b_i    (qx_carry_q),
+      .valid_o(qx_int_valid),
+      .s_o    (qx_int)
   );
 
   car_setup_weight_cpa #(
       .Width(CswWSumW)
   ) u_qy_cpa (
-      .clk_i(clk_i),
-      .en_i (en),
-      .a_i  (qy_sum_q),
-      .b_i  (qy_carry_q),
-      .s_o  (qy_int)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sum_valid_q),
+      .a_i    (qy_sum_q),
+      .b_i    (qy_carry_q),
+      .valid_o(qy_int_valid),
+      .s_o    (qy_int)
   );
 
   car_int2fp #(
@@ -351,7 +570,7 @@ module car_setup_weight
   ) u_qx_i2f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
+      .en_i  (1'b1),
       .a_i   (qx_int),
       .f_o   (qx_fp)
   );
@@ -361,90 +580,139 @@ module car_setup_weight
   ) u_qy_i2f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
+      .en_i  (1'b1),
       .a_i   (qy_int),
       .f_o   (qy_fp)
   );
 
-  // RECIPROCAL OF 2A
-  car_edge_t area2_in;
-  car_fp_t   area2_fp;
-  car_fp_t   inv_area2;
+  car_delay #(
+      .Width (CtxW),
+      .Cycles(CswSumLat - 1 + CarI2fLat)
+  ) u_q_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sum_valid_q),
+      .d_i    (sum_tag_q),
+      .valid_o(q_valid),
+      .q_o    (q_tag)
+  );
 
-  assign area2_in = prim[0] ? rec_q[0].item.area2 : '0;
+  assign q_ctx = ctx_q[q_tag];
+
+  // RECIPROCAL OF 2A
+  logic    recip_issue;
+  car_fp_t area2_fp;
+  car_fp_t inv_area2;
+  logic    recip_valid;
+  ctx_t    recip_tag;
+
+  assign recip_issue = en && prim[0];
 
   car_int2fp #(
       .InW(CarEdgeW)
   ) u_area2_i2f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
-      .a_i   (area2_in),
+      .en_i  (1'b1),
+      .a_i   (entry_area2_q),
       .f_o   (area2_fp)
   );
 
   car_recip u_recip (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en),
+      .en_i  (1'b1),
       .x_i   (area2_fp),
       .r_o   (inv_area2)
+  );
+
+  car_delay #(
+      .Width (CtxW),
+      .Cycles(CarI2fLat + CarRecipLat)
+  ) u_recip_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(recip_issue),
+      .d_i    (tag_q[0]),
+      .valid_o(recip_valid),
+      .q_o    (recip_tag)
   );
 
   // UV AND DEPTH DIFFERENCES
   // Phase 0 takes set 0, phase 1 set 1 and phase 2 the two depth deltas.
   car_fp_t     [CswSubUnits-1:0] sub_a_d;
   car_fp_t     [CswSubUnits-1:0] sub_b_d;
+  logic                          sub_on_d;  // the set of this phase is enabled
+  logic                          sub_valid_q;
+  ctx_t                          sub_tag_q;
+  phase_t                        sub_phase_q;
+  logic                          sub_on_q;
   car_fp_t     [CswSubUnits-1:0] sub_a_q;
   car_fp_t     [CswSubUnits-1:0] sub_b_q;
   car_fp_t     [CswSubUnits-1:0] sub_diff;
   csw_vertex_t                   sub_n;
   csw_vertex_t                   sub_j;
   csw_vertex_t                   sub_k;
+  logic                          diff_valid;
+  ctx_t                          diff_tag;
+  phase_t                        diff_phase;
+  logic                          diff_on;
+  csw_exp_t                      diff_exp;
 
   always_comb begin
-    sub_a_d = '0;
-    sub_b_d = '0;
-    sub_n   = '0;
-    sub_j   = '0;
-    sub_k   = '0;
-    for (int unsigned p = 0; p < Phases; p++) begin
-      if (prim[StSub+p]) begin
-        sub_n = rec_q[StSub+p].anchor;
-        sub_j = vertex_next(sub_n);
-        sub_k = vertex_prev(sub_n);
-        if (p == 0) begin
-          sub_a_d[0] = pick(rec_q[StSub+p].item.u0, sub_j);
-          sub_b_d[0] = pick(rec_q[StSub+p].item.u0, sub_n);
-          sub_a_d[1] = pick(rec_q[StSub+p].item.u0, sub_k);
-          sub_b_d[1] = pick(rec_q[StSub+p].item.u0, sub_n);
-          sub_a_d[2] = pick(rec_q[StSub+p].item.v0, sub_j);
-          sub_b_d[2] = pick(rec_q[StSub+p].item.v0, sub_n);
-          sub_a_d[3] = pick(rec_q[StSub+p].item.v0, sub_k);
-          sub_b_d[3] = pick(rec_q[StSub+p].item.v0, sub_n);
-        end else if (p == 1) begin
-          sub_a_d[0] = pick(rec_q[StSub+p].item.u1, sub_j);
-          sub_b_d[0] = pick(rec_q[StSub+p].item.u1, sub_n);
-          sub_a_d[1] = pick(rec_q[StSub+p].item.u1, sub_k);
-          sub_b_d[1] = pick(rec_q[StSub+p].item.u1, sub_n);
-          sub_a_d[2] = pick(rec_q[StSub+p].item.v1, sub_j);
-          sub_b_d[2] = pick(rec_q[StSub+p].item.v1, sub_n);
-          sub_a_d[3] = pick(rec_q[StSub+p].item.v1, sub_k);
-          sub_b_d[3] = pick(rec_q[StSub+p].item.v1, sub_n);
-        end else begin
-          sub_a_d[0] = rec_q[StSub+p].item.z[1];
-          sub_b_d[0] = rec_q[StSub+p].item.z[0];
-          sub_a_d[1] = rec_q[StSub+p].item.z[2];
-          sub_b_d[1] = rec_q[StSub+p].item.z[0];
-        end
+    sub_a_d  = '0;
+    sub_b_d  = '0;
+    sub_on_d = 1'b0;
+    sub_n    = sub_ctx.anchor;
+    sub_j    = vertex_next(sub_n);
+    sub_k    = vertex_prev(sub_n);
+    unique case (sub_phase)
+      phase_t'(0): begin
+        sub_a_d[0] = pick(sub_ctx.item.u0, sub_j);
+        sub_b_d[0] = pick(sub_ctx.item.u0, sub_n);
+        sub_a_d[1] = pick(sub_ctx.item.u0, sub_k);
+        sub_b_d[1] = pick(sub_ctx.item.u0, sub_n);
+        sub_a_d[2] = pick(sub_ctx.item.v0, sub_j);
+        sub_b_d[2] = pick(sub_ctx.item.v0, sub_n);
+        sub_a_d[3] = pick(sub_ctx.item.v0, sub_k);
+        sub_b_d[3] = pick(sub_ctx.item.v0, sub_n);
+        sub_on_d   = sub_ctx.item.draw.nuv != '0;
       end
+      phase_t'(1): begin
+        sub_a_d[0] = pick(sub_ctx.item.u1, sub_j);
+        sub_b_d[0] = pick(sub_ctx.item.u1, sub_n);
+        sub_a_d[1] = pick(sub_ctx.item.u1, sub_k);
+        sub_b_d[1] = pick(sub_ctx.item.u1, sub_n);
+        sub_a_d[2] = pick(sub_ctx.item.v1, sub_j);
+        sub_b_d[2] = pick(sub_ctx.item.v1, sub_n);
+        sub_a_d[3] = pick(sub_ctx.item.v1, sub_k);
+        sub_b_d[3] = pick(sub_ctx.item.v1, sub_n);
+        sub_on_d   = sub_ctx.item.draw.nuv == 2'd2;
+      end
+      default: begin
+        sub_a_d[0] = sub_ctx.item.z[1];
+        sub_b_d[0] = sub_ctx.item.z[0];
+        sub_a_d[1] = sub_ctx.item.z[2];
+        sub_b_d[1] = sub_ctx.item.z[0];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_valid_q <= 1'b0;
+    end else begin
+      sub_valid_q <= sub_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (en) begin
-      sub_a_q <= sub_a_d;
-      sub_b_q <= sub_b_d;
+    if (sub_issue) begin
+      sub_tag_q   <= sub_tag;
+      sub_phase_q <= sub_phase;
+      sub_on_q    <= sub_on_d;
+      sub_a_q     <= sub_a_d;
+      sub_b_q     <= sub_b_d;
     end
   end
 
@@ -456,20 +724,55 @@ module car_setup_weight
     car_fp_add u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .en_i  (en),
+        .en_i  (1'b1),
         .a_i   (sub_a_q[u]),
         .b_i   (b_neg),
         .s_o   (sub_diff[u])
     );
   end
 
+  car_delay #(
+      .Width (CtxW + PhaseW + 1),
+      .Cycles(CarFaddLat)
+  ) u_diff_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sub_valid_q),
+      .d_i    ({sub_tag_q, sub_phase_q, sub_on_q}),
+      .valid_o(diff_valid),
+      .q_o    ({diff_tag, diff_phase, diff_on})
+  );
+
+  // Largest difference exponent of the enabled sets
+  assign diff_ctx = ctx_q[diff_tag];
+
+  always_comb begin
+    diff_exp = exp_max(
+      exp_max(
+        exp_of(sub_diff[0]), exp_of(sub_diff[1])
+      ),
+      exp_max(
+        exp_of(sub_diff[2]), exp_of(sub_diff[3]))
+    );
+    if (!diff_on) begin
+      diff_exp = '0;
+    end
+    if (diff_phase != '0) begin
+      diff_exp = exp_max(diff_exp, diff_ctx.diff_exp);
+    end
+  end
+
   // DERIVATIVE CONSTANTS
   // Lane l of phase p forms value 3p + l of [set][gx_u, gy_u, gx_v, gy_v] as
-  // FP32(W*alpha_j or W*beta_j) * d_j + FP32(W*alpha_k or W*beta_k) * d_k.
+  // FP32(W*alpha_j or W*beta_j) * d_j + FP32(W*alpha_k or W*beta_k) * d_k, with the W terms
+  // scaled by 2^-deriv_exp.
   car_fp_t [CswLodLanes-1:0] lane_aj_d;
   car_fp_t [CswLodLanes-1:0] lane_dj_d;
   car_fp_t [CswLodLanes-1:0] lane_ak_d;
   car_fp_t [CswLodLanes-1:0] lane_dk_d;
+  logic                      lane_valid_q;
+  ctx_t                      lane_tag_q;
+  phase_t                    lane_phase_q;
   car_fp_t [CswLodLanes-1:0] lane_aj_q;
   car_fp_t [CswLodLanes-1:0] lane_dj_q;
   car_fp_t [CswLodLanes-1:0] lane_ak_q;
@@ -477,6 +780,16 @@ module car_setup_weight
   car_fp_t [CswLodLanes-1:0] lane_pj;
   car_fp_t [CswLodLanes-1:0] lane_pk;
   car_fp_t [CswLodLanes-1:0] lane_grad;
+  car_fp_t [            2:0] lane_walpha;
+  car_fp_t [            2:0] lane_wbeta;
+  logic                      grad_valid;
+  ctx_t                      grad_tag;
+  phase_t                    grad_phase;
+
+  for (genvar i = 0; i < 3; i++) begin : g_lane_scale
+    assign lane_walpha[i] = scale_down(lane_ctx.walpha_fp[i], lane_ctx.deriv_exp);
+    assign lane_wbeta[i]  = scale_down(lane_ctx.wbeta_fp[i], lane_ctx.deriv_exp);
+  end
 
   always_comb begin
     csw_vertex_t n;
@@ -486,29 +799,26 @@ module car_setup_weight
     lane_dj_d = '0;
     lane_ak_d = '0;
     lane_dk_d = '0;
-    n         = '0;
-    j         = '0;
-    k         = '0;
+    n         = lane_ctx.anchor;
+    j         = vertex_next(n);
+    k         = vertex_prev(n);
     for (int unsigned p = 0; p < Phases; p++) begin
-      if (prim[StLod+p]) begin
-        n = rec_q[StLod+p].anchor;
-        j = vertex_next(n);
-        k = vertex_prev(n);
+      if (lane_phase == phase_t'(p)) begin
         for (int unsigned l = 0; l < CswLodLanes; l++) begin
           if (p * CswLodLanes + l < CarUvSets * CswGrads) begin
             if (grad_is_y(p * CswLodLanes + l)) begin
-              lane_aj_d[l] = pick(rec_q[StLod+p].wbeta_fp, j);
-              lane_ak_d[l] = pick(rec_q[StLod+p].wbeta_fp, k);
+              lane_aj_d[l] = pick(lane_wbeta, j);
+              lane_ak_d[l] = pick(lane_wbeta, k);
             end else begin
-              lane_aj_d[l] = pick(rec_q[StLod+p].walpha_fp, j);
-              lane_ak_d[l] = pick(rec_q[StLod+p].walpha_fp, k);
+              lane_aj_d[l] = pick(lane_walpha, j);
+              lane_ak_d[l] = pick(lane_walpha, k);
             end
             if (grad_is_v(p * CswLodLanes + l)) begin
-              lane_dj_d[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][0];
-              lane_dk_d[l] = rec_q[StLod+p].dv[grad_set(p*CswLodLanes+l)][1];
+              lane_dj_d[l] = lane_ctx.dv[grad_set(p*CswLodLanes+l)][0];
+              lane_dk_d[l] = lane_ctx.dv[grad_set(p*CswLodLanes+l)][1];
             end else begin
-              lane_dj_d[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][0];
-              lane_dk_d[l] = rec_q[StLod+p].du[grad_set(p*CswLodLanes+l)][1];
+              lane_dj_d[l] = lane_ctx.du[grad_set(p*CswLodLanes+l)][0];
+              lane_dk_d[l] = lane_ctx.du[grad_set(p*CswLodLanes+l)][1];
             end
           end
         end
@@ -516,12 +826,29 @@ module car_setup_weight
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= 1'b0;
+    end else begin
+      lane_valid_q <= lane_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_issue) begin
+      lane_tag_q   <= lane_tag;
+      lane_phase_q <= lane_phase;
+    end
+  end
+
+  // The FP32 multipliers check their exponent path in every cycle, so their operands are loaded
+  // in every enabled cycle, with zero between triangles, until they carry a valid bit.
   always_ff @(posedge clk_i) begin
     if (en) begin
-      lane_aj_q <= lane_aj_d;
-      lane_dj_q <= lane_dj_d;
-      lane_ak_q <= lane_ak_d;
-      lane_dk_q <= lane_dk_d;
+      lane_aj_q <= lane_issue ? lane_aj_d : '0;
+      lane_dj_q <= lane_issue ? lane_dj_d : '0;
+      lane_ak_q <= lane_issue ? lane_ak_d : '0;
+      lane_dk_q <= lane_issue ? lane_dk_d : '0;
     end
   end
 
@@ -529,7 +856,7 @@ module car_setup_weight
     car_fp_mul u_mul_j (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .en_i  (en),
+        .en_i  (1'b1),
         .a_i   (lane_aj_q[l]),
         .b_i   (lane_dj_q[l]),
         .p_o   (lane_pj[l])
@@ -538,7 +865,7 @@ module car_setup_weight
     car_fp_mul u_mul_k (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .en_i  (en),
+        .en_i  (1'b1),
         .a_i   (lane_ak_q[l]),
         .b_i   (lane_dk_q[l]),
         .p_o   (lane_pk[l])
@@ -547,85 +874,91 @@ module car_setup_weight
     car_fp_add u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .en_i  (en),
+        .en_i  (1'b1),
         .a_i   (lane_pj[l]),
         .b_i   (lane_pk[l]),
         .s_o   (lane_grad[l])
     );
   end
 
-  // STAGE ADVANCE
-  always_comb begin
-    valid_d  = {valid_q[Stages-2:0], load};
-    rec_d[0] = rec_q[0];
-    if (load) begin
-      rec_d[0]      = '0;
-      rec_d[0].item = head;
-    end
-    for (int unsigned k = 1; k < Stages; k++) begin
-      rec_d[k] = rec_q[k-1];
-    end
+  car_delay #(
+      .Width (CtxW + PhaseW),
+      .Cycles(CarFmulLat + CarFaddLat)
+  ) u_grad_tag (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lane_valid_q),
+      .d_i    ({lane_tag_q, lane_phase_q}),
+      .valid_o(grad_valid),
+      .q_o    ({grad_tag, grad_phase})
+  );
 
-    rec_d[1].anchor = anchor_d;
-
-    // Anchor values
-    for (int unsigned s = 0; s < CarUvSets; s++) begin
-      rec_d[StSub+1].un[s] = (s == 0) ? pick(rec_q[StSub].item.u0, rec_q[StSub].anchor) :
-          pick(rec_q[StSub].item.u1, rec_q[StSub].anchor);
-      rec_d[StSub+1].vn[s] = (s == 0) ? pick(rec_q[StSub].item.v0, rec_q[StSub].anchor) :
-          pick(rec_q[StSub].item.v1, rec_q[StSub].anchor);
-    end
-
-    rec_d[StNorm+1].wprod = wprod_d;
-
-    // Shared unit results
-    for (int unsigned p = 0; p < Phases; p++) begin
-      rec_d[StTermOut+p+1].walpha[p]    = walpha_prod;
-      rec_d[StTermOut+p+1].wbeta[p]     = wbeta_prod;
-      rec_d[StTermOut+p+1].ahat[p]      = ahat_prod;
-      rec_d[StConvOut+p+1].walpha_fp[p] = walpha_fp;
-      rec_d[StConvOut+p+1].wbeta_fp[p]  = wbeta_fp;
-    end
-
-    rec_d[StSubOut+1].du[0] = {sub_diff[1], sub_diff[0]};
-    rec_d[StSubOut+1].dv[0] = {sub_diff[3], sub_diff[2]};
-    rec_d[StSubOut+2].du[1] = {sub_diff[1], sub_diff[0]};
-    rec_d[StSubOut+2].dv[1] = {sub_diff[3], sub_diff[2]};
-    rec_d[StSubOut+3].dz1   = sub_diff[0];
-    rec_d[StSubOut+3].dz2   = sub_diff[1];
-
-    for (int unsigned p = 0; p < Phases; p++) begin
-      for (int unsigned l = 0; l < CswLodLanes; l++) begin
-        if (p * CswLodLanes + l < CarUvSets * CswGrads) begin
-          rec_d[StGradOut+p+1].grad[(p*CswLodLanes+l)/CswGrads][(p*CswLodLanes+l)%CswGrads] =
-              lane_grad[l];
+  // CONTEXT WRITES
+  // Data only, no reset. Each field is written by one source, addressed by the context index
+  // that travelled with the operands.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (load_prim && (alloc_q == ctx_t'(c))) begin
+        ctx_q[c].item <= head;
+      end
+      if (anchor_we && (tag_q[0] == ctx_t'(c))) begin
+        ctx_q[c].anchor <= anchor_d;
+      end
+      if (wprod_valid && (wprod_tag == ctx_t'(c))) begin
+        ctx_q[c].wprod <= wprod;
+      end
+      for (int unsigned p = 0; p < Phases; p++) begin
+        if (walpha_valid && (prod_tag == ctx_t'(c)) && (prod_phase == phase_t'(p))) begin
+          ctx_q[c].walpha[p] <= walpha_prod;
+          ctx_q[c].wbeta[p]  <= wbeta_prod;
+          ctx_q[c].ahat[p]   <= ahat_prod;
+        end
+        if (conv_valid && (conv_tag == ctx_t'(c)) && (conv_phase == phase_t'(p))) begin
+          ctx_q[c].walpha_fp[p] <= walpha_fp;
+          ctx_q[c].wbeta_fp[p]  <= wbeta_fp;
         end
       end
-    end
-
-    rec_d[StQOut+1].qx            = qx_fp;
-    rec_d[StQOut+1].qy            = qy_fp;
-    rec_d[StRecipOut+1].inv_area2 = inv_area2;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (en) begin
-      valid_q <= valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en) begin
-      rec_q <= rec_d;
+      if (conv_valid && (conv_tag == ctx_t'(c))) begin
+        ctx_q[c].term_exp <= term_exp;
+        if (conv_phase == phase_t'(Phases - 1)) begin
+          ctx_q[c].deriv_exp <= deriv_exp;
+        end
+      end
+      if (q_valid && (q_tag == ctx_t'(c))) begin
+        ctx_q[c].qx <= scale_down(qx_fp, q_ctx.deriv_exp);
+        ctx_q[c].qy <= scale_down(qy_fp, q_ctx.deriv_exp);
+      end
+      if (recip_valid && (recip_tag == ctx_t'(c))) begin
+        ctx_q[c].inv_area2 <= inv_area2;
+      end
+      if (diff_valid && (diff_tag == ctx_t'(c))) begin
+        for (int unsigned s = 0; s < CarUvSets; s++) begin
+          if (diff_phase == phase_t'(s)) begin
+            ctx_q[c].du[s]    <= {sub_diff[1], sub_diff[0]};
+            ctx_q[c].dv[s]    <= {sub_diff[3], sub_diff[2]};
+            ctx_q[c].diff_exp <= diff_exp;
+          end
+        end
+        if (diff_phase == phase_t'(CarUvSets)) begin
+          ctx_q[c].dz1 <= sub_diff[0];
+          ctx_q[c].dz2 <= sub_diff[1];
+        end
+      end
+      for (int unsigned p = 0; p < Phases; p++) begin
+        for (int unsigned l = 0; l < CswLodLanes; l++) begin
+          if ((p * CswLodLanes + l < CarUvSets * CswGrads) && grad_valid &&
+              (grad_tag == ctx_t'(c)) && (grad_phase == phase_t'(p))) begin
+            ctx_q[c].grad[(p*CswLodLanes+l)/CswGrads][(p*CswLodLanes+l)%CswGrads] <= lane_grad[l];
+          end
+        end
+      end
     end
   end
 
   // OUTPUT ASSEMBLY
-  csw_rec_t last;
+  csw_ctx_t last;
 
-  assign last = rec_q[StLast];
+  assign last = ctx_q[tag_q[StLast]];
 
   always_comb begin
     tri_d      = '0;
@@ -662,14 +995,14 @@ module car_setup_weight
     lod_d            = '0;
     lod_d.qx         = last.qx;
     lod_d.qy         = last.qy;
-    lod_d.deriv_exp  = '0;
+    lod_d.deriv_exp  = last.deriv_exp;
     lod_d.near       = last.anchor;
     lod_d.deriv_quad = last.item.draw.deriv_quad;
     lod_d.nuv        = last.item.draw.nuv;
     for (int unsigned s = 0; s < CarUvSets; s++) begin
       if (s < 32'(last.item.draw.nuv)) begin
-        lod_d.set[s].un   = last.un[s];
-        lod_d.set[s].vn   = last.vn[s];
+        lod_d.set[s].un   = pick((s == 0) ? last.item.u0 : last.item.u1, last.anchor);
+        lod_d.set[s].vn   = pick((s == 0) ? last.item.v0 : last.item.v1, last.anchor);
         lod_d.set[s].du_j = last.du[s][0];
         lod_d.set[s].du_k = last.du[s][1];
         lod_d.set[s].dv_j = last.dv[s][0];
@@ -719,7 +1052,7 @@ module car_setup_weight
   localparam int unsigned CheckW = 128;
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic ahat_consistent(csw_rec_t r);
+  function automatic logic ahat_consistent(csw_ctx_t r);
     logic signed [CheckW-1:0] x0;
     logic signed [CheckW-1:0] y0;
     logic signed [CheckW-1:0] lhs;
@@ -740,16 +1073,24 @@ module car_setup_weight
 
   logic ahat_ok;
   logic spacing_ok;
+  logic tags_ok;
 
+  // Triangles in flight hold distinct contexts
   always_comb begin
     ahat_ok    = ahat_consistent(last);
     spacing_ok = 1'b1;
+    tags_ok    = 1'b1;
     for (int unsigned k = 0; k + 1 < Stages; k++) begin
       if (prim[k] && prim[k+1]) begin
         spacing_ok = 1'b0;
       end
       if ((k + 2 < Stages) && prim[k] && prim[k+2]) begin
         spacing_ok = 1'b0;
+      end
+      for (int unsigned m = k + 1; m < Stages; m++) begin
+        if (prim[k] && prim[m] && (tag_q[k] == tag_q[m])) begin
+          tags_ok = 1'b0;
+        end
       end
     end
   end
@@ -762,6 +1103,7 @@ module car_setup_weight
   assign out_prim    = tri_valid_o && (tri_o.kind == CarItemPrim);
 
   // ASSERTIONS
+  `CAR_ASSERT_INIT(contexts_a, Phases * Contexts >= Stages)
   `CAR_ASSERT_KNOWN(edge_ready_known_a, edge_ready_o)
   `CAR_ASSERT_KNOWN(tri_valid_known_a, tri_valid_o)
   `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_o)
@@ -772,9 +1114,14 @@ module car_setup_weight
   `CAR_ASSERT(tri_hold_a, tri_valid_o && !tri_ready_i |=> tri_valid_o && $stable(tri_o))
   `CAR_ASSERT(prim_interval_a, prim_accept |=> !edge_ready_o ##1 !edge_ready_o)
   `CAR_ASSERT(prim_spacing_a, spacing_ok)
+  `CAR_ASSERT(context_unique_a, tags_ok)
   `CAR_ASSERT(ahat_cross_a, prim[StLast] |-> ahat_ok)
   `CAR_ASSERT(slot_write_a, slot_we_o |-> out_prim && (slot_idx_o == tri_o.slot))
+  `CAR_ASSERT(wprod_tag_a, wprod_valid == wprod_tag_valid)
+  `CAR_ASSERT(prod_tag_a, {walpha_valid, wbeta_valid, ahat_valid} == {3{prod_tag_valid}})
+  `CAR_ASSERT(q_tag_a, {qx_int_valid, qy_int_valid} == {2{$past(sum_valid_q)}})
   `CAR_COVER(out_stall_c, tri_valid_o && !tri_ready_i)
   `CAR_COVER(entry_blocked_c, en && head_valid && head_blocked)
+  `CAR_COVER(deriv_scaled_c, conv_valid && (deriv_exp != '0))
 
 endmodule

@@ -4,9 +4,11 @@ module car_setup_weight_cpa #(
     parameter int unsigned SegW  = 16
 ) (
     input  logic             clk_i,
-    input  logic             en_i,
+    input  logic             rst_ni,
+    input  logic             valid_i,
     input  logic [Width-1:0] a_i,
     input  logic [Width-1:0] b_i,
+    output logic             valid_o,
     output logic [Width-1:0] s_o
 );
 
@@ -17,6 +19,7 @@ module car_setup_weight_cpa #(
   logic [ Segs-1:0] carry;
   logic [Width-1:0] sum;
   logic [Width-1:0] s_q;
+  logic             valid_q;
 
   assign carry[0] = 1'b0;
 
@@ -44,15 +47,26 @@ module car_setup_weight_cpa #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (valid_i) begin
       s_q <= sum;
     end
   end
 
-  assign s_o = s_q;
+  assign valid_o = valid_q;
+  assign s_o     = s_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(segment_width_a, SegW >= 1)
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+  `CAR_ASSERT(sum_known_a, valid_o |-> !$isunknown(s_o))
 
 endmodule

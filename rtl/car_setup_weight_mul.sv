@@ -7,9 +7,11 @@ module car_setup_weight_mul #(
     localparam int unsigned PW      = AW + BW
 ) (
     input  logic          clk_i,
-    input  logic          en_i,
+    input  logic          rst_ni,
+    input  logic          valid_i,
     input  logic [AW-1:0] a_i,
     input  logic [BW-1:0] b_i,
+    output logic          valid_o,
     output logic [PW-1:0] p_o
 );
 
@@ -33,6 +35,8 @@ module car_setup_weight_mul #(
   logic [            PW-1:0]            csa_carry;
   logic [            PW-1:0]            sum_q;
   logic [            PW-1:0]            carry_q;
+  logic                                 part_valid_q;
+  logic                                 sum_valid_q;
 
   assign a_pad = (AChunks * ChunkW)'(a_i);
   assign b_pad = (BChunks * ChunkW)'(b_i);
@@ -45,7 +49,7 @@ module car_setup_weight_mul #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (valid_i) begin
       part_q <= part_d;
     end
   end
@@ -65,7 +69,7 @@ module car_setup_weight_mul #(
     assign b_neg = b_i[BW-1];
 
     always_ff @(posedge clk_i) begin
-      if (en_i) begin
+      if (valid_i) begin
         fix_q <= b_neg ? ~a_i : '0;
         neg_q <= b_neg;
       end
@@ -86,9 +90,20 @@ module car_setup_weight_mul #(
   );
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (part_valid_q) begin
       sum_q   <= csa_sum;
       carry_q <= csa_carry;
+    end
+  end
+
+  // VALID
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+      sum_valid_q  <= 1'b0;
+    end else begin
+      part_valid_q <= valid_i;
+      sum_valid_q  <= part_valid_q;
     end
   end
 
@@ -96,11 +111,13 @@ module car_setup_weight_mul #(
   car_setup_weight_cpa #(
       .Width(PW)
   ) u_cpa (
-      .clk_i(clk_i),
-      .en_i (en_i),
-      .a_i  (sum_q),
-      .b_i  (carry_q),
-      .s_o  (p_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sum_valid_q),
+      .a_i    (sum_q),
+      .b_i    (carry_q),
+      .valid_o(valid_o),
+      .s_o    (p_o)
   );
 
   // ASSERTIONS

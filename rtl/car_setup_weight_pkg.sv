@@ -1,4 +1,4 @@
-// Pipeline record and local widths of the setup weighting stage.
+// Triangle context and local widths of the setup weighting stage.
 package car_setup_weight_pkg;
 
   import car_pkg::*;
@@ -26,7 +26,15 @@ package car_setup_weight_pkg;
   localparam int unsigned CswLodLanes = 3;  // two FP32 multiplies and an add each
   localparam int unsigned CswGrads = 4;  // gx_u, gy_u, gx_v, gy_v
 
-  // Synthesis removes every copy of a field that no later stage reads.
+  // DERIVATIVE SCALING
+  // deriv_exp = max(0, a + d - CswDerivBias) on biased FP32 exponent fields, a the largest of
+  // W alpha and W beta, d the largest difference of an enabled uv set.
+  localparam int unsigned CswDerivBias = 376;
+  localparam int unsigned CswExpAddW = CswExpW + 2;
+
+  typedef logic [CswExpW-1:0] csw_exp_t;
+
+  // Context of one triangle in flight, written as its results arrive
   typedef struct packed {
     car_edge_rec_t                         item;
     csw_vertex_t                           anchor;     // vertex with the smallest w
@@ -36,16 +44,17 @@ package car_setup_weight_pkg;
     car_ahat_t [2:0]                       ahat;
     car_fp_t [2:0]                         walpha_fp;
     car_fp_t [2:0]                         wbeta_fp;
+    csw_exp_t                              term_exp;   // largest exponent of W alpha and W beta
+    csw_exp_t                              diff_exp;   // largest exponent of du and dv
+    logic [CarDerivExpW-1:0]               deriv_exp;
     car_fp_t                               qx;
     car_fp_t                               qy;
     car_fp_t                               inv_area2;
     car_fp_t                               dz1;
     car_fp_t                               dz2;
-    car_fp_t [CarUvSets-1:0]               un;
-    car_fp_t [CarUvSets-1:0]               vn;
     car_fp_t [CarUvSets-1:0][1:0]          du;         // [set][0 for j, 1 for k]
     car_fp_t [CarUvSets-1:0][1:0]          dv;
     car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
-  } csw_rec_t;
+  } csw_ctx_t;
 
 endpackage

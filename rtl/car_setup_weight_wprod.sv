@@ -5,10 +5,9 @@ module car_setup_weight_wprod
 (
     input  logic             clk_i,
     input  logic             rst_ni,
-    input  logic             en_i,
-    input  logic             load_i,   // an item enters stage 0
-    input  car_fp_t    [2:0] w_i,      // w of the entering item
-    input  logic             valid_i,  // a triangle sits in stage 0
+    input  logic             valid_i,  // a triangle enters stage 0
+    input  car_fp_t    [2:0] w_i,      // w of the entering triangle
+    output logic             valid_o,
     output car_wprod_t [2:0] wprod_o   // stage CswMulLat
 );
 
@@ -26,12 +25,25 @@ module car_setup_weight_wprod
   // STAGE 0 COPY OF W
   // Private copies of the stage 0 exponents and mantissas, one pair of mantissas per multiplier,
   // keep the multiplier inputs off the record's fan-out.
-  logic [2:0][CswExpW-1:0] exp_q;
-  logic [2:0][CswManW-1:0] man_a_q;
-  logic [2:0][CswManW-1:0] man_b_q;
+  logic [        2:0][CswExpW-1:0] exp_q;
+  logic [        2:0][CswManW-1:0] man_a_q;
+  logic [        2:0][CswManW-1:0] man_b_q;
+
+  // VALID
+  // Bit s marks a triangle in the registers loaded s cycles after entry.
+  logic [CswMulLat:0]              valid_q;
+  logic [        2:0]              mul_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[CswMulLat-1:0], valid_i};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (en_i && load_i) begin
+    if (valid_i) begin
       for (int unsigned i = 0; i < 3; i++) begin
         exp_q[i]   <= w_i[i][CarFpW-2-:CswExpW];
         man_a_q[i] <= {1'b1, w_i[(i+1)%3][FracW-1:0]};
@@ -50,9 +62,11 @@ module car_setup_weight_wprod
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (valid_q[0]) begin
       exp_sum_q[0] <= exp_sum_d;
-      for (int unsigned s = 1; s + 1 < CswMulLat; s++) begin
+    end
+    for (int unsigned s = 1; s + 1 < CswMulLat; s++) begin
+      if (valid_q[s]) begin
         exp_sum_q[s] <= exp_sum_q[s-1];
       end
     end
@@ -68,11 +82,13 @@ module car_setup_weight_wprod
         .BSigned(1'b0),
         .ChunkW (ManChunkW)
     ) u_mul (
-        .clk_i(clk_i),
-        .en_i (en_i),
-        .a_i  (man_a_q[i]),
-        .b_i  (man_b_q[i]),
-        .p_o  (product[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[0]),
+        .a_i    (man_a_q[i]),
+        .b_i    (man_b_q[i]),
+        .valid_o(mul_valid[i]),
+        .p_o    (product[i])
     );
   end
 
@@ -109,7 +125,7 @@ module car_setup_weight_wprod
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
+    if (valid_q[CswMulLat-1]) begin
       for (int unsigned i = 0; i < 3; i++) begin
         at_max_q[i]    <= exp_early[i] == exp_max;
         base_q[i]      <= base[i][ProdShiftW-1:0];
@@ -133,21 +149,15 @@ module car_setup_weight_wprod
     end
   end
 
+  assign valid_o = valid_q[CswMulLat];
+
   // CHECKS
-  logic [CswMulLat-1:0] valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (en_i) begin
-      valid_q <= {valid_q[CswMulLat-2:0], valid_i};
-    end
-  end
-
   logic top_set;
 
   assign top_set = wprod_o[0][CarWprodW-1] || wprod_o[1][CarWprodW-1] || wprod_o[2][CarWprodW-1];
 
-  `CAR_ASSERT(top_bit_a, valid_q[CswMulLat-1] |-> top_set)
+  `CAR_ASSERT(top_bit_a, valid_o |-> top_set)
+  `CAR_ASSERT(mul_valid_a, mul_valid == {3{valid_o}})
+  `CAR_ASSERT(wprod_known_a, valid_o |-> !$isunknown(wprod_o))
 
 endmodule

@@ -8,6 +8,7 @@ module car_setup_weight_tb;
   localparam int unsigned StreamPrims   = 300;
   localparam int unsigned StreamTokens  = 200;
   localparam int unsigned WideW         = 128;
+  localparam real         LodLimit      = 3.4028234663852886e38;  // largest FP32
 
   typedef logic signed [WideW-1:0] wide_t;
 
@@ -69,6 +70,8 @@ module car_setup_weight_tb;
   int     items_out;
   int     far_zero_seen;
   int     recip_over_one_ulp;  // known issue, reported without failing
+  int     deriv_scaled;        // triangles with a nonzero deriv_exp
+  int     huge_uv_pct;         // chance of a uv coordinate up to 2^120
 
   // FP32 AND WIDE INTEGER HELPERS
   function automatic real pow2(int e);
@@ -145,6 +148,67 @@ module car_setup_weight_tb;
       end
     end
     return {1'b0, 8'(top + 127), kept[22:0]};
+  endfunction
+
+  // Exponent field of FP32(x) for an integer x, round to nearest even
+  function automatic int fp32_exp_of_int(logic [319:0] mag);
+    int          top;
+    logic [319:0] kept;
+    logic [319:0] rest;
+    logic [319:0] half;
+    if (mag == 0) begin
+      return 0;
+    end
+    top = 0;
+    for (int b = 0; b < 320; b++) begin
+      if (mag[b]) top = b;
+    end
+    if (top > 23) begin
+      kept = mag >> (top - 23);
+      rest = mag & ((320'd1 << (top - 23)) - 1);
+      half = 320'd1 << (top - 24);
+      if (rest > half || (rest == half && kept[0])) begin
+        kept = kept + 1;
+      end
+      if (kept[24]) begin
+        top = top + 1;
+      end
+    end
+    return top;
+  endfunction
+
+  function automatic int fp32_exp_of_wide(wide_t x);
+    logic [319:0] mag;
+    mag = 320'((x < 0) ? -x : x);
+    return (x == 0) ? 0 : fp32_exp_of_int(mag) + 127;
+  endfunction
+
+  // Exponent field of FP32(a - b), exact before one rounding, denormals flushed
+  function automatic int fp32_sub_exp(logic [31:0] a, logic [31:0] b);
+    logic signed [319:0] va;
+    logic signed [319:0] vb;
+    logic signed [319:0] diff;
+    int                  ea;
+    int                  eb;
+    int                  emin;
+    int                  field;
+    ea   = a[30:23];
+    eb   = b[30:23];
+    emin = 255;
+    if (ea != 0 && ea < emin) emin = ea;
+    if (eb != 0 && eb < emin) emin = eb;
+    va = (ea == 0) ? 0 : 320'({1'b1, a[22:0]}) << (ea - emin);
+    vb = (eb == 0) ? 0 : 320'({1'b1, b[22:0]}) << (eb - emin);
+    if (a[31]) va = -va;
+    if (b[31]) vb = -vb;
+    diff = va - vb;
+    if (diff == 0) begin
+      return 0;
+    end
+    field = fp32_exp_of_int((diff < 0) ? -diff : diff) + emin - 23;
+    if (field <= 0) return 0;
+    if (field >= 255) return 255;
+    return field;
   endfunction
 
   task automatic check(bit ok, string what);
@@ -241,6 +305,11 @@ module car_setup_weight_tb;
     real         want;
     real         tol;
     string       tag;
+    int          term_exp;
+    int          diff_exp;
+    int          deriv_exp;
+    int          j_k [2];
+    real         scale;
 
     model_wprod(r, wp);
     x0 = wide_t'(r.tiles.x0) * 2048;
@@ -297,11 +366,36 @@ module car_setup_weight_tb;
     n = model_near(r);
     j = (n + 1) % 3;
     k = (n + 2) % 3;
+    j_k = '{j, k};
     check(int'(l.near) == n, "near");
     check(l.deriv_quad == r.draw.deriv_quad && l.nuv == r.draw.nuv, "lod draw");
-    want = wide_to_real(qx_int);
+
+    // Derivative exponent offset from the largest term and difference exponents
+    term_exp = 0;
+    diff_exp = 0;
+    for (int i = 0; i < 3; i++) begin
+      if (fp32_exp_of_wide(walpha[i]) > term_exp) term_exp = fp32_exp_of_wide(walpha[i]);
+      if (fp32_exp_of_wide(wbeta[i]) > term_exp) term_exp = fp32_exp_of_wide(wbeta[i]);
+    end
+    for (int s = 0; s < int'(r.draw.nuv); s++) begin
+      foreach (j_k[m]) begin
+        for (int uv = 0; uv < 2; uv++) begin
+          int e;
+          e = fp32_sub_exp(uv_of(r, s, uv[0], (m == 0) ? j : k), uv_of(r, s, uv[0], n));
+          if (e > diff_exp) diff_exp = e;
+        end
+      end
+    end
+    deriv_exp = term_exp + diff_exp - 376;
+    if (deriv_exp < 0) deriv_exp = 0;
+    check(int'(l.deriv_exp) == deriv_exp, $sformatf("deriv_exp %0d, want %0d", l.deriv_exp,
+                                                     deriv_exp));
+    if (deriv_exp != 0) deriv_scaled++;
+    scale = pow2(int'(l.deriv_exp));
+
+    want = wide_to_real(qx_int) / scale;
     check_close(l.qx, want, pow2(-23) * abs_real(want), "qx");
-    want = wide_to_real(qy_int);
+    want = wide_to_real(qy_int) / scale;
     check_close(l.qy, want, pow2(-23) * abs_real(want), "qy");
     for (int s = 0; s < CarUvSets; s++) begin
       car_lod_set_t set;
@@ -330,13 +424,27 @@ module car_setup_weight_tb;
         for (int g = 0; g < 4; g++) begin
           real aj;
           real ak;
+          real spread;
+          real q;
           int  uv;
           uv   = g / 2;
-          aj   = (g % 2 == 1) ? wb[j] : wa[j];
-          ak   = (g % 2 == 1) ? wb[k] : wa[k];
+          aj   = ((g % 2 == 1) ? wb[j] : wa[j]) / scale;
+          ak   = ((g % 2 == 1) ? wb[k] : wa[k]) / scale;
           want = aj * d[uv][j] + ak * d[uv][k];
           tol  = pow2(-20) * (abs_real(aj * d[uv][j]) + abs_real(ak * d[uv][k])) + pow2(-120);
           check_close(got[g], want, tol, $sformatf("%sgrad %0d", tag, g));
+
+          // Room for the level unit: du * Q and G - du * Q with du up to the largest
+          // difference between two vertices
+          spread = 0.0;
+          for (int a = 0; a < 3; a++) begin
+            for (int b = 0; b < 3; b++) begin
+              if (abs_real(d[uv][a] - d[uv][b]) > spread) spread = abs_real(d[uv][a] - d[uv][b]);
+            end
+          end
+          q = abs_real(fp_to_real((g % 2 == 1) ? l.qy : l.qx));
+          check(spread * q < LodLimit && abs_real(fp_to_real(got[g])) + spread * q < LodLimit,
+                $sformatf("%sgrad %0d leaves room for du * Q", tag, g));
         end
       end
     end
@@ -348,6 +456,9 @@ module car_setup_weight_tb;
   endfunction
 
   function automatic logic [31:0] rand_uv();
+    if ($urandom_range(99) < huge_uv_pct) begin
+      return make_fp($urandom_range(1), 127 + $urandom_range(120), 23'($urandom));
+    end
     case ($urandom_range(9))
       0: return 32'h0000_0000;
       1: return make_fp($urandom_range(1), 127 + $urandom_range(20) - 10, 23'($urandom));
@@ -658,6 +769,8 @@ module car_setup_weight_tb;
     items_out         = 0;
     far_zero_seen     = 0;
     recip_over_one_ulp = 0;
+    deriv_scaled      = 0;
+    huge_uv_pct       = 0;
     stream_check      = 1'b0;
     valid_pct         = 100;
     ready_pct         = 100;
@@ -694,10 +807,21 @@ module car_setup_weight_tb;
       wait_drain();
     end
 
+    // uv up to 2^120, so that the derivative constants need scaling
+    huge_uv_pct = 50;
+    valid_pct   = 80;
+    ready_pct   = 70;
+    for (int i = 0; i < RandomItems / 4; i++) begin
+      stim_q.push_back(($urandom_range(5) == 0) ? make_token() : make_prim(rand_w_mode()));
+    end
+    wait_drain();
+    huge_uv_pct = 0;
+
     check(slot_idx_q.size() == 0, "no extra slot writes");
+    check(deriv_scaled > 0, "a triangle needed a derivative exponent offset");
     check(far_zero_seen > 0, "a product was flushed to zero");
-    $display("%0d items out, %0d triangles, %0d flushed, %0d checks, %0d errors", items_out,
-             prims_out, far_zero_seen, checks, errors);
+    $display("%0d items out, %0d triangles, %0d flushed, %0d scaled, %0d checks, %0d errors",
+             items_out, prims_out, far_zero_seen, deriv_scaled, checks, errors);
     $display("known issue: inv_area2 more than 1 ulp from the exact 1/(2A) in %0d of %0d triangles",
              recip_over_one_ulp, prims_out);
     $display("%0d passed, %0d failed", checks - errors, errors);

@@ -5,6 +5,7 @@
 ../../../rtl/car_int2fp.sv
 ../../../rtl/car_recip_table.sv
 ../../../rtl/car_recip.sv
+../../../rtl/car_delay.sv
 ../../../rtl/car_setup_weight_pkg.sv
 ../../../rtl/car_setup_weight_csa.sv
 ../../../rtl/car_setup_weight_cpa.sv

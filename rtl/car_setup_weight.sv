@@ -105,6 +105,7 @@ module car_setup_weight
   localparam int unsigned Contexts = (Stages + Phases - 1) / Phases;
   localparam int unsigned CtxW = $clog2(Contexts);
   localparam int unsigned PhaseW = 2;
+  localparam int unsigned TermChunkW = 8;  // partial products of the weighted terms
 
   typedef logic [CtxW-1:0] ctx_t;
   typedef logic [PhaseW-1:0] phase_t;
@@ -232,6 +233,18 @@ module car_setup_weight
     if (load_prim) begin
       entry_w_q     <= head.w;
       entry_area2_q <= head.area2;
+    end
+  end
+
+  // VERTEX VALUES
+  // Read in stages 1 to 3 only. Triangles are at least three stages apart and the context index
+  // counts up by one, so two buffers chosen by its low bit never hold a value still to be read.
+  csw_vertex_set_t vertex_q   [2];
+  csw_vertex_set_t vertex_set;
+
+  always_ff @(posedge clk_i) begin
+    if (load_prim) begin
+      vertex_q[alloc_q[0]] <= '{z: head.z, u0: head.u0, v0: head.v0, u1: head.u1, v1: head.v1};
     end
   end
 
@@ -363,7 +376,8 @@ module car_setup_weight
   car_setup_weight_mul #(
       .AW     (CarWprodW),
       .BW     (CarAbW),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .ChunkW (TermChunkW)
   ) u_walpha_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -377,7 +391,8 @@ module car_setup_weight
   car_setup_weight_mul #(
       .AW     (CarWprodW),
       .BW     (CarAbW),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .ChunkW (TermChunkW)
   ) u_wbeta_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -391,7 +406,8 @@ module car_setup_weight
   car_setup_weight_mul #(
       .AW     (CarWprodW),
       .BW     (CarEdgeW),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .ChunkW (TermChunkW)
   ) u_ahat_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -659,6 +675,8 @@ module car_setup_weight
   logic                          diff_on;
   csw_exp_t                      diff_exp;
 
+  assign vertex_set = vertex_q[sub_tag[0]];
+
   always_comb begin
     sub_a_d  = '0;
     sub_b_d  = '0;
@@ -668,32 +686,32 @@ module car_setup_weight
     sub_k    = vertex_prev(sub_n);
     unique case (sub_phase)
       phase_t'(0): begin
-        sub_a_d[0] = pick(sub_ctx.item.u0, sub_j);
-        sub_b_d[0] = pick(sub_ctx.item.u0, sub_n);
-        sub_a_d[1] = pick(sub_ctx.item.u0, sub_k);
-        sub_b_d[1] = pick(sub_ctx.item.u0, sub_n);
-        sub_a_d[2] = pick(sub_ctx.item.v0, sub_j);
-        sub_b_d[2] = pick(sub_ctx.item.v0, sub_n);
-        sub_a_d[3] = pick(sub_ctx.item.v0, sub_k);
-        sub_b_d[3] = pick(sub_ctx.item.v0, sub_n);
+        sub_a_d[0] = pick(vertex_set.u0, sub_j);
+        sub_b_d[0] = pick(vertex_set.u0, sub_n);
+        sub_a_d[1] = pick(vertex_set.u0, sub_k);
+        sub_b_d[1] = pick(vertex_set.u0, sub_n);
+        sub_a_d[2] = pick(vertex_set.v0, sub_j);
+        sub_b_d[2] = pick(vertex_set.v0, sub_n);
+        sub_a_d[3] = pick(vertex_set.v0, sub_k);
+        sub_b_d[3] = pick(vertex_set.v0, sub_n);
         sub_on_d   = sub_ctx.item.draw.nuv != '0;
       end
       phase_t'(1): begin
-        sub_a_d[0] = pick(sub_ctx.item.u1, sub_j);
-        sub_b_d[0] = pick(sub_ctx.item.u1, sub_n);
-        sub_a_d[1] = pick(sub_ctx.item.u1, sub_k);
-        sub_b_d[1] = pick(sub_ctx.item.u1, sub_n);
-        sub_a_d[2] = pick(sub_ctx.item.v1, sub_j);
-        sub_b_d[2] = pick(sub_ctx.item.v1, sub_n);
-        sub_a_d[3] = pick(sub_ctx.item.v1, sub_k);
-        sub_b_d[3] = pick(sub_ctx.item.v1, sub_n);
+        sub_a_d[0] = pick(vertex_set.u1, sub_j);
+        sub_b_d[0] = pick(vertex_set.u1, sub_n);
+        sub_a_d[1] = pick(vertex_set.u1, sub_k);
+        sub_b_d[1] = pick(vertex_set.u1, sub_n);
+        sub_a_d[2] = pick(vertex_set.v1, sub_j);
+        sub_b_d[2] = pick(vertex_set.v1, sub_n);
+        sub_a_d[3] = pick(vertex_set.v1, sub_k);
+        sub_b_d[3] = pick(vertex_set.v1, sub_n);
         sub_on_d   = sub_ctx.item.draw.nuv == 2'd2;
       end
       default: begin
-        sub_a_d[0] = sub_ctx.item.z[1];
-        sub_b_d[0] = sub_ctx.item.z[0];
-        sub_a_d[1] = sub_ctx.item.z[2];
-        sub_b_d[1] = sub_ctx.item.z[0];
+        sub_a_d[0] = vertex_set.z[1];
+        sub_b_d[0] = vertex_set.z[0];
+        sub_a_d[1] = vertex_set.z[2];
+        sub_b_d[1] = vertex_set.z[0];
       end
     endcase
   end
@@ -904,6 +922,10 @@ module car_setup_weight
       if (anchor_we && (tag_q[0] == ctx_t'(c))) begin
         ctx_q[c].anchor <= anchor_d;
       end
+      if (sub_issue && (sub_phase == '0) && (sub_tag == ctx_t'(c))) begin
+        ctx_q[c].un <= '{pick(vertex_set.u1, sub_n), pick(vertex_set.u0, sub_n)};
+        ctx_q[c].vn <= '{pick(vertex_set.v1, sub_n), pick(vertex_set.v0, sub_n)};
+      end
       if (wprod_valid && (wprod_tag == ctx_t'(c))) begin
         ctx_q[c].wprod <= wprod;
       end
@@ -1001,8 +1023,8 @@ module car_setup_weight
     lod_d.nuv        = last.item.draw.nuv;
     for (int unsigned s = 0; s < CarUvSets; s++) begin
       if (s < 32'(last.item.draw.nuv)) begin
-        lod_d.set[s].un   = pick((s == 0) ? last.item.u0 : last.item.u1, last.anchor);
-        lod_d.set[s].vn   = pick((s == 0) ? last.item.v0 : last.item.v1, last.anchor);
+        lod_d.set[s].un   = last.un[s];
+        lod_d.set[s].vn   = last.vn[s];
         lod_d.set[s].du_j = last.du[s][0];
         lod_d.set[s].du_k = last.du[s][1];
         lod_d.set[s].dv_j = last.dv[s][0];
@@ -1103,7 +1125,7 @@ module car_setup_weight
   assign out_prim    = tri_valid_o && (tri_o.kind == CarItemPrim);
 
   // ASSERTIONS
-  `CAR_ASSERT_INIT(contexts_a, Phases * Contexts >= Stages)
+  `CAR_ASSERT_INIT(contexts_a, (Phases * Contexts >= Stages) && (Contexts % 2 == 0))
   `CAR_ASSERT_KNOWN(edge_ready_known_a, edge_ready_o)
   `CAR_ASSERT_KNOWN(tri_valid_known_a, tri_valid_o)
   `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_o)

@@ -34,10 +34,21 @@ package car_setup_weight_pkg;
 
   typedef logic [CswExpW-1:0] csw_exp_t;
 
+  // Vertex values read only by the difference units
+  typedef struct packed {
+    car_fp_t [2:0] z;
+    car_fp_t [2:0] u0;
+    car_fp_t [2:0] v0;
+    car_fp_t [2:0] u1;
+    car_fp_t [2:0] v1;
+  } csw_vertex_set_t;
+
   // Context of one triangle in flight, written as its results arrive
   typedef struct packed {
     car_edge_rec_t                         item;
     csw_vertex_t                           anchor;     // vertex with the smallest w
+    car_fp_t [CarUvSets-1:0]               un;         // u and v at the anchor
+    car_fp_t [CarUvSets-1:0]               vn;
     car_wprod_t [2:0]                      wprod;
     car_wab_t [2:0]                        walpha;
     car_wab_t [2:0]                        wbeta;

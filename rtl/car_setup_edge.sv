@@ -34,6 +34,8 @@ module car_setup_edge
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
   localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
+  localparam int unsigned AddSegW = 16;
+  localparam int unsigned AddSegs = (CarEdgeW + AddSegW - 1) / AddSegW;
   localparam int unsigned ProductRows = 3;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
   localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
@@ -89,27 +91,29 @@ module car_setup_edge
   endfunction
 
   // Parallel-prefix sum, since a plain adder of this width is mapped as a ripple chain
-  function automatic logic [CarEdgeW-1:0] prefix_add(logic [CarEdgeW-1:0] a,
+  // Carry-select add in 16-bit segments, so no carry chain is longer than one segment
+  function automatic logic [CarEdgeW-1:0] select_add(logic [CarEdgeW-1:0] a,
                                                      logic [CarEdgeW-1:0] b);
-    logic [CarEdgeW-1:0] half_sum;
-    logic [CarEdgeW-1:0] gen;
-    logic [CarEdgeW-1:0] prop;
-    logic [CarEdgeW-1:0] gen_next;
-    logic [CarEdgeW-1:0] prop_next;
-    half_sum = a ^ b;
-    gen      = a & b;
-    prop     = half_sum;
-    for (int span = 1; span < CarEdgeW; span = span * 2) begin
-      gen_next  = gen;
-      prop_next = prop;
-      for (int i = span; i < CarEdgeW; i++) begin
-        gen_next[i]  = gen[i] | (prop[i] & gen[i-span]);
-        prop_next[i] = prop[i] & prop[i-span];
+    logic [AddSegs*AddSegW-1:0] a_pad;
+    logic [AddSegs*AddSegW-1:0] b_pad;
+    logic [       CarEdgeW-1:0] sum;
+    logic [          AddSegW:0] sum_zero;
+    logic [          AddSegW:0] sum_one;
+    logic                       carry;
+    a_pad = (AddSegs * AddSegW)'(a);
+    b_pad = (AddSegs * AddSegW)'(b);
+    carry = 1'b0;
+    for (int g = 0; g < AddSegs; g++) begin
+      sum_zero = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]};
+      sum_one  = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]} + 1'b1;
+      for (int i = 0; i < AddSegW; i++) begin
+        if (g * AddSegW + i < CarEdgeW) begin
+          sum[g*AddSegW+i] = carry ? sum_one[i] : sum_zero[i];
+        end
       end
-      gen  = gen_next;
-      prop = prop_next;
+      carry = carry ? sum_one[AddSegW] : sum_zero[AddSegW];
     end
-    return half_sum ^ {gen[CarEdgeW-2:0], 1'b0};
+    return sum;
   endfunction
 
   function automatic box_coord_t min3(box_coord_t [2:0] v);
@@ -260,7 +264,7 @@ module car_setup_edge
     end
   end
 
-  assign gamma_new = car_gamma_t'(prefix_add(gamma_q.sum, gamma_q.carry));
+  assign gamma_new = car_gamma_t'(select_add(gamma_q.sum, gamma_q.carry));
 
   // STAGE 1: BOX AGAINST CLIP
   clip_t         inter_x0;
@@ -358,15 +362,15 @@ module car_setup_edge
     end
   end
 
-  assign e_new = car_edge_t'(prefix_add(e_q.sum, e_q.carry));
+  assign e_new = car_edge_t'(select_add(e_q.sum, e_q.carry));
 
   // AREA
   car_edge_t area_first;
   car_edge_t area_all;
 
-  assign area_first = prefix_add(CarEdgeW'(mid_q.gamma[0]), CarEdgeW'(mid_q.gamma[1]));
+  assign area_first = select_add(CarEdgeW'(mid_q.gamma[0]), CarEdgeW'(mid_q.gamma[1]));
 
-  assign area_all   = prefix_add(mid_q.area, CarEdgeW'(mid_q.gamma[2]));
+  assign area_all   = select_add(mid_q.area, CarEdgeW'(mid_q.gamma[2]));
 
   // GROUP REGISTERS
   always_ff @(posedge clk_i) begin

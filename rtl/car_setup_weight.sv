@@ -440,7 +440,7 @@ module car_setup_weight
   logic     [  CswExpAddW-1:0] exp_total;
   logic     [CarDerivExpW-1:0] deriv_exp;
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarWabW)
   ) u_walpha_i2f (
       .clk_i (clk_i),
@@ -450,7 +450,7 @@ module car_setup_weight
       .f_o   (walpha_fp)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarWabW)
   ) u_wbeta_i2f (
       .clk_i (clk_i),
@@ -581,7 +581,7 @@ module car_setup_weight
       .s_o    (qy_int)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CswWSumW)
   ) u_qx_i2f (
       .clk_i (clk_i),
@@ -591,7 +591,7 @@ module car_setup_weight
       .f_o   (qx_fp)
   );
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CswWSumW)
   ) u_qy_i2f (
       .clk_i (clk_i),
@@ -624,7 +624,7 @@ module car_setup_weight
 
   assign recip_issue = en && prim[0];
 
-  car_int2fp #(
+  car_int2fp_hold #(
       .InW(CarEdgeW)
   ) u_area2_i2f (
       .clk_i (clk_i),
@@ -634,7 +634,7 @@ module car_setup_weight
       .f_o   (area2_fp)
   );
 
-  car_recip u_recip (
+  car_recip_hold u_recip (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
@@ -739,7 +739,7 @@ module car_setup_weight
 
     assign b_neg = {~sub_b_q[u][FpSignBit], sub_b_q[u][FpSignBit-1:0]};
 
-    car_fp_add u_add (
+    car_fp_add_hold u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (1'b1),
@@ -871,7 +871,7 @@ module car_setup_weight
   end
 
   for (genvar l = 0; l < CswLodLanes; l++) begin : g_lane
-    car_fp_mul u_mul_j (
+    car_fp_mul_hold u_mul_j (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (1'b1),
@@ -880,7 +880,7 @@ module car_setup_weight
         .p_o   (lane_pj[l])
     );
 
-    car_fp_mul u_mul_k (
+    car_fp_mul_hold u_mul_k (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (1'b1),
@@ -889,7 +889,7 @@ module car_setup_weight
         .p_o   (lane_pk[l])
     );
 
-    car_fp_add u_add (
+    car_fp_add_hold u_add (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (1'b1),

@@ -7,10 +7,6 @@ car_fp_add.sv
 car_int2fp.sv
 car_recip_table.sv
 car_recip.sv
-car_fp_mul_hold.sv
-car_fp_add_hold.sv
-car_int2fp_hold.sv
-car_recip_hold.sv
 car_regs.sv
 car_setup_vertex.sv
 car_setup_edge.sv

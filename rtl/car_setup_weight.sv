@@ -432,6 +432,9 @@ module car_setup_weight
 
   // FP32 OF W*ALPHA AND W*BETA
   logic                        conv_valid;
+  logic                        conv_tag_valid;
+  logic                        walpha_fp_valid;
+  logic                        wbeta_fp_valid;
   ctx_t                        conv_tag;
   phase_t                      conv_phase;
   car_fp_t                     walpha_fp;
@@ -440,24 +443,26 @@ module car_setup_weight
   logic     [  CswExpAddW-1:0] exp_total;
   logic     [CarDerivExpW-1:0] deriv_exp;
 
-  car_int2fp_hold #(
+  car_int2fp #(
       .InW(CarWabW)
   ) u_walpha_i2f (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (walpha_prod),
-      .f_o   (walpha_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(walpha_valid),
+      .a_i    (walpha_prod),
+      .valid_o(walpha_fp_valid),
+      .f_o    (walpha_fp)
   );
 
-  car_int2fp_hold #(
+  car_int2fp #(
       .InW(CarWabW)
   ) u_wbeta_i2f (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (wbeta_prod),
-      .f_o   (wbeta_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(wbeta_valid),
+      .a_i    (wbeta_prod),
+      .valid_o(wbeta_fp_valid),
+      .f_o    (wbeta_fp)
   );
 
   car_delay #(
@@ -468,14 +473,16 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(walpha_valid),
       .d_i    ({prod_tag, prod_phase}),
-      .valid_o(conv_valid),
+      .valid_o(conv_tag_valid),
       .q_o    ({conv_tag, conv_phase})
   );
+
+  assign conv_valid = walpha_fp_valid;
 
   // DERIVATIVE EXPONENT OFFSET
   // The largest term exponent builds up over the three phases. The differences of both sets are
   // in the context before the last phase arrives, so deriv_exp is set with it.
-  assign conv_ctx = ctx_q[conv_tag];
+  assign conv_ctx   = ctx_q[conv_tag];
 
   always_comb begin
     term_exp = exp_max(exp_of(walpha_fp), exp_of(wbeta_fp));
@@ -511,6 +518,9 @@ module car_setup_weight
   car_fp_t                                  qx_fp;
   car_fp_t                                  qy_fp;
   logic                                     q_valid;
+  logic                                     q_tag_valid;
+  logic                                     qx_fp_valid;
+  logic                                     qy_fp_valid;
   ctx_t                                     q_tag;
 
   assign sum_issue = en && prim[StSum];
@@ -581,24 +591,26 @@ module car_setup_weight
       .s_o    (qy_int)
   );
 
-  car_int2fp_hold #(
+  car_int2fp #(
       .InW(CswWSumW)
   ) u_qx_i2f (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (qx_int),
-      .f_o   (qx_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(qx_int_valid),
+      .a_i    (qx_int),
+      .valid_o(qx_fp_valid),
+      .f_o    (qx_fp)
   );
 
-  car_int2fp_hold #(
+  car_int2fp #(
       .InW(CswWSumW)
   ) u_qy_i2f (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (qy_int),
-      .f_o   (qy_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(qy_int_valid),
+      .a_i    (qy_int),
+      .valid_o(qy_fp_valid),
+      .f_o    (qy_fp)
   );
 
   car_delay #(
@@ -609,37 +621,44 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(sum_valid_q),
       .d_i    (sum_tag_q),
-      .valid_o(q_valid),
+      .valid_o(q_tag_valid),
       .q_o    (q_tag)
   );
 
-  assign q_ctx = ctx_q[q_tag];
+  assign q_valid = qx_fp_valid;
+
+  assign q_ctx   = ctx_q[q_tag];
 
   // RECIPROCAL OF 2A
   logic    recip_issue;
   car_fp_t area2_fp;
   car_fp_t inv_area2;
   logic    recip_valid;
+  logic    recip_tag_valid;
+  logic    area2_fp_valid;
+  logic    inv_area2_valid;
   ctx_t    recip_tag;
 
   assign recip_issue = en && prim[0];
 
-  car_int2fp_hold #(
+  car_int2fp #(
       .InW(CarEdgeW)
   ) u_area2_i2f (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .a_i   (entry_area2_q),
-      .f_o   (area2_fp)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(recip_issue),
+      .a_i    (entry_area2_q),
+      .valid_o(area2_fp_valid),
+      .f_o    (area2_fp)
   );
 
-  car_recip_hold u_recip (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b1),
-      .x_i   (area2_fp),
-      .r_o   (inv_area2)
+  car_recip u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(area2_fp_valid),
+      .x_i    (area2_fp),
+      .valid_o(inv_area2_valid),
+      .r_o    (inv_area2)
   );
 
   car_delay #(
@@ -650,9 +669,11 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(recip_issue),
       .d_i    (tag_q[0]),
-      .valid_o(recip_valid),
+      .valid_o(recip_tag_valid),
       .q_o    (recip_tag)
   );
+
+  assign recip_valid = inv_area2_valid;
 
   // UV AND DEPTH DIFFERENCES
   // Phase 0 takes set 0, phase 1 set 1 and phase 2 the two depth deltas.
@@ -670,6 +691,8 @@ module car_setup_weight
   csw_vertex_t                   sub_j;
   csw_vertex_t                   sub_k;
   logic                          diff_valid;
+  logic                          diff_tag_valid;
+  logic        [CswSubUnits-1:0] sub_diff_valid;
   ctx_t                          diff_tag;
   phase_t                        diff_phase;
   logic                          diff_on;
@@ -739,13 +762,14 @@ module car_setup_weight
 
     assign b_neg = {~sub_b_q[u][FpSignBit], sub_b_q[u][FpSignBit-1:0]};
 
-    car_fp_add_hold u_add (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (sub_a_q[u]),
-        .b_i   (b_neg),
-        .s_o   (sub_diff[u])
+    car_fp_add u_add (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(sub_valid_q),
+        .a_i    (sub_a_q[u]),
+        .b_i    (b_neg),
+        .valid_o(sub_diff_valid[u]),
+        .s_o    (sub_diff[u])
     );
   end
 
@@ -757,12 +781,14 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(sub_valid_q),
       .d_i    ({sub_tag_q, sub_phase_q, sub_on_q}),
-      .valid_o(diff_valid),
+      .valid_o(diff_tag_valid),
       .q_o    ({diff_tag, diff_phase, diff_on})
   );
 
+  assign diff_valid = sub_diff_valid[0];
+
   // Largest difference exponent of the enabled sets
-  assign diff_ctx = ctx_q[diff_tag];
+  assign diff_ctx   = ctx_q[diff_tag];
 
   always_comb begin
     diff_exp = exp_max(
@@ -801,6 +827,10 @@ module car_setup_weight
   car_fp_t [            2:0] lane_walpha;
   car_fp_t [            2:0] lane_wbeta;
   logic                      grad_valid;
+  logic                      grad_tag_valid;
+  logic    [CswLodLanes-1:0] lane_pj_valid;
+  logic    [CswLodLanes-1:0] lane_pk_valid;
+  logic    [CswLodLanes-1:0] lane_grad_valid;
   ctx_t                      grad_tag;
   phase_t                    grad_phase;
 
@@ -856,46 +886,42 @@ module car_setup_weight
     if (lane_issue) begin
       lane_tag_q   <= lane_tag;
       lane_phase_q <= lane_phase;
-    end
-  end
-
-  // The FP32 multipliers check their exponent path in every cycle, so their operands are loaded
-  // in every enabled cycle, with zero between triangles, until they carry a valid bit.
-  always_ff @(posedge clk_i) begin
-    if (en) begin
-      lane_aj_q <= lane_issue ? lane_aj_d : '0;
-      lane_dj_q <= lane_issue ? lane_dj_d : '0;
-      lane_ak_q <= lane_issue ? lane_ak_d : '0;
-      lane_dk_q <= lane_issue ? lane_dk_d : '0;
+      lane_aj_q    <= lane_aj_d;
+      lane_dj_q    <= lane_dj_d;
+      lane_ak_q    <= lane_ak_d;
+      lane_dk_q    <= lane_dk_d;
     end
   end
 
   for (genvar l = 0; l < CswLodLanes; l++) begin : g_lane
-    car_fp_mul_hold u_mul_j (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (lane_aj_q[l]),
-        .b_i   (lane_dj_q[l]),
-        .p_o   (lane_pj[l])
+    car_fp_mul u_mul_j (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(lane_valid_q),
+        .a_i    (lane_aj_q[l]),
+        .b_i    (lane_dj_q[l]),
+        .valid_o(lane_pj_valid[l]),
+        .p_o    (lane_pj[l])
     );
 
-    car_fp_mul_hold u_mul_k (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (lane_ak_q[l]),
-        .b_i   (lane_dk_q[l]),
-        .p_o   (lane_pk[l])
+    car_fp_mul u_mul_k (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(lane_valid_q),
+        .a_i    (lane_ak_q[l]),
+        .b_i    (lane_dk_q[l]),
+        .valid_o(lane_pk_valid[l]),
+        .p_o    (lane_pk[l])
     );
 
-    car_fp_add_hold u_add (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .en_i  (1'b1),
-        .a_i   (lane_pj[l]),
-        .b_i   (lane_pk[l]),
-        .s_o   (lane_grad[l])
+    car_fp_add u_add (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(lane_pj_valid[l]),
+        .a_i    (lane_pj[l]),
+        .b_i    (lane_pk[l]),
+        .valid_o(lane_grad_valid[l]),
+        .s_o    (lane_grad[l])
     );
   end
 
@@ -907,9 +933,11 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(lane_valid_q),
       .d_i    ({lane_tag_q, lane_phase_q}),
-      .valid_o(grad_valid),
+      .valid_o(grad_tag_valid),
       .q_o    ({grad_tag, grad_phase})
   );
+
+  assign grad_valid = lane_grad_valid[0];
 
   // CONTEXT WRITES
   // Data only, no reset. Each field is written by one source, addressed by the context index
@@ -1141,7 +1169,13 @@ module car_setup_weight
   `CAR_ASSERT(slot_write_a, slot_we_o |-> out_prim && (slot_idx_o == tri_o.slot))
   `CAR_ASSERT(wprod_tag_a, wprod_valid == wprod_tag_valid)
   `CAR_ASSERT(prod_tag_a, {walpha_valid, wbeta_valid, ahat_valid} == {3{prod_tag_valid}})
-  `CAR_ASSERT(q_tag_a, {qx_int_valid, qy_int_valid} == {2{$past(sum_valid_q)}})
+  `CAR_ASSERT(q_tag_a, {qx_fp_valid, qy_fp_valid} == {2{q_tag_valid}})
+  `CAR_ASSERT(conv_tag_a, {walpha_fp_valid, wbeta_fp_valid} == {2{conv_tag_valid}})
+  `CAR_ASSERT(recip_tag_a, inv_area2_valid == recip_tag_valid)
+  `CAR_ASSERT(diff_tag_a, sub_diff_valid == {CswSubUnits{diff_tag_valid}})
+  `CAR_ASSERT(
+      grad_tag_a,
+      (lane_pk_valid == lane_pj_valid) && (lane_grad_valid == {CswLodLanes{grad_tag_valid}}))
   `CAR_COVER(out_stall_c, tri_valid_o && !tri_ready_i)
   `CAR_COVER(entry_blocked_c, en && head_valid && head_blocked)
   `CAR_COVER(deriv_scaled_c, conv_valid && (deriv_exp != '0))

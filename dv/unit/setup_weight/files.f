@@ -1,10 +1,10 @@
 +incdir+../../../rtl
 ../../../rtl/car_pkg.sv
-../../../rtl/car_fp_mul_hold.sv
-../../../rtl/car_fp_add_hold.sv
-../../../rtl/car_int2fp_hold.sv
+../../../rtl/car_fp_mul.sv
+../../../rtl/car_fp_add.sv
+../../../rtl/car_int2fp.sv
 ../../../rtl/car_recip_table.sv
-../../../rtl/car_recip_hold.sv
+../../../rtl/car_recip.sv
 ../../../rtl/car_delay.sv
 ../../../rtl/car_setup_weight_pkg.sv
 ../../../rtl/car_setup_weight_csa.sv

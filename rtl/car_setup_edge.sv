@@ -34,7 +34,7 @@ module car_setup_edge
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
   localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
-  localparam int unsigned AddSegW = 16;
+  localparam int unsigned AddSegW = 8;
   localparam int unsigned AddSegs = (CarEdgeW + AddSegW - 1) / AddSegW;
   localparam int unsigned ProductRows = 3;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
@@ -91,27 +91,32 @@ module car_setup_edge
   endfunction
 
   // Parallel-prefix sum, since a plain adder of this width is mapped as a ripple chain
-  // Carry-select add in 16-bit segments, so no carry chain is longer than one segment
-  function automatic logic [CarEdgeW-1:0] select_add(logic [CarEdgeW-1:0] a,
-                                                     logic [CarEdgeW-1:0] b);
+  // Add in 8-bit segments with a carry lookahead across them. Synthesis turned a carry select
+  // into a chain through every segment, so each segment gives its generate and propagate.
+  function automatic logic [CarEdgeW-1:0] segment_add(logic [CarEdgeW-1:0] a,
+                                                      logic [CarEdgeW-1:0] b);
     logic [AddSegs*AddSegW-1:0] a_pad;
     logic [AddSegs*AddSegW-1:0] b_pad;
     logic [       CarEdgeW-1:0] sum;
+    logic [        AddSegW-1:0] sum_seg;
+    logic [          AddSegs:0] carry;
     logic [          AddSegW:0] sum_zero;
-    logic [          AddSegW:0] sum_one;
-    logic                       carry;
-    a_pad = (AddSegs * AddSegW)'(a);
-    b_pad = (AddSegs * AddSegW)'(b);
-    carry = 1'b0;
+    logic                       propagate;
+    a_pad    = (AddSegs * AddSegW)'(a);
+    b_pad    = (AddSegs * AddSegW)'(b);
+    carry[0] = 1'b0;
     for (int g = 0; g < AddSegs; g++) begin
-      sum_zero = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]};
-      sum_one  = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]} + 1'b1;
+      sum_zero   = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]};
+      propagate  = &(a_pad[g*AddSegW+:AddSegW] ^ b_pad[g*AddSegW+:AddSegW]);
+      carry[g+1] = sum_zero[AddSegW] | (propagate & carry[g]);
+    end
+    for (int g = 0; g < AddSegs; g++) begin
+      sum_seg = a_pad[g*AddSegW+:AddSegW] + b_pad[g*AddSegW+:AddSegW] + AddSegW'(carry[g]);
       for (int i = 0; i < AddSegW; i++) begin
         if (g * AddSegW + i < CarEdgeW) begin
-          sum[g*AddSegW+i] = carry ? sum_one[i] : sum_zero[i];
+          sum[g*AddSegW+i] = sum_seg[i];
         end
       end
-      carry = carry ? sum_one[AddSegW] : sum_zero[AddSegW];
     end
     return sum;
   endfunction
@@ -264,7 +269,7 @@ module car_setup_edge
     end
   end
 
-  assign gamma_new = car_gamma_t'(select_add(gamma_q.sum, gamma_q.carry));
+  assign gamma_new = car_gamma_t'(segment_add(gamma_q.sum, gamma_q.carry));
 
   // STAGE 1: BOX AGAINST CLIP
   clip_t         inter_x0;
@@ -362,15 +367,15 @@ module car_setup_edge
     end
   end
 
-  assign e_new = car_edge_t'(select_add(e_q.sum, e_q.carry));
+  assign e_new = car_edge_t'(segment_add(e_q.sum, e_q.carry));
 
   // AREA
   car_edge_t area_first;
   car_edge_t area_all;
 
-  assign area_first = select_add(CarEdgeW'(mid_q.gamma[0]), CarEdgeW'(mid_q.gamma[1]));
+  assign area_first = segment_add(CarEdgeW'(mid_q.gamma[0]), CarEdgeW'(mid_q.gamma[1]));
 
-  assign area_all   = select_add(mid_q.area, CarEdgeW'(mid_q.gamma[2]));
+  assign area_all   = segment_add(mid_q.area, CarEdgeW'(mid_q.gamma[2]));
 
   // GROUP REGISTERS
   always_ff @(posedge clk_i) begin

@@ -104,11 +104,23 @@ module car_setup_weight
   // stage StLast or beyond.
   localparam int unsigned Contexts = (Stages + Phases - 1) / Phases;
   localparam int unsigned CtxW = $clog2(Contexts);
+
+  // Working values are read within fifteen stages of their first write, so half as many
+  // entries hold them, chosen by the context index modulo WorkEntries.
+  localparam int unsigned WorkEntries = Contexts / 2;
   localparam int unsigned PhaseW = 2;
   localparam int unsigned TermChunkW = 8;  // partial products of the weighted terms
 
   typedef logic [CtxW-1:0] ctx_t;
   typedef logic [PhaseW-1:0] phase_t;
+
+  localparam int unsigned WorkW = $clog2(WorkEntries);
+
+  typedef logic [WorkW-1:0] work_t;
+
+  function automatic work_t work_index(ctx_t tag);
+    return WorkW'((tag >= ctx_t'(WorkEntries)) ? tag - ctx_t'(WorkEntries) : tag);
+  endfunction
 
   localparam int unsigned FpSignBit = CarFpW - 1;
   localparam int unsigned GapW = 2;
@@ -131,19 +143,23 @@ module car_setup_weight
   logic           [Stages-1:0] valid_q;
   logic           [Stages-1:0] prim_q;
   logic           [Stages-1:0] prim;
-  ctx_t                        tag_q        [  Stages];
+  ctx_t                        tag_q        [     Stages];
   ctx_t                        alloc_q;
-  csw_ctx_t                    ctx_q        [Contexts];
+  csw_ctx_t                    ctx_q        [   Contexts];
+  csw_work_t                   work_q       [WorkEntries];
 
   // Context read by each unit, which uses a few of its fields
   // verilator lint_off UNUSEDSIGNAL
   csw_ctx_t                    term_ctx;
   csw_ctx_t                    sub_ctx;
   csw_ctx_t                    lane_ctx;
-  csw_ctx_t                    conv_ctx;
   csw_ctx_t                    sum_ctx;
   csw_ctx_t                    q_ctx;
-  csw_ctx_t                    diff_ctx;
+  csw_work_t                   term_work;
+  csw_work_t                   conv_work;
+  csw_work_t                   diff_work;
+  csw_work_t                   lane_work;
+  csw_work_t                   last_work;
   // verilator lint_on UNUSEDSIGNAL
 
   // OUTPUT REGISTERS
@@ -332,9 +348,11 @@ module car_setup_weight
     end
   end
 
-  assign term_ctx = ctx_q[term_tag];
-  assign sub_ctx  = ctx_q[sub_tag];
-  assign lane_ctx = ctx_q[lane_tag];
+  assign term_ctx  = ctx_q[term_tag];
+  assign sub_ctx   = ctx_q[sub_tag];
+  assign lane_ctx  = ctx_q[lane_tag];
+  assign term_work = work_q[work_index(term_tag)];
+  assign lane_work = work_q[work_index(lane_tag)];
 
   // WEIGHTED TERMS
   logic       term_valid_q;
@@ -366,7 +384,7 @@ module car_setup_weight
     if (term_issue) begin
       term_tag_q   <= term_tag;
       term_phase_q <= term_phase;
-      term_w_q     <= '{default: term_ctx.wprod[term_phase]};
+      term_w_q     <= '{default: term_work.wprod[term_phase]};
       term_alpha_q <= term_ctx.item.alpha[term_phase];
       term_beta_q  <= term_ctx.item.beta[term_phase];
       term_e_q     <= term_ctx.item.e[term_phase];
@@ -482,14 +500,14 @@ module car_setup_weight
   // DERIVATIVE EXPONENT OFFSET
   // The largest term exponent builds up over the three phases. The differences of both sets are
   // in the context before the last phase arrives, so deriv_exp is set with it.
-  assign conv_ctx   = ctx_q[conv_tag];
+  assign conv_work  = work_q[work_index(conv_tag)];
 
   always_comb begin
     term_exp = exp_max(exp_of(walpha_fp), exp_of(wbeta_fp));
     if (conv_phase != '0) begin
-      term_exp = exp_max(term_exp, conv_ctx.term_exp);
+      term_exp = exp_max(term_exp, conv_work.term_exp);
     end
-    exp_total = CswExpAddW'(term_exp) + CswExpAddW'(conv_ctx.diff_exp);
+    exp_total = CswExpAddW'(term_exp) + CswExpAddW'(conv_work.diff_exp);
     if (exp_total > CswExpAddW'(CswDerivBias)) begin
       deriv_exp = CarDerivExpW'(exp_total - CswExpAddW'(CswDerivBias));
     end else begin
@@ -788,7 +806,7 @@ module car_setup_weight
   assign diff_valid = sub_diff_valid[0];
 
   // Largest difference exponent of the enabled sets
-  assign diff_ctx   = ctx_q[diff_tag];
+  assign diff_work  = work_q[work_index(diff_tag)];
 
   always_comb begin
     diff_exp = exp_max(
@@ -802,7 +820,7 @@ module car_setup_weight
       diff_exp = '0;
     end
     if (diff_phase != '0) begin
-      diff_exp = exp_max(diff_exp, diff_ctx.diff_exp);
+      diff_exp = exp_max(diff_exp, diff_work.diff_exp);
     end
   end
 
@@ -835,8 +853,8 @@ module car_setup_weight
   phase_t                    grad_phase;
 
   for (genvar i = 0; i < 3; i++) begin : g_lane_scale
-    assign lane_walpha[i] = scale_down(lane_ctx.walpha_fp[i], lane_ctx.deriv_exp);
-    assign lane_wbeta[i]  = scale_down(lane_ctx.wbeta_fp[i], lane_ctx.deriv_exp);
+    assign lane_walpha[i] = scale_down(lane_work.walpha_fp[i], lane_ctx.deriv_exp);
+    assign lane_wbeta[i]  = scale_down(lane_work.wbeta_fp[i], lane_ctx.deriv_exp);
   end
 
   always_comb begin
@@ -954,25 +972,15 @@ module car_setup_weight
         ctx_q[c].un <= '{pick(vertex_set.u1, sub_n), pick(vertex_set.u0, sub_n)};
         ctx_q[c].vn <= '{pick(vertex_set.v1, sub_n), pick(vertex_set.v0, sub_n)};
       end
-      if (wprod_valid && (wprod_tag == ctx_t'(c))) begin
-        ctx_q[c].wprod <= wprod;
-      end
       for (int unsigned p = 0; p < Phases; p++) begin
         if (walpha_valid && (prod_tag == ctx_t'(c)) && (prod_phase == phase_t'(p))) begin
           ctx_q[c].walpha[p] <= walpha_prod;
           ctx_q[c].wbeta[p]  <= wbeta_prod;
           ctx_q[c].ahat[p]   <= ahat_prod;
         end
-        if (conv_valid && (conv_tag == ctx_t'(c)) && (conv_phase == phase_t'(p))) begin
-          ctx_q[c].walpha_fp[p] <= walpha_fp;
-          ctx_q[c].wbeta_fp[p]  <= wbeta_fp;
-        end
       end
-      if (conv_valid && (conv_tag == ctx_t'(c))) begin
-        ctx_q[c].term_exp <= term_exp;
-        if (conv_phase == phase_t'(Phases - 1)) begin
-          ctx_q[c].deriv_exp <= deriv_exp;
-        end
+      if (conv_valid && (conv_tag == ctx_t'(c)) && (conv_phase == phase_t'(Phases - 1))) begin
+        ctx_q[c].deriv_exp <= deriv_exp;
       end
       if (q_valid && (q_tag == ctx_t'(c))) begin
         ctx_q[c].qx <= scale_down(qx_fp, q_ctx.deriv_exp);
@@ -984,9 +992,8 @@ module car_setup_weight
       if (diff_valid && (diff_tag == ctx_t'(c))) begin
         for (int unsigned s = 0; s < CarUvSets; s++) begin
           if (diff_phase == phase_t'(s)) begin
-            ctx_q[c].du[s]    <= {sub_diff[1], sub_diff[0]};
-            ctx_q[c].dv[s]    <= {sub_diff[3], sub_diff[2]};
-            ctx_q[c].diff_exp <= diff_exp;
+            ctx_q[c].du[s] <= {sub_diff[1], sub_diff[0]};
+            ctx_q[c].dv[s] <= {sub_diff[3], sub_diff[2]};
           end
         end
         if (diff_phase == phase_t'(CarUvSets)) begin
@@ -994,11 +1001,45 @@ module car_setup_weight
           ctx_q[c].dz2 <= sub_diff[1];
         end
       end
-      for (int unsigned p = 0; p < Phases; p++) begin
-        for (int unsigned l = 0; l < CswLodLanes; l++) begin
-          if ((p * CswLodLanes + l < CarUvSets * CswGrads) && grad_valid &&
-              (grad_tag == ctx_t'(c)) && (grad_phase == phase_t'(p))) begin
-            ctx_q[c].grad[(p*CswLodLanes+l)/CswGrads][(p*CswLodLanes+l)%CswGrads] <= lane_grad[l];
+    end
+  end
+
+  work_t wprod_slot;
+  work_t conv_slot;
+  work_t diff_slot;
+  work_t grad_slot;
+  logic  diff_exp_we;
+
+  assign wprod_slot  = work_index(wprod_tag);
+  assign conv_slot   = work_index(conv_tag);
+  assign diff_slot   = work_index(diff_tag);
+  assign grad_slot   = work_index(grad_tag);
+  assign diff_exp_we = diff_valid && (diff_phase < phase_t'(CarUvSets));
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < WorkEntries; c++) begin
+      if (wprod_valid && (wprod_slot == work_t'(c))) begin
+        work_q[c].wprod <= wprod;
+      end
+      if (conv_valid && (conv_slot == work_t'(c))) begin
+        for (int unsigned p = 0; p < Phases; p++) begin
+          if (conv_phase == phase_t'(p)) begin
+            work_q[c].walpha_fp[p] <= walpha_fp;
+            work_q[c].wbeta_fp[p]  <= wbeta_fp;
+          end
+        end
+        work_q[c].term_exp <= term_exp;
+      end
+      if (diff_exp_we && (diff_slot == work_t'(c))) begin
+        work_q[c].diff_exp <= diff_exp;
+      end
+      if (grad_valid && (grad_slot == work_t'(c))) begin
+        for (int unsigned p = 0; p < Phases; p++) begin
+          for (int unsigned l = 0; l < CswLodLanes; l++) begin
+            if ((p * CswLodLanes + l < CarUvSets * CswGrads) && (grad_phase == phase_t'(p))) begin
+              work_q[c].grad[(p*CswLodLanes+l)/CswGrads][(p*CswLodLanes+l)%CswGrads] <=
+                  lane_grad[l];
+            end
           end
         end
       end
@@ -1008,7 +1049,8 @@ module car_setup_weight
   // OUTPUT ASSEMBLY
   csw_ctx_t last;
 
-  assign last = ctx_q[tag_q[StLast]];
+  assign last      = ctx_q[tag_q[StLast]];
+  assign last_work = work_q[work_index(tag_q[StLast])];
 
   always_comb begin
     tri_d      = '0;
@@ -1057,10 +1099,10 @@ module car_setup_weight
         lod_d.set[s].du_k = last.du[s][1];
         lod_d.set[s].dv_j = last.dv[s][0];
         lod_d.set[s].dv_k = last.dv[s][1];
-        lod_d.set[s].gx_u = last.grad[s][0];
-        lod_d.set[s].gy_u = last.grad[s][1];
-        lod_d.set[s].gx_v = last.grad[s][2];
-        lod_d.set[s].gy_v = last.grad[s][3];
+        lod_d.set[s].gx_u = last_work.grad[s][0];
+        lod_d.set[s].gy_u = last_work.grad[s][1];
+        lod_d.set[s].gx_v = last_work.grad[s][2];
+        lod_d.set[s].gy_v = last_work.grad[s][3];
         lod_d.set[s].tex  = last.item.draw.tex[s];
       end
     end
@@ -1102,22 +1144,15 @@ module car_setup_weight
   localparam int unsigned CheckW = 128;
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic ahat_consistent(csw_ctx_t r);
+  function automatic logic ahat_consistent(car_wab_t walpha, car_wab_t wbeta, car_ahat_t ahat,
+                                           car_wprod_t w, car_gamma_t gamma, car_tile_box_t tiles);
     logic signed [CheckW-1:0] x0;
     logic signed [CheckW-1:0] y0;
-    logic signed [CheckW-1:0] lhs;
     logic signed [CheckW-1:0] rhs;
-    logic                     ok;
-    ok = 1'b1;
-    x0 = CheckW'(r.item.tiles.x0) <<< (CarTileShift + CarSubpixBits);
-    y0 = CheckW'(r.item.tiles.y0) <<< (CarTileShift + CarSubpixBits);
-    for (int unsigned i = 0; i < 3; i++) begin
-      lhs = CheckW'(r.ahat[i]);
-      rhs = CheckW'(r.walpha[i]) * x0 + CheckW'(r.wbeta[i]) * y0 +
-          $signed({1'b0, r.wprod[i]}) * CheckW'(r.item.gamma[i]);
-      ok = ok && (lhs == rhs);
-    end
-    return ok;
+    x0  = CheckW'(tiles.x0) <<< (CarTileShift + CarSubpixBits);
+    y0  = CheckW'(tiles.y0) <<< (CarTileShift + CarSubpixBits);
+    rhs = CheckW'(walpha) * x0 + CheckW'(wbeta) * y0 + $signed({1'b0, w}) * CheckW'(gamma);
+    return CheckW'(ahat) == rhs;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -1127,9 +1162,18 @@ module car_setup_weight
 
   // Triangles in flight hold distinct contexts
   always_comb begin
-    ahat_ok    = ahat_consistent(last);
+    ahat_ok = ahat_consistent(
+      walpha_prod,
+      wbeta_prod,
+      ahat_prod,
+      work_q[work_index(
+        prod_tag
+      )].wprod[prod_phase],
+      ctx_q[prod_tag].item.gamma[prod_phase],
+      ctx_q[prod_tag].item.tiles
+    );
     spacing_ok = 1'b1;
-    tags_ok    = 1'b1;
+    tags_ok = 1'b1;
     for (int unsigned k = 0; k + 1 < Stages; k++) begin
       if (prim[k] && prim[k+1]) begin
         spacing_ok = 1'b0;
@@ -1154,6 +1198,9 @@ module car_setup_weight
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(contexts_a, (Phases * Contexts >= Stages) && (Contexts % 2 == 0))
+  `CAR_ASSERT_INIT(
+      work_entries_a,
+      (StLod + Phases * WorkEntries > StLast) && (StSub + Phases * WorkEntries > StLod) && (StTerm + Phases * WorkEntries > StLod + Phases - 1))
   `CAR_ASSERT_KNOWN(edge_ready_known_a, edge_ready_o)
   `CAR_ASSERT_KNOWN(tri_valid_known_a, tri_valid_o)
   `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_o)
@@ -1165,7 +1212,7 @@ module car_setup_weight
   `CAR_ASSERT(prim_interval_a, prim_accept |=> !edge_ready_o ##1 !edge_ready_o)
   `CAR_ASSERT(prim_spacing_a, spacing_ok)
   `CAR_ASSERT(context_unique_a, tags_ok)
-  `CAR_ASSERT(ahat_cross_a, prim[StLast] |-> ahat_ok)
+  `CAR_ASSERT(ahat_cross_a, walpha_valid |-> ahat_ok)
   `CAR_ASSERT(slot_write_a, slot_we_o |-> out_prim && (slot_idx_o == tri_o.slot))
   `CAR_ASSERT(wprod_tag_a, wprod_valid == wprod_tag_valid)
   `CAR_ASSERT(prod_tag_a, {walpha_valid, wbeta_valid, ahat_valid} == {3{prod_tag_valid}})

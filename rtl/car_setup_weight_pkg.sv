@@ -45,27 +45,31 @@ package car_setup_weight_pkg;
 
   // Context of one triangle in flight, written as its results arrive
   typedef struct packed {
-    car_edge_rec_t                         item;
-    csw_vertex_t                           anchor;     // vertex with the smallest w
-    car_fp_t [CarUvSets-1:0]               un;         // u and v at the anchor
-    car_fp_t [CarUvSets-1:0]               vn;
+    car_edge_rec_t                item;
+    csw_vertex_t                  anchor;     // vertex with the smallest w
+    car_fp_t [CarUvSets-1:0]      un;         // u and v at the anchor
+    car_fp_t [CarUvSets-1:0]      vn;
+    car_wab_t [2:0]               walpha;
+    car_wab_t [2:0]               wbeta;
+    car_ahat_t [2:0]              ahat;
+    logic [CarDerivExpW-1:0]      deriv_exp;
+    car_fp_t                      qx;
+    car_fp_t                      qy;
+    car_fp_t                      inv_area2;
+    car_fp_t                      dz1;
+    car_fp_t                      dz2;
+    car_fp_t [CarUvSets-1:0][1:0] du;         // [set][0 for j, 1 for k]
+    car_fp_t [CarUvSets-1:0][1:0] dv;
+  } csw_ctx_t;
+
+  // Values of one triangle that are read within fifteen stages of their first write
+  typedef struct packed {
     car_wprod_t [2:0]                      wprod;
-    car_wab_t [2:0]                        walpha;
-    car_wab_t [2:0]                        wbeta;
-    car_ahat_t [2:0]                       ahat;
     car_fp_t [2:0]                         walpha_fp;
     car_fp_t [2:0]                         wbeta_fp;
     csw_exp_t                              term_exp;   // largest exponent of W alpha and W beta
     csw_exp_t                              diff_exp;   // largest exponent of du and dv
-    logic [CarDerivExpW-1:0]               deriv_exp;
-    car_fp_t                               qx;
-    car_fp_t                               qy;
-    car_fp_t                               inv_area2;
-    car_fp_t                               dz1;
-    car_fp_t                               dz2;
-    car_fp_t [CarUvSets-1:0][1:0]          du;         // [set][0 for j, 1 for k]
-    car_fp_t [CarUvSets-1:0][1:0]          dv;
     car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
-  } csw_ctx_t;
+  } csw_work_t;
 
 endpackage

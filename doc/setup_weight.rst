@@ -5,8 +5,13 @@ Setup weighting stage
 (``car_edge_rec_t``), forms the weighted terms and the walk start values, writes both slot
 records and sends ``car_tri_t`` to coarse. It is one in-order pipeline of fixed depth. Every item,
 triangle or token, enters stage 0 and moves one stage per enabled cycle, so order is kept by
-construction. A triangle carries a record down the stages, and each arithmetic unit writes its
-result into that record as the triangle passes the unit's output stage.
+construction.
+
+A stage holds only a valid bit, the item kind and, for a triangle, a context index. The
+triangle's data lives in a context store with one entry per triangle in flight. The edge record
+is written into the context on entry, and every shared unit writes its result into the context
+of its triangle when the result arrives. A stage that feeds a unit reads the context named by its
+index.
 
 Files
 -----
@@ -17,7 +22,8 @@ Files
    * - file
      - contents
    * - ``car_setup_weight_pkg.sv``
-     - pipeline record ``csw_rec_t``, local widths and the depths of the integer units
+     - context ``csw_ctx_t``, working values ``csw_work_t``, vertex values, local widths and
+       the depths of the integer units
    * - ``car_setup_weight.sv``
      - entry, schedule, shared units, stage advance, outputs and checks
    * - ``car_setup_weight_wprod.sv``
@@ -30,16 +36,16 @@ Files
      - registered carry-select adder in 16-bit segments
 
 They go into ``rtl/car.f`` after ``car_recip.sv`` and before ``car_setup.sv``, in the order pkg,
-csa, cpa, mul, wprod, then ``car_setup_weight.sv``.
+csa, cpa, mul, wprod, then ``car_setup_weight.sv``. The tag delay lines are ``car_delay``.
 
 Pipeline
 --------
 
 Stage numbers count enabled cycles after the item entered stage 0. A shared unit takes phase p
-of a triangle from stage s + p into its operand register, and its result for that phase lands in
-the record at stage s + 1 + latency + p + 1. The FP32 latencies come from ``car_pkg``, so the
-stage numbers below follow them. The values shown are for multiply 5, add 5, int2fp 4 and
-reciprocal 11.
+of a triangle from stage s + p into its operand register, and its result for that phase is in the
+context by the time the triangle reaches stage s + 1 + latency + p + 1. The FP32 latencies come
+from ``car_pkg``, so the stage numbers below follow them. The values shown are for multiply 5,
+add 5, int2fp 4 and reciprocal 11.
 
 .. list-table::
    :header-rows: 1
@@ -60,8 +66,11 @@ reciprocal 11.
      - W alpha and W beta to FP32, one edge a stage
    * - 11
      - sums of W alpha and W beta compressed, then added and converted to FP32 (qx, qy)
+   * - 13 to 15
+     - largest exponent of the W terms built up, deriv_exp set with the last edge
    * - 15 to 17
-     - operands of the derivative lanes, three lanes of two FP32 multiplies and an add
+     - operands of the derivative lanes, W terms scaled by 2^-deriv_exp, three lanes of two
+       FP32 multiplies and an add
    * - 29
      - last stage, which loads ``tri_o`` and the slot write registers
 
@@ -69,13 +78,51 @@ The reciprocal of 2A leaves ``car_recip`` at stage 15. The last stage is the lat
 result stages, computed in the RTL from the latencies. With the sink ready a triangle accepted in
 cycle c is on ``tri_o`` from cycle c + last stage + 2, which is c + 31 for these latencies.
 
-The derivative lanes start once all three FP32 terms are in the record, so they can pick j and k
+The derivative lanes start once all three FP32 terms are in the context, so they can pick j and k
 by the anchor. Phase p, lane l forms value 3p + l of the eight constants, in the order gx_u,
 gy_u, gx_v, gy_v of set 0, then of set 1. The last slot of phase 2 is idle.
 
 The subtracts work by phase: set 0 (du_j, du_k, dv_j, dv_k), then set 1, then dz1 and dz2 on
-two of the four units. Differences of a disabled set are computed from whatever the record
-holds and are replaced by zero when the slot record is assembled.
+two of the four units. Differences of a disabled set are computed from whatever the edge record
+holds, take no part in deriv_exp and are replaced by zero when the slot record is assembled.
+Phase 0 also writes u and v at the anchor of both sets into the context.
+
+Context store
+-------------
+
+We keep three stores, sized by how long their values are needed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - entries
+     - contents
+     - index
+   * - ``ctx_q``
+     - 10
+     - edge record, anchor and anchor uv, W alpha, W beta, A-hat, deriv_exp, qx, qy,
+       1/(2A), dz, du and dv
+     - context index
+   * - ``work_q``
+     - 5
+     - W products, FP32 W terms, exponent maxima, derivative constants
+     - context index modulo 5
+   * - ``vertex_q``
+     - 2
+     - z, u and v of the three vertices
+     - low bit of the context index
+
+The entry takes the next context index for every triangle. Triangles are at least three stages
+apart, so at most ten are in the 30 stages, and when a new triangle takes an index the triangle
+ten ahead is at the last stage or beyond. Working values are written no earlier than the issue of
+their first unit and read at most fifteen stages later, so five entries are enough. The vertex
+values are read only in stages 1 to 3. Each bound is checked at elaboration from the stage
+numbers.
+
+Stores, operand registers and delay lines have no reset and load only for a valid triangle.
+Valid bits, the kind bits, the context counter, the skid buffer flag and the output valid are
+reset.
 
 Sharing
 -------
@@ -87,12 +134,13 @@ after a triangle) already gives this spacing while nothing stalls. The entry che
 after a stall, when a triangle held in the skid buffer could otherwise follow the previous one
 too closely, and it then inserts bubbles. Tokens are never held back by it.
 
-Every shared unit has an operand register in front of it. The phase select drives only that
-register, so the unit itself starts from flops.
+Every shared unit has an operand register in front of it. The phase select picks the context
+index first and then reads one context, so the unit itself starts from flops.
 
 Shared units, each used once per phase of a triangle:
 
-- three 40-bit by signed multipliers (W alpha 25 bits, W beta 25 bits, W E 50 bits)
+- three 40-bit by signed multipliers (W alpha 25 bits, W beta 25 bits, W E 50 bits), built from
+  8x8 partial products
 - two int2fp of 65 bits, four FP32 adders for differences
 - three lanes of two FP32 multipliers and one FP32 adder
 
@@ -109,7 +157,9 @@ chain wherever its estimate shows slack, so the integer stages hold no product w
 and no add wider than a 16-bit segment with its select chain.
 
 A multiplier has three stages. The first forms partial products of the unsigned operand and the
-bit pattern of the signed one, 12x12 for the weighted terms and 8x8 for the mantissa products.
+bit pattern of the signed one, 8x8 for both the weighted terms and the mantissa products. With
+12x12 products the first stage of the W E multiplier missed the clock by 125 ps under the
+balanced goal.
 A negative signed operand b adds (~a + 1) shifted by its width, carried as two extra rows. The
 second stage reduces all rows with 3:2 compressors to a sum and a carry vector. The third adds
 them in 16-bit segments that each compute both carry-ins, and the segment carries only select.
@@ -128,29 +178,50 @@ The sums of W alpha and W beta for qx and qy are compressed in their own stage a
 next, so CswSumLat is 2.
 
 W gamma has no reader after the tile-origin A-hat is formed, so it is not built in hardware. The
-A-hat cross-check forms it in simulation only.
+A-hat cross-check forms it in simulation only, in the cycle the three products of an edge arrive.
 
 The stage is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
-shorter than the clock and keeps its slack rather than trading it into area. The whole setup
-unit, with this stage inside, is reported in ``setup.rst``.
+ports at 500 ps) with ``make synth SYNTH_TOP=car_setup_weight``. The synthesis script maps for
+speed, so the netlist is built for a period shorter than the clock and keeps its slack rather than
+trading it into area. The whole setup unit, with this stage inside, is reported in ``setup.rst``.
+The flop counts are read from the cell names of the netlist that the target writes. The first
+column is the design before the context store, in which every stage carried the whole record.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - WNS (ps)
-     - TNS (ps)
-     - worst endpoint slack (ps)
-     - area (um^2)
-   * - ``make synth SYNTH_TOP=car_setup_weight``
-     - 0
-     - 0
-     - 1,129.9
-     - 28,268.4
+   * - figure
+     - record in every stage
+     - context store
+   * - WNS, TNS (ps)
+     - 0, 0
+     - 0, 0
+   * - worst endpoint slack (ps)
+     - 1,106.6
+     - 1,082.1
+   * - area (um^2)
+     - 28,056.1
+     - 25,503.6
+   * - cells
+     - 175,607
+     - 181,205
+   * - flops with reset
+     - 6,115
+     - 144
+   * - flops without reset
+     - 39,844
+     - 36,202
+   * - record or store bits in the RTL
+     - 93,450
+     - 29,550
+   * - record or store flops after synthesis
+     - 32,474
+     - 22,106
 
-The clock is met. The worst endpoint is the magnitude register of the W beta conversion, reached
-from the ``tri_ready_i`` port through the global enable.
+Synthesis removes every stored bit that nothing reads, which is why the record kept only about a
+third of its RTL bits. The store keeps 18,110 flops in ``ctx_q``, 2,920 in ``work_q``, 960 in
+``vertex_q`` and 116 context indexes. The read multiplexers of the store add cells. The worst
+endpoint is a slot-record bit, reached from the ``tri_ready_i`` port through the global enable.
 
 Number formats
 --------------
@@ -173,13 +244,52 @@ Number formats
    * - 1/(2A), dz, du, dv, gx, gy
      - FP32 from the shared FP32 units (round to nearest even, denormals flushed)
 
+Derivative exponent offset
+--------------------------
+
+The derivative constants gx and gy are products of W alpha or W beta (up to 2^64) and uv
+differences (up to the FP32 range), so for |u| or |v| above about 2^63 they overflow in FP32.
+We therefore scale gx_u, gy_u, gx_v, gy_v, qx and qy by 2^-deriv_exp, and ``car_lod`` adds
+deriv_exp back in its level block in analytic mode.
+
+deriv_exp is chosen per triangle from biased FP32 exponent fields, with zero read as field 0:
+
+- a is the largest field of FP32(W alpha_i) and FP32(W beta_i) over the three vertices,
+- d is the largest field of du_j, du_k, dv_j and dv_k over the enabled uv sets,
+- deriv_exp = max(0, a + d - 376).
+
+The rule follows from these bounds. With A = a - 127 and D = d - 127, every W term is below
+2^(A+1), every difference below 2^(D+1), and qx and qy are at most 3 times the largest term, so
+at most 2^(A+3). A product of a term and a difference is below 2^(A+D+2) and gx or gy below
+2^(A+D+3). In ``car_lod`` du is at most the largest difference between two vertices, below
+2^(D+2), so du * Q is below 2^(A+D+5) and G - du * Q below 2^(A+D+6). Keeping that last bound at
+2^128 gives A + D - deriv_exp <= 122, which is the rule. The offset is at most 69 and fits the
+8-bit field. It is zero whenever A + D <= 122, so triangles that did not need it keep their
+earlier results bit for bit.
+
+The W terms are scaled before the lane multipliers by subtracting deriv_exp from their exponent
+field, and qx and qy as they are written into the context. Every W term is an integer, so its
+scaled value is at least 2^-69 and never reaches the denormal range, and the scaling is exact. A
+lane product flushes to zero only if its scaled value is below 2^-126, which needs a nonzero
+deriv_exp and a difference below 2^-57. The error it adds to a scaled constant is then below
+2^-126, far below the rounding of any constant near the 2^122 that made the offset necessary.
+
+The largest term exponent is built up as the three edges' FP32 terms arrive, and the largest
+difference exponent as the two uv sets' differences arrive. Both sets arrive before the last
+edge, so deriv_exp is written with the last edge's terms, in time for the first lane phase and
+for qx and qy.
+
 Stall behaviour
 ---------------
 
-One enable, ``!tri_valid_o || tri_ready_i``, advances every stage, every shared unit and the
-output register together, so a stalled output holds the whole pipeline and nothing is dropped or
-reordered. The enable is one gate from the coarse input's ready flop and then fans out to the
-whole stage, which should be kept in mind when the clock tree and enable buffering are planned.
+One enable, ``!tri_valid_o || tri_ready_i``, advances every stage and the output register
+together, so a stalled output holds the pipeline and nothing is dropped or reordered. A unit
+is issued only in a cycle in which its stage advances, and the shared units then run on without
+the enable. Each carries a valid bit, and a delay line of the same latency carries the context
+index and phase, so a result is written into its context when it arrives. During a stall results
+therefore reach the context early, which is harmless because the context belongs to that triangle
+until it leaves the last stage. The enable reaches the stage valid bits, the context indexes, the
+operand registers and the entry, but no longer the datapath of the shared units.
 
 ``edge_ready_o`` comes from flops only. An item accepted while the pipeline cannot take it waits
 in a one-entry skid buffer, and ready stays low until the buffer drains. The slot write
@@ -205,9 +315,15 @@ Checks in the RTL
    * - ``prim_spacing_a``
      - no two triangles within three consecutive stages
    * - ``ahat_cross_a``
-     - A-hat equals W alpha X0 + W beta Y0 + W gamma at the last stage, X0 = 2048 x0
+     - A-hat equals W alpha X0 + W beta Y0 + W gamma as the products arrive, X0 = 2048 x0
    * - ``top_bit_a``
      - bit 39 set in the largest W
+   * - ``context_unique_a``
+     - no two triangles in the stages share a context index
+   * - ``*_tag_a``
+     - each delay line's valid bit equals the valid bit of the unit it follows
+   * - ``contexts_a``, ``work_entries_a``
+     - store sizes cover the stage numbers (elaboration)
    * - ``slot_write_a``
      - a slot write goes with a triangle on ``tri_o`` and its slot
    * - known checks
@@ -220,12 +336,19 @@ Unit test
 ``dv/unit/setup_weight``. The testbench builds random oriented triangles from snapped positions
 with consistent alpha, beta, gamma and E, and checks against its own model: W products and the
 nine terms exactly, A-hat exactly, the anchor, inv_area2, dz, du, dv, gx, gy, qx and qy within the
-tolerances in the table, the zeroed disabled sets, every pass-through field, order, and a slot
-write no later than the first valid cycle of its triangle. The w spreads cover ties, ratios up to
+tolerances in the table, deriv_exp exactly, the zeroed disabled sets, every pass-through field,
+order, and a slot write no later than the first valid cycle of its triangle. The model forms
+deriv_exp from the exact FP32 rounding of each W term and each uv difference. gx, gy, qx and qy
+are compared after multiplying by 2^deriv_exp, and for every gx and gy the testbench checks that
+du * Q and |G| + du * Q stay below the largest FP32 value, with du the largest difference
+between two vertices. The w spreads cover ties, ratios up to
 2^16, ratios of 2^38 to 2^100 (flushed products), the normal range's extremes and eight directed
 cases. Phases run back-to-back triangles and back-to-back tokens with the sink always ready,
-where the exact intervals are checked (one triangle every three cycles, one token every cycle),
-then random mixes with random backpressure. The plusarg ``+seed=N`` picks another stimulus.
+where the exact intervals and a latency of 31 cycles from acceptance to output are checked (one
+triangle every three cycles, one token every cycle),
+then random mixes with random backpressure. A last phase draws half of the enabled uv
+coordinates with magnitudes up to 2^120 under backpressure, and the run fails unless some
+triangle needed a nonzero deriv_exp. The plusarg ``+seed=N`` picks another stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +362,7 @@ then random mixes with random backpressure. The plusarg ``+seed=N`` picks anothe
    * - du, dv, qx, qy
      - 2^-23 relative
    * - gx, gy
-     - 2^-20 of the sum of the magnitudes of its two terms
+     - 2^-20 of the sum of the magnitudes of its two terms, plus 2^-120
 
 Known issues
 ------------
@@ -249,4 +372,12 @@ Known issues
   plus that rounding. The testbench counts the triangles over 1 ulp and prints them as a known
   issue without failing. Meeting 1 ulp of the exact value would need a reciprocal with a wider
   input. The interface's accuracy budget does not need it.
-- The global enable reaches every flop of the unit. Its fan-out has not been through placement.
+- The global enable still reaches the stage registers, the entry and the operand registers. Its
+  fan-out has not been through placement.
+- The bounds behind deriv_exp assume that du in ``car_lod`` never exceeds the largest difference
+  between two vertices. That holds inside the triangle, but a helper pixel of a quad outside it
+  extrapolates u and can exceed it. The unit testbench checks the bound under that assumption and
+  does not model ``car_lod``.
+- When deriv_exp is nonzero, a constant whose two products both flush comes out as zero rather
+  than its tiny value (below 2^-126 scaled). The testbench tolerance has an absolute floor of
+  2^-120 in the scaled constants, which accepts this.

@@ -8,6 +8,7 @@ module car_setup_weight_tb;
   localparam int unsigned StreamPrims   = 300;
   localparam int unsigned StreamTokens  = 200;
   localparam int unsigned WideW         = 128;
+  localparam longint      StreamLatency = 31;  // accept to output with the sink ready
   localparam real         LodLimit      = 3.4028234663852886e38;  // largest FP32
 
   typedef logic signed [WideW-1:0] wide_t;
@@ -49,6 +50,7 @@ module car_setup_weight_tb;
   // SCOREBOARD STATE
   car_edge_rec_t stim_q[$];
   car_edge_rec_t expect_q[$];
+  longint        accept_cycle_q[$];
   car_slot_t      slot_idx_q[$];
   car_bary_slot_t slot_bary_q[$];
   car_lod_slot_t  slot_lod_q[$];
@@ -662,6 +664,7 @@ module car_setup_weight_tb;
         last_accept_cycle = cycle;
         last_accept_prim  = edge_item.kind == CarItemPrim;
         expect_q.push_back(edge_item);
+        accept_cycle_q.push_back(cycle);
         present = 1'b0;
       end
       if (!present && stim_q.size() != 0 && $urandom_range(99) < valid_pct) begin
@@ -691,6 +694,11 @@ module car_setup_weight_tb;
         end else begin
           r = expect_q.pop_front();
           check(tri_item.kind == r.kind, "order of kinds");
+          if (stream_check) begin
+            check(cycle - accept_cycle_q[0] == StreamLatency,
+                  $sformatf("latency %0d with the sink ready", cycle - accept_cycle_q[0]));
+          end
+          void'(accept_cycle_q.pop_front());
           if (stream_check && last_out_cycle >= 0) begin
             if (tri_item.kind == CarItemPrim && last_out_kind == CarItemPrim) begin
               check(cycle - last_out_cycle == 3, "triangle output every third cycle");

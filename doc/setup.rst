@@ -106,38 +106,72 @@ Timing
 
 Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
 chain wherever its estimate shows slack, so a stage holds at most a 12x12 multiply, a compressor
-tree, or one add of about 25 bits. The sums of 48 and 50 bits (gamma, E, 2A) are written as
-parallel-prefix adds in ``car_setup_edge``. The pixel box compares the three vertices pairwise at
+tree, or one add of about 25 bits. The sums of 48 and 50 bits (gamma, E, 2A) are added in 8-bit
+segments with a carry lookahead across the segments (``segment_add`` in ``car_setup_edge``).
+Synthesis rebuilt both a parallel-prefix form and a carry select of these sums into a chain
+through every segment, which missed the clock by up to 112 ps. The pixel box compares the three vertices pairwise at
 once, on pixel coordinates (x >> 8), which gives the same box as the subpixel minimum and maximum.
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
-shorter than the clock and keeps its slack rather than trading it into area. The figures cover
-all of ``car_setup``, the weighting stage and the FP32 blocks inside it included.
+ports at 500 ps). The default goal maps for speed, so the netlist is built for a period shorter
+than the clock and keeps its slack rather than trading it into area. The figures cover all of
+``car_setup``, the weighting stage and the FP32 blocks inside it included. Flop counts are read
+from the cell names of the netlist that each target writes. "Before" is the design in which the
+weighting stage carried its whole record through every stage and the FP32 blocks had reset data
+registers.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - WNS (ps)
-     - TNS (ps)
-     - worst endpoint slack (ps)
-     - area (um^2)
-   * - ``make synth SYNTH_TOP=car_setup``
+   * - figure
+     - ``make synth SYNTH_TOP=car_setup``, before
+     - after
+     - ``SYNTH_GOAL=balanced make synth SYNTH_TOP=car_setup``, before
+     - after
+   * - WNS (ps)
      - 0
      - 0
-     - 1,037.3
-     - 33,044.6
+     - -178.7
+     - -68.9
+   * - TNS (ps)
+     - 0
+     - 0
+     - -7,108.3
+     - -456.7
+   * - worst endpoint slack (ps)
+     - 1,142.2
+     - 1,165.0
+     - -178.7
+     - -68.9
+   * - area (um^2)
+     - 33,387.2
+     - 30,792.0
+     - 30,535.7
+     - 28,318.1
+   * - cells
+     - 208,675
+     - 218,329
+     - 179,672
+     - 192,525
+   * - flops with reset
+     - 6,408
+     - 438
+     - 6,408
+     - 438
+   * - flops without reset
+     - 47,516
+     - 43,904
+     - 47,516
+     - 43,904
 
-The clock is met. The worst endpoint is a slot-record bit of the weighting stage, reached from
-the ``tri_ready_i`` port through the stall enable.
-
-Earlier runs with the balanced goal missed the clock, by 247.4 ps before the pipelining and by
-133.7 ps after it, always on the rounding stage of a ``car_fp_mul`` in the derivative lanes,
-where the top bit of ``upper_q`` drives about 40 loads. Since then the multiplier rounds both
-alignments side by side, so that bit only selects. The balanced goal on the current RTL
-(``make synth SYNTH_TOP=car_setup SYNTH_GOAL=balanced``) still reports -125.1 ps on that stage
-at 30,508.2 um^2, while its own layout estimate meets the clock.
+The default goal meets the clock. The balanced goal misses it by 68.9 ps at 12 endpoints, all in
+the rounding stage of ``car_fp_mul`` in the derivative lanes (``upper_q[31]`` to ``p_q``), where
+the rounding increment is mapped as a chain. No path of the setup files fails. Before the rework
+the same stage failed by 178.7 ps, and after the context store the weighted-term multipliers
+(125.2 ps) and the gamma sum of ``car_setup_edge`` (112.0 ps) failed as well. Both were fixed in
+the RTL, by 8x8 partial products and by the segment add. The balanced result of the FP32 stage
+varies between runs of nearby netlists (from -80.3 ps to +105.7 ps while only the setup files
+changed).
 
 Stall behaviour
 ---------------

@@ -146,27 +146,25 @@ Shared units, each used once per phase of a triangle:
 
 Used once per triangle: three 24x24 mantissa multipliers, two 67-bit sums with their int2fp, and
 the int2fp and reciprocal of 2A. We keep the three mantissa products in parallel rather than
-sharing them, because sharing would delay W by two stages and lengthen every full-width stage
-of the record.
+sharing them, because sharing would delay W, and with it every later result, by two stages.
 
 Integer arithmetic and timing
 -----------------------------
 
 Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
-chain wherever its estimate shows slack, so the integer stages hold no product wider than 12x12
+chain wherever its estimate shows slack, so the integer stages hold no product wider than 8x8
 and no add wider than a 16-bit segment with its select chain.
 
 A multiplier has three stages. The first forms partial products of the unsigned operand and the
 bit pattern of the signed one, 8x8 for both the weighted terms and the mantissa products. With
 12x12 products the first stage of the W E multiplier missed the clock by 125 ps under the
-balanced goal.
-A negative signed operand b adds (~a + 1) shifted by its width, carried as two extra rows. The
+balanced goal. A negative signed operand b adds (~a + 1) shifted by its width, carried as two extra rows. The
 second stage reduces all rows with 3:2 compressors to a sum and a carry vector. The third adds
 them in 16-bit segments that each compute both carry-ins, and the segment carries only select.
 
 The mantissa multipliers take their operands from private copies of the stage 0 w, loaded as the
-item enters, one pair per multiplier. This keeps them off the fan-out of the record and of the
-anchor compare.
+item enters, one pair per multiplier. This keeps them off the fan-out of the context store and
+of the anchor compare.
 
 The normalization is split over two stages. Stage 2 takes the largest exponent sum E and forms
 each base shift E + 7 - e_j - e_k, with flags for a base of 47 and of 48 or more. Stage 3 then

@@ -48,8 +48,9 @@ module car_issue
 
   assign space_ok = (qq_free_i >= QqCountW'(need_qq)) && (uvq_free_i >= UvqCountW'(need_uvq));
 
-  // A two-set quad keeps lod busy for two cycles, so the following cycle issues nothing.
-  assign quad_ready_o  = rst_ni && !gap_q && space_ok;
+  // A two-set quad keeps lod busy for two cycles, so the following cycle issues nothing. Ready
+  // does not look at rst_ni, because quad_valid_i comes from a flop that is low in reset.
+  assign quad_ready_o  = !gap_q && space_ok;
   assign fire          = quad_valid_i && quad_ready_o;
   assign reserve_qq_o  = fire && need_qq;
   assign reserve_uvq_o = fire ? need_uvq : 2'd0;

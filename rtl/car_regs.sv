@@ -35,6 +35,7 @@ module car_regs
   } counter_e;
 
   // ACCESS DECODE
+  logic                   ready_q;
   logic                   access;
   logic                   wr;
   logic [CarApbAddrW-1:0] addr;
@@ -42,7 +43,17 @@ module car_regs
   logic                   mapped;
   logic                   read_only;
 
-  assign access   = psel_i && penable_i && rst_ni;
+  // Ready comes from a flop so that rst_ni reaches no data path. It is low in reset and in the
+  // first cycle after it, so an access phase in that cycle takes one wait state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign access   = psel_i && penable_i && ready_q;
   assign wr       = access && pwrite_i;
   assign addr     = {paddr_i[CarApbAddrW-1:2], 2'b00};
 
@@ -250,7 +261,7 @@ module car_regs
   end
 
   assign prdata_o  = (access && !pwrite_i) ? read_value : '0;
-  assign pready_o  = rst_ni;
+  assign pready_o  = ready_q;
   assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
 
   // CHECKS

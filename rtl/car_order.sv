@@ -2,8 +2,10 @@
 module car_order
   import car_pkg::*;
 #(
-  parameter int unsigned QqCountW  = 7,
-  parameter int unsigned UvqCountW = 7
+  parameter int unsigned QqDepth   = CarQuadQDepth,
+  parameter int unsigned UvqDepth  = CarUvQDepth,
+  parameter int unsigned QqCountW  = $clog2(QqDepth + 1),
+  parameter int unsigned UvqCountW = $clog2(UvqDepth + 1)
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -38,7 +40,7 @@ module car_order
 
   car_fifo #(
     .Width ($bits(car_qq_entry_t)),
-    .Depth (CarQuadQDepth)
+    .Depth (QqDepth)
   ) u_quad_queue (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
@@ -52,7 +54,7 @@ module car_order
 
   car_fifo #(
     .Width ($bits(car_uvq_entry_t)),
-    .Depth (CarUvQDepth)
+    .Depth (UvqDepth)
   ) u_uv_queue (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
@@ -75,8 +77,8 @@ module car_order
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      qq_free_q      <= QqCountW'(CarQuadQDepth);
-      uvq_free_q     <= UvqCountW'(CarUvQDepth);
+      qq_free_q      <= QqCountW'(QqDepth);
+      uvq_free_q     <= UvqCountW'(UvqDepth);
       qq_inflight_q  <= '0;
       uvq_inflight_q <= '0;
       qq_count_q     <= '0;
@@ -169,9 +171,9 @@ module car_order
   `CAR_ASSERT(qq_no_overflow_a, qq_we_i |-> !qq_full)
   `CAR_ASSERT(uvq_no_overflow_a, uvq_we_i |-> !uvq_full)
   `CAR_ASSERT(qq_credit_conservation_a,
-              32'(qq_free_q) + 32'(qq_inflight_q) + 32'(qq_count_q) == CarQuadQDepth)
+              32'(qq_free_q) + 32'(qq_inflight_q) + 32'(qq_count_q) == QqDepth)
   `CAR_ASSERT(uvq_credit_conservation_a,
-              32'(uvq_free_q) + 32'(uvq_inflight_q) + 32'(uvq_count_q) == CarUvQDepth)
+              32'(uvq_free_q) + 32'(uvq_inflight_q) + 32'(uvq_count_q) == UvqDepth)
   `CAR_ASSERT(qq_write_reserved_a, qq_we_i |-> qq_inflight_q != '0)
   `CAR_ASSERT(uvq_write_reserved_a, uvq_we_i |-> uvq_inflight_q != '0)
   `CAR_ASSERT(qq_reserve_space_a, reserve_qq_i |-> qq_free_q != '0)

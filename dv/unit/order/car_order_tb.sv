@@ -14,21 +14,14 @@ module car_order_tb;
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
 
-  // DUT SIGNALS
+  // ENVIRONMENT
   logic                    quad_valid;
   logic                    quad_ready;
   car_quad_t               quad_item;
   logic [QqCountW-1:0]     qq_free;
   logic [UvqCountW-1:0]    uvq_free;
-  logic                    reserve_qq;
-  logic [1:0]              reserve_uvq;
-  logic                    issue_valid;
-  car_quad_t               issue_item;
   logic                    issue_busy;
-  logic                    qq_we;
-  car_qq_entry_t           qq_wdata;
-  logic                    uvq_we;
-  car_uvq_entry_t          uvq_wdata;
+  logic                    lod_collide;
   logic                    m_valid;
   logic                    m_ready;
   logic [CarAxisDataW-1:0] m_data;
@@ -37,112 +30,54 @@ module car_order_tb;
   car_out_events_t         out_events;
   logic                    order_busy;
 
-  car_issue #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_issue (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .quad_valid_i  (quad_valid),
-    .quad_ready_o  (quad_ready),
-    .quad_i        (quad_item),
-    .qq_free_i     (qq_free),
-    .uvq_free_i    (uvq_free),
-    .reserve_qq_o  (reserve_qq),
-    .reserve_uvq_o (reserve_uvq),
-    .issue_valid_o (issue_valid),
-    .issue_o       (issue_item),
-    .busy_o        (issue_busy)
-  );
-
-  car_order #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_order (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .qq_we_i         (qq_we),
-    .qq_wdata_i      (qq_wdata),
-    .uvq_we_i        (uvq_we),
-    .uvq_wdata_i     (uvq_wdata),
-    .reserve_qq_i    (reserve_qq),
-    .reserve_uvq_i   (reserve_uvq),
-    .qq_free_o       (qq_free),
-    .uvq_free_o      (uvq_free),
-    .m_axis_tvalid_o (m_valid),
-    .m_axis_tready_i (m_ready),
-    .m_axis_tdata_o  (m_data),
-    .m_axis_tuser_o  (m_user),
-    .m_axis_tlast_o  (m_last),
-    .events_o        (out_events),
-    .busy_o          (order_busy)
-  );
-
-  // STAND-INS FOR BARY AND LOD
   // Each issued item is replayed after a fixed delay; its quad x field carries a sequence number.
-  car_quad_t bary_pipe[BaryLat];
-  logic      bary_valid_pipe[BaryLat];
-  car_quad_t lod_pipe[LodLat];
-  logic      lod_valid_pipe[LodLat];
-  car_quad_t lod_item;
-  logic      lod_valid;
-  logic      lod_second_q;
-  car_quad_t lod_second_item_q;
+  car_order_env #(
+    .TagW    (CarQuadW),
+    .BaryLat (BaryLat),
+    .LodLat  (LodLat)
+  ) u_env (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .quad_valid_i   (quad_valid),
+    .quad_kind_i    (quad_item.kind),
+    .quad_nuv_i     (quad_item.nuv),
+    .quad_tag_i     (quad_item.quad_x),
+    .quad_mark_i    (1'b0),
+    .quad_ready_o   (quad_ready),
+    .m_ready_i      (m_ready),
+    .m_valid_o      (m_valid),
+    .m_data_o       (m_data),
+    .m_user_o       (m_user),
+    .m_last_o       (m_last),
+    .events_o       (out_events),
+    .issue_busy_o   (issue_busy),
+    .order_busy_o   (order_busy),
+    .qq_free_o      (qq_free),
+    .uvq_free_o     (uvq_free),
+    .reserve_qq_o   (),
+    .reserve_uvq_o  (),
+    .issue_valid_o  (),
+    .issue_o        (),
+    .qq_we_o        (),
+    .uvq_we_o       (),
+    .lod_second_o   (),
+    .lod_collide_o  (lod_collide),
+    .mark_stored_o  (),
+    .fire_o         (),
+    .handshake_o    (),
+    .fire_beats_o   (),
+    .fire_uv_o      (),
+    .owed_o         (),
+    .qq_inflight_o  (),
+    .uvq_inflight_o (),
+    .qq_stored_o    (),
+    .uvq_stored_o   (),
+    .qq_left_o      (),
+    .uvq_left_o     ()
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < BaryLat; stage++) bary_valid_pipe[stage] <= 1'b0;
-      for (int stage = 0; stage < LodLat; stage++) lod_valid_pipe[stage] <= 1'b0;
-      lod_second_q <= 1'b0;
-    end else begin
-      bary_valid_pipe[0] <= issue_valid;
-      bary_pipe[0]       <= issue_item;
-      for (int stage = 1; stage < BaryLat; stage++) begin
-        bary_valid_pipe[stage] <= bary_valid_pipe[stage-1];
-        bary_pipe[stage]       <= bary_pipe[stage-1];
-      end
-      lod_valid_pipe[0] <= bary_valid_pipe[BaryLat-1];
-      lod_pipe[0]       <= bary_pipe[BaryLat-1];
-      for (int stage = 1; stage < LodLat; stage++) begin
-        lod_valid_pipe[stage] <= lod_valid_pipe[stage-1];
-        lod_pipe[stage]       <= lod_pipe[stage-1];
-      end
-      lod_second_q      <= lod_valid && lod_item.kind == CarItemPrim && lod_item.nuv == 2'd2;
-      lod_second_item_q <= lod_item;
-    end
-  end
-
-  assign lod_item  = lod_pipe[LodLat-1];
-  assign lod_valid = lod_valid_pipe[LodLat-1];
-
-  always_comb begin
-    car_quad_t     item;
-    car_quad_user_t quser;
-    car_uv_user_t  uuser;
-
-    item     = bary_pipe[BaryLat-1];
-    qq_we    = bary_valid_pipe[BaryLat-1] && item.kind != CarItemEnd;
-    quser    = '0;
-    quser.kind   = (item.kind == CarItemToken) ? CarBeatToken : CarBeatQuad;
-    quser.quad_x = item.quad_x;
-    quser.prim_last = item.last;
-    qq_wdata.user = quser;
-    qq_wdata.data = {242'b0, item.quad_x};
-    qq_wdata.nuv  = (item.kind == CarItemPrim) ? item.nuv : 2'd0;
-
-    uuser = '0;
-    uuser.kind = CarBeatUv;
-    if (lod_second_q) begin
-      if (lod_valid) $error("item arrived in the idle cycle after a two-set quad");
-      uvq_we        = 1'b1;
-      uuser.set     = 1'b1;
-      uvq_wdata.data = {242'b0, lod_second_item_q.quad_x};
-    end else begin
-      uvq_we        = lod_valid && lod_item.kind == CarItemPrim && lod_item.nuv != 2'd0;
-      uuser.set     = 1'b0;
-      uvq_wdata.data = {242'b0, lod_item.quad_x};
-    end
-    uvq_wdata.user = uuser;
+  always @(posedge clk_i) begin
+    if (rst_ni && lod_collide) $error("item arrived in the idle cycle after a two-set quad");
   end
 
   // EXPECTED STREAM
@@ -182,7 +117,6 @@ module car_order_tb;
       if (pick < 70) begin
         item.kind = CarItemPrim;
         item.nuv  = 2'($urandom_range(2));
-        item.last = $urandom_range(1);
         expected.push_back('{CarBeatQuad, item.quad_x, 1'b0, item.nuv == 2'd0});
         for (int set = 0; set < int'(item.nuv); set++) begin
           expected.push_back('{CarBeatUv, item.quad_x, 1'(set), set == int'(item.nuv) - 1});

@@ -4,4 +4,5 @@
 ../../../rtl/car_fifo.sv
 ../../../rtl/car_issue.sv
 ../../../rtl/car_order.sv
+car_order_env.sv
 car_order_tb.sv

@@ -25,14 +25,13 @@ module car_order_sva_tb;
   initial clk_i = 1'b0;
   always #5 clk_i = ~clk_i;
 
-  // DUT
+  // ENVIRONMENT
   logic                    quad_valid;
   car_item_e               quad_kind;
   logic [1:0]              quad_nuv;
   logic [TagW-1:0]         quad_tag;
   logic                    m_ready;
   logic [Trackers-1:0]     pick;
-  car_quad_t               quad_item;
   logic                    quad_ready;
   logic [QqCountW-1:0]     qq_free;
   logic [UvqCountW-1:0]    uvq_free;
@@ -42,313 +41,171 @@ module car_order_sva_tb;
   car_quad_t               issue_item;
   logic                    issue_busy;
   logic                    qq_we;
-  car_qq_entry_t           qq_wdata;
   logic                    uvq_we;
-  car_uvq_entry_t          uvq_wdata;
+  logic                    lod_second;
+  logic                    lod_collide;
+  logic [Trackers-1:0]     mark_stored;
   logic                    m_valid;
   logic [CarAxisDataW-1:0] m_data;
   logic [CarOutUserW-1:0]  m_user;
   logic                    m_last;
   car_out_events_t         out_events;
   logic                    order_busy;
+  logic                    fire;
+  logic                    handshake;
+  logic [1:0]              fire_beats;
+  logic [1:0]              fire_uv;
+  logic [OwedW-1:0]        owed;
+  logic [QqCountW-1:0]     qq_inflight;
+  logic [UvqCountW-1:0]    uvq_inflight;
+  logic [QqCountW-1:0]     qq_stored_q;
+  logic [UvqCountW-1:0]    uvq_stored_q;
+  logic                    qq_left;
+  logic                    uvq_left;
+  logic [Trackers-1:0]     start;
 
-  always_comb begin
-    quad_item        = '0;
-    quad_item.kind   = quad_kind;
-    quad_item.nuv    = quad_nuv;
-    quad_item.quad_x = quad_tag;
-  end
-
-  car_issue #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_issue (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .quad_valid_i  (quad_valid),
-    .quad_ready_o  (quad_ready),
-    .quad_i        (quad_item),
-    .qq_free_i     (qq_free),
-    .uvq_free_i    (uvq_free),
-    .reserve_qq_o  (reserve_qq),
-    .reserve_uvq_o (reserve_uvq),
-    .issue_valid_o (issue_valid),
-    .issue_o       (issue_item),
-    .busy_o        (issue_busy)
+  car_order_env #(
+    .QqDepth  (QqDepth),
+    .UvqDepth (UvqDepth),
+    .TagW     (TagW),
+    .MarkW    (Trackers),
+    .BaryLat  (BaryLat),
+    .LodLat   (LodLat)
+  ) u_env (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .quad_valid_i   (quad_valid),
+    .quad_kind_i    (quad_kind),
+    .quad_nuv_i     (quad_nuv),
+    .quad_tag_i     (quad_tag),
+    .quad_mark_i    (start),
+    .quad_ready_o   (quad_ready),
+    .m_ready_i      (m_ready),
+    .m_valid_o      (m_valid),
+    .m_data_o       (m_data),
+    .m_user_o       (m_user),
+    .m_last_o       (m_last),
+    .events_o       (out_events),
+    .issue_busy_o   (issue_busy),
+    .order_busy_o   (order_busy),
+    .qq_free_o      (qq_free),
+    .uvq_free_o     (uvq_free),
+    .reserve_qq_o   (reserve_qq),
+    .reserve_uvq_o  (reserve_uvq),
+    .issue_valid_o  (issue_valid),
+    .issue_o        (issue_item),
+    .qq_we_o        (qq_we),
+    .uvq_we_o       (uvq_we),
+    .lod_second_o   (lod_second),
+    .lod_collide_o  (lod_collide),
+    .mark_stored_o  (mark_stored),
+    .fire_o         (fire),
+    .handshake_o    (handshake),
+    .fire_beats_o   (fire_beats),
+    .fire_uv_o      (fire_uv),
+    .owed_o         (owed),
+    .qq_inflight_o  (qq_inflight),
+    .uvq_inflight_o (uvq_inflight),
+    .qq_stored_o    (qq_stored_q),
+    .uvq_stored_o   (uvq_stored_q),
+    .qq_left_o      (qq_left),
+    .uvq_left_o     (uvq_left)
   );
 
-  car_order #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_order (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .qq_we_i         (qq_we),
-    .qq_wdata_i      (qq_wdata),
-    .uvq_we_i        (uvq_we),
-    .uvq_wdata_i     (uvq_wdata),
-    .reserve_qq_i    (reserve_qq),
-    .reserve_uvq_i   (reserve_uvq),
-    .qq_free_o       (qq_free),
-    .uvq_free_o      (uvq_free),
-    .m_axis_tvalid_o (m_valid),
-    .m_axis_tready_i (m_ready),
-    .m_axis_tdata_o  (m_data),
-    .m_axis_tuser_o  (m_user),
-    .m_axis_tlast_o  (m_last),
-    .events_o        (out_events),
-    .busy_o          (order_busy)
-  );
-
-  // BARY AND LOD STAND-INS
-  // The mark bit follows the tracked item so that the checks see its quad entry being written.
-  typedef struct packed {
-    logic            valid;
-    logic [Trackers-1:0] mark;
-    car_item_e       kind;
-    logic [1:0]      nuv;
-    logic [TagW-1:0] tag;
-  } stage_t;
-
-  stage_t bary_q[BaryLat];
-  stage_t lod_q[LodLat];
-  stage_t bary_out;
-  stage_t lod_out;
-  stage_t second_q;
-  logic [Trackers-1:0] mark_issue_q;
-
-  assign bary_out = bary_q[BaryLat-1];
-  assign lod_out  = lod_q[LodLat-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < BaryLat; stage++) bary_q[stage] <= '0;
-      for (int stage = 0; stage < LodLat; stage++) lod_q[stage] <= '0;
-      second_q <= '0;
-    end else begin
-      bary_q[0].valid <= issue_valid;
-      bary_q[0].mark  <= issue_valid ? mark_issue_q : '0;
-      bary_q[0].kind  <= issue_item.kind;
-      bary_q[0].nuv   <= issue_item.nuv;
-      bary_q[0].tag   <= issue_item.quad_x;
-      for (int stage = 1; stage < BaryLat; stage++) bary_q[stage] <= bary_q[stage-1];
-      lod_q[0] <= bary_out;
-      for (int stage = 1; stage < LodLat; stage++) lod_q[stage] <= lod_q[stage-1];
-      second_q       <= lod_out;
-      second_q.valid <= lod_out.valid && lod_out.kind == CarItemPrim && lod_out.nuv == 2'd2;
-    end
-  end
-
-  always_comb begin
-    car_quad_user_t quad_user;
-    car_uv_user_t   uv_user;
-
-    quad_user      = '0;
-    quad_user.kind = (bary_out.kind == CarItemToken) ? CarBeatToken : CarBeatQuad;
-    qq_we          = bary_out.valid && bary_out.kind != CarItemEnd;
-    qq_wdata       = '0;
-    qq_wdata.user  = quad_user;
-    qq_wdata.nuv   = (bary_out.kind == CarItemPrim) ? bary_out.nuv : 2'd0;
-    qq_wdata.data[TagW-1:0] = bary_out.tag;
-
-    uv_user      = '0;
-    uv_user.kind = CarBeatUv;
-    uvq_wdata    = '0;
-    if (second_q.valid) begin
-      uvq_we      = 1'b1;
-      uv_user.set = 1'b1;
-      uvq_wdata.data[TagW-1:0] = second_q.tag;
-    end else begin
-      uvq_we      = lod_out.valid && lod_out.kind == CarItemPrim && lod_out.nuv != 2'd0;
-      uv_user.set = 1'b0;
-      uvq_wdata.data[TagW-1:0] = lod_out.tag;
-    end
-    uvq_wdata.user = uv_user;
-  end
-
-  // REFERENCE COUNTS
-  // Beats owed are those of admitted items that the sink has not yet taken.
-  logic                 fire;
-  logic                 handshake;
-  logic                 fresh_q;        // the beat on the port is new this cycle
-  logic                 new_beat;
+  // PORT VIEW
   car_beat_e            m_kind;
   logic                 m_set;
   logic [TagW-1:0]      m_tag;
-  logic [1:0]           fire_beats;
-  logic [1:0]           fire_uv;
-  logic [OwedW-1:0]     owed_q;
-  logic [QqCountW-1:0]  qq_inflight_q;
-  logic [QqCountW-1:0]  qq_stored_q;
-  logic [UvqCountW-1:0] uvq_inflight_q;
-  logic [UvqCountW-1:0] uvq_stored_q;
-  logic                 qq_left;
-  logic                 uvq_left;
   logic [QqCountW-1:0]  qq_stored;      // less the entry that reached the port this cycle
   logic [UvqCountW-1:0] uvq_stored;
 
-  assign fire      = quad_valid && quad_ready;
-  assign handshake = m_valid && m_ready;
-  assign new_beat  = m_valid && fresh_q;
-  assign m_kind    = car_beat_e'(m_user[1:0]);
-  assign m_set     = m_user[2];
-  assign m_tag     = m_data[TagW-1:0];
-  assign qq_left   = new_beat && m_kind != CarBeatUv;
-  assign uvq_left  = new_beat && m_kind == CarBeatUv;
-
-  // A queue returns its credit at the edge that loads the output register, one cycle before the
-  // beat shows on the port.
+  assign m_kind     = car_beat_e'(m_user[1:0]);
+  assign m_set      = m_user[2];
+  assign m_tag      = m_data[TagW-1:0];
   assign qq_stored  = qq_stored_q - QqCountW'(qq_left);
   assign uvq_stored = uvq_stored_q - UvqCountW'(uvq_left);
 
-  always_comb begin
-    fire_beats = 2'd0;
-    fire_uv    = 2'd0;
-    if (fire) begin
-      unique case (quad_kind)
-        CarItemPrim: begin
-          fire_beats = 2'd1;
-          fire_uv    = quad_nuv;
-        end
-        CarItemToken: fire_beats = 2'd1;
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q        <= 1'b1;
-      owed_q         <= '0;
-      qq_inflight_q  <= '0;
-      qq_stored_q    <= '0;
-      uvq_inflight_q <= '0;
-      uvq_stored_q   <= '0;
-    end else begin
-      fresh_q        <= !m_valid || m_ready;
-      owed_q         <= owed_q + OwedW'(fire_beats) + OwedW'(fire_uv) - OwedW'(handshake);
-      qq_inflight_q  <= qq_inflight_q + QqCountW'(fire_beats) - QqCountW'(qq_we);
-      qq_stored_q    <= qq_stored_q + QqCountW'(qq_we) - QqCountW'(qq_left);
-      uvq_inflight_q <= uvq_inflight_q + UvqCountW'(fire_uv) - UvqCountW'(uvq_we);
-      uvq_stored_q   <= uvq_stored_q + UvqCountW'(uvq_we) - UvqCountW'(uvq_left);
-    end
-  end
-
   // TRACKED PACKETS
-  // Several trackers each follow one admitted packet at a time, picked at random, with the count of
-  // beats ahead of it. The mark bit in the stand-ins shows when its quad entry is written.
-  logic [Trackers-1:0] tracked_q;
-  logic [Trackers-1:0] tracked_d;
-  logic [Trackers-1:0] stored_q;
-  logic [Trackers-1:0] held_q;          // sink ready in every cycle since the quad entry was written
+  // Several trackers each follow one packet at a time. The mark of a tracker travels with its item
+  // through the stand-ins and shows when the quad entry is written.
+  logic [Trackers-1:0] tracked;
+  logic [Trackers-1:0] done;
+  logic [Trackers-1:0] stored;
+  logic [Trackers-1:0] held;
 
   for (genvar tracker = 0; tracker < Trackers; tracker++) begin : g_tracker
-    car_item_e        tracked_kind_q;
-    logic [1:0]       tracked_nuv_q;
-    logic [TagW-1:0]  tracked_tag_q;
-    logic [OwedW-1:0] ahead_q;
-    logic [1:0]       beat_q;          // beat of the packet that is due next
+    car_item_e        kind;
+    logic [TagW-1:0]  tag;
+    logic [OwedW-1:0] ahead;
+    logic [1:0]       beat;
     logic [1:0]       last_beat;
-    logic             start;
-    logic [WaitW-1:0] wait_q;
-    logic [WaitW-1:0] bound_q;
-    logic [OwedW-1:0] ahead_d;
-    logic [1:0]       beat_d;
     logic             due;
+    logic [WaitW-1:0] wait_cycles;
+    logic [WaitW-1:0] bound;
 
-    assign last_beat = (tracked_kind_q == CarItemPrim) ? tracked_nuv_q : 2'd0;
-    assign start     = !tracked_q[tracker] && fire && pick[tracker] && fire_beats != 2'd0;
-    assign due       = tracked_q[tracker] && ahead_q == '0;
-
-    always_comb begin
-      tracked_d[tracker] = tracked_q[tracker];
-      ahead_d            = ahead_q;
-      beat_d             = beat_q;
-      if (tracked_q[tracker] && handshake) begin
-        if (ahead_q != '0) begin
-          ahead_d = ahead_q - 1'b1;
-        end else if (beat_q == last_beat) begin
-          tracked_d[tracker] = 1'b0;
-        end else begin
-          beat_d = beat_q + 2'd1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tracked_q[tracker]    <= 1'b0;
-        tracked_kind_q        <= CarItemPrim;
-        tracked_nuv_q         <= '0;
-        tracked_tag_q         <= '0;
-        ahead_q               <= '0;
-        beat_q                <= '0;
-        mark_issue_q[tracker] <= 1'b0;
-        stored_q[tracker]     <= 1'b0;
-        held_q[tracker]       <= 1'b0;
-        wait_q                <= '0;
-        bound_q               <= '0;
-      end else begin
-        tracked_q[tracker]    <= tracked_d[tracker];
-        ahead_q               <= ahead_d;
-        beat_q                <= beat_d;
-        mark_issue_q[tracker] <= start;
-        if (start) begin
-          tracked_q[tracker] <= 1'b1;
-          tracked_kind_q     <= quad_kind;
-          tracked_nuv_q      <= quad_nuv;
-          tracked_tag_q      <= quad_tag;
-          ahead_q            <= owed_q - OwedW'(handshake);
-          beat_q             <= 2'd0;
-          stored_q[tracker]  <= 1'b0;
-        end
-
-        // Wait of the tracked packet once its quad entry is written
-        if (qq_we && bary_out.mark[tracker]) begin
-          stored_q[tracker] <= 1'b1;
-          held_q[tracker]   <= m_ready;
-          wait_q            <= WaitW'(1);
-          bound_q           <= WaitW'(ahead_d) + WaitW'(last_beat) + WaitW'(1) + WaitW'(StoreSlack);
-        end else begin
-          held_q[tracker] <= held_q[tracker] && m_ready;
-          if (wait_q != '1) wait_q <= wait_q + 1'b1;
-        end
-      end
-    end
+    car_order_tracker #(
+      .TagW       (TagW),
+      .OwedW      (OwedW),
+      .StoreSlack (StoreSlack)
+    ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pick_i       (pick[tracker]),
+      .fire_i       (fire),
+      .fire_beats_i (fire_beats),
+      .quad_kind_i  (quad_kind),
+      .quad_nuv_i   (quad_nuv),
+      .quad_tag_i   (quad_tag),
+      .owed_i       (owed),
+      .handshake_i  (handshake),
+      .stored_i     (mark_stored[tracker]),
+      .m_ready_i    (m_ready),
+      .start_o      (start[tracker]),
+      .tracked_o    (tracked[tracker]),
+      .done_o       (done[tracker]),
+      .kind_o       (kind),
+      .tag_o        (tag),
+      .ahead_o      (ahead),
+      .beat_o       (beat),
+      .last_beat_o  (last_beat),
+      .due_o        (due),
+      .stored_o     (stored[tracker]),
+      .held_o       (held[tracker]),
+      .wait_o       (wait_cycles),
+      .bound_o      (bound)
+    );
 
     // Order, contents and framing of the tracked packet
     ahead_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tracked_q[tracker] |-> 32'(ahead_q) + 32'(last_beat) - 32'(beat_q) < 32'(owed_q))
+      tracked[tracker] |-> 32'(ahead) + 32'(last_beat) - 32'(beat) < 32'(owed))
       else fail("ahead_a");
     tag_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && m_valid |-> m_tag == tracked_tag_q) else fail("tag_a");
+      due && m_valid |-> m_tag == tag) else fail("tag_a");
     last_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && m_valid |-> m_last == (beat_q == last_beat)) else fail("last_a");
+      due && m_valid |-> m_last == (beat == last_beat)) else fail("last_a");
     head_kind_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && m_valid && beat_q == 2'd0 |->
-      m_kind == ((tracked_kind_q == CarItemToken) ? CarBeatToken : CarBeatQuad))
+      due && m_valid && beat == 2'd0 |->
+      m_kind == ((kind == CarItemToken) ? CarBeatToken : CarBeatQuad))
       else fail("head_kind_a");
     uv_kind_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && m_valid && beat_q != 2'd0 |-> m_kind == CarBeatUv && {1'b0, m_set} == beat_q - 2'd1)
+      due && m_valid && beat != 2'd0 |-> m_kind == CarBeatUv && {1'b0, m_set} == beat - 2'd1)
       else fail("uv_kind_a");
     quad_event_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && handshake |->
-      out_events.quad_out == (tracked_kind_q == CarItemPrim && beat_q == last_beat))
+      due && handshake |-> out_events.quad_out == (kind == CarItemPrim && beat == last_beat))
       else fail("quad_event_a");
     token_event_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      due && handshake |-> out_events.token_out == (tracked_kind_q == CarItemToken))
+      due && handshake |-> out_events.token_out == (kind == CarItemToken))
       else fail("token_event_a");
 
     // Progress of the tracked packet with the sink ready
     store_wait_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tracked_q[tracker] && stored_q[tracker] && held_q[tracker] |-> wait_q <= bound_q)
+      tracked[tracker] && stored[tracker] && held[tracker] |-> wait_cycles <= bound)
       else fail("store_wait_a");
   end
 
   logic idle;
 
-  assign idle = m_ready && owed_q != '0 && !m_valid;
+  assign idle = m_ready && owed != '0 && !m_valid;
 
   // CHECKS
   int unsigned errors;
@@ -372,27 +229,27 @@ module car_order_sva_tb;
     issue_valid && issue_item.kind == CarItemPrim && issue_item.nuv == 2'd2 |=> !issue_valid)
     else fail("lod_gap_a");
   lod_slot_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(second_q.valid && lod_out.valid)) else fail("lod_slot_a");
+    !lod_collide) else fail("lod_slot_a");
 
   // Credit conservation and no overflow
   qq_credit_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(qq_free) + 32'(qq_inflight_q) + 32'(qq_stored) == QqDepth) else fail("qq_credit_a");
+    32'(qq_free) + 32'(qq_inflight) + 32'(qq_stored) == QqDepth) else fail("qq_credit_a");
   uvq_credit_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(uvq_free) + 32'(uvq_inflight_q) + 32'(uvq_stored) == UvqDepth) else fail("uvq_credit_a");
+    32'(uvq_free) + 32'(uvq_inflight) + 32'(uvq_stored) == UvqDepth) else fail("uvq_credit_a");
   qq_overflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    qq_we |-> 32'(qq_stored) < QqDepth && qq_inflight_q != '0) else fail("qq_overflow_a");
+    qq_we |-> 32'(qq_stored) < QqDepth && qq_inflight != '0) else fail("qq_overflow_a");
   uvq_overflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    uvq_we |-> 32'(uvq_stored) < UvqDepth && uvq_inflight_q != '0) else fail("uvq_overflow_a");
+    uvq_we |-> 32'(uvq_stored) < UvqDepth && uvq_inflight != '0) else fail("uvq_overflow_a");
 
   // Nothing appears that was not admitted
   owed_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    handshake |-> owed_q != '0) else fail("owed_a");
+    handshake |-> owed != '0) else fail("owed_a");
   qq_underflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     qq_left |-> qq_stored_q != '0) else fail("qq_underflow_a");
   uvq_underflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     uvq_left |-> uvq_stored_q != '0) else fail("uvq_underflow_a");
   busy_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    owed_q != '0 |-> issue_busy || order_busy) else fail("busy_a");
+    owed != '0 |-> issue_busy || order_busy) else fail("busy_a");
   port_hold_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_valid && !m_ready |=> m_valid && $stable(m_data) && $stable(m_user) && $stable(m_last))
     else fail("port_hold_a");
@@ -497,10 +354,10 @@ module car_order_sva_tb;
       if (32'(qq_stored) == QqDepth) qq_full_cycles <= qq_full_cycles + 1;
       if (32'(uvq_stored) == UvqDepth) uvq_full_cycles <= uvq_full_cycles + 1;
       if (idle) idle_cycles <= idle_cycles + 1;
-      if (second_q.valid) gaps <= gaps + 1;
+      if (lod_second) gaps <= gaps + 1;
       if (handshake) beats_seen <= beats_seen + 1;
-      packets_checked <= packets_checked + $countones(tracked_q & ~tracked_d);
-      stored_checked  <= stored_checked + $countones(tracked_q & ~tracked_d & stored_q & held_q);
+      packets_checked <= packets_checked + $countones(done);
+      stored_checked  <= stored_checked + $countones(done & stored & held);
     end
   end
 
@@ -508,7 +365,7 @@ module car_order_sva_tb;
   initial begin
     errors = 0;
     wait (draining);
-    wait (owed_q == '0 && !quad_valid);
+    wait (owed == '0 && !quad_valid);
     repeat (BaryLat + LodLat + 10) @(posedge clk_i);
 
     if (order_busy || issue_busy) fail("idle_after_drain");
@@ -530,7 +387,7 @@ module car_order_sva_tb;
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk_i);
-    $fatal(1, "watchdog expired at cycle %0d with %0d beats owed", cycle, owed_q);
+    $fatal(1, "watchdog expired at cycle %0d with %0d beats owed", cycle, owed);
   end
 
 endmodule

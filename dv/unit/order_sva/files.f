@@ -4,4 +4,6 @@
 ../../../rtl/car_fifo.sv
 ../../../rtl/car_issue.sv
 ../../../rtl/car_order.sv
+../order/car_order_env.sv
+../order/car_order_tracker.sv
 car_order_sva_tb.sv

@@ -39,8 +39,7 @@ mutants:
 
 formal:
 	$(call formal_cmd,car_fifo.sby,)
-	$(call formal_cmd,car_fifo_deep.sby,)
-	$(call formal_cmd,car_order.sby,credit order)
+	$(call formal_cmd,car_order.sby,)
 
 # One unit testbench under the simulator or Verilator
 unit:

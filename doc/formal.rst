@@ -9,11 +9,9 @@ own concurrent assertions compile away and only the harness assertions are prove
 starts in reset through an assumption tied to a register with an initial value, and may see
 further resets at any time. The asynchronous resets are modelled with ``async2sync``.
 
-The depth-4 FIFO job runs with ``multiclock on``, where one clock cycle takes two solver steps.
-The newer jobs run with ``multiclock off``, one step per cycle. With ``multiclock on`` the clock
-may stay still for any number of steps, so a reset released between two edges exposes register
-values that were never checked, and k-induction can never close. With one edge a step the same
-invariants are inductive within four steps.
+Every job runs with ``multiclock off``, one solver step per clock cycle. With ``multiclock on``
+the clock may stay still for any number of steps, so a reset released between two edges exposes
+register values that were never checked, and k-induction can never close.
 
 Harnesses
 ---------
@@ -24,19 +22,19 @@ Harnesses
    * - job file
      - harness
      - design under proof
-     - size
+     - sizes
    * - ``formal/car_fifo.sby``
      - ``car_fifo_formal``
      - ``car_fifo``
-     - depth 4, width 8
-   * - ``formal/car_fifo_deep.sby``
-     - ``car_fifo_deep_formal``
-     - ``car_fifo``
-     - depth 8 and 64, width 8
+     - depth 4, 8 and 64, width 8
    * - ``formal/car_order.sby``
      - ``car_order_formal``
      - ``car_issue`` and ``car_order``
-     - both queues 64 entries (``CarQuadQDepth``, ``CarUvQDepth``)
+     - both queues 2 entries, both 4 entries, and for the credit group both 64 entries
+
+``car_order`` takes its queue depths as parameters (``QqDepth``, ``UvqDepth``), which default to
+the package depths ``CarQuadQDepth`` and ``CarUvQDepth`` (64). The count widths follow from the
+depths. The top level uses the defaults.
 
 car_fifo
 ~~~~~~~~
@@ -48,29 +46,35 @@ this shows that nothing is lost, duplicated or reordered. The harness also check
 matches its own count exactly, that the head is never valid with nothing stored, and that the
 output stays empty for at most two cycles while entries are stored.
 
-``car_fifo_deep_formal`` is the same check with the depth as a parameter, run at 8 and at 64
-entries. It adds internal invariants on the FIFO's own registers: the count, the pointer
-distance, and the location and value of the tracked entry in the output buffer, the pending read
-or the RAM. They are asserted, never assumed, and make the check provable by k-induction. ``abc pdr``
-did not finish at depth 8 within the five-minute limit, with or without them.
+The depth is a parameter of the harness. Internal invariants tie the reference to the FIFO's own
+registers: the count, the pointer distance, and the location and value of the tracked entry in
+the output buffer, the pending read or the RAM. They are asserted, never assumed, and make the
+check provable by k-induction. Depth 4 is proved by ``abc pdr``, which did not finish depth 8
+within five minutes, with or without the invariants.
 
 car_issue and car_order
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The order harness drives ``car_issue`` from free inputs: valid, item kind, number of uv sets and a
-two-bit tag carried in ``quad_x``. ``m_axis_tready`` is free as well. Bary and lod are replaced by
-fixed-latency delay lines, as in the unit testbench. The bary stand-in writes the quad or token
-entry three cycles after the issue register, with the tag in the low bits of ``tdata``. The lod
-stand-in writes uv set 0 two cycles later and set 1 in the cycle after.
+The proof harness and the two unit testbenches of the block use the same environment,
+``dv/unit/order/car_order_env.sv``. It holds ``car_issue`` and ``car_order`` between
+fixed-latency stand-ins for bary and lod, and keeps the reference counts. The bary stand-in
+writes the quad or token entry ``BaryLat`` cycles after the issue register, with a tag in the low
+bits of ``tdata``. The lod stand-in writes uv set 0 ``LodLat`` cycles later and set 1 in the cycle
+after. The proofs use ``BaryLat`` = 3, ``LodLat`` = 2 and a two-bit tag, and the testbenches use 24,
+18 and the 14-bit quad x field. The packet tracker, ``dv/unit/order/car_order_tracker.sv``, is
+shared in the same way.
 
-The only input assumptions are the legal ones:
+The harness drives ``car_issue`` from free inputs: valid, item kind, number of uv sets and tag.
+``m_axis_tready`` is free as well. The only input assumptions are the legal ones:
 
-- an item is never of the reserved kind, and a quad has at most two uv sets;
+- an item is never of the reserved kind, and a quad has at most two uv sets,
 - an item is held, unchanged, from valid until ready.
 
-The harness keeps its own counts from the issue handshake, the stand-in writes and the beats seen
-on the port. A beat is taken from its queue (and its credit returned) one cycle before it shows on
-the port, which the counts account for.
+The environment counts the beats owed, the entries reserved and not yet written, and the entries
+stored, from the issue handshake, the stand-in writes and the beats seen on the port. A beat is
+taken from its queue (and its credit returned) one cycle before it shows on the port, which the
+counts account for. The tracker follows one admitted packet, picked at random when it is
+admitted, with the number of owed beats ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +95,8 @@ the port, which the counts account for.
    * - order
      - a beat only leaves while some admitted beat is owed, and ``busy_o`` is set while one is
    * - order
-     - a tracked packet leaves in issue order with its own tag: the quad or token beat first,
-       then set 0 and set 1 of a quad
+     - the tracked packet leaves after exactly the beats owed ahead of it, with its own tag: the
+       quad or token beat first, then set 0 and set 1 of a quad
    * - order
      - ``tlast`` is set on exactly the last beat of the packet, so a quad with n sets leaves as
        1 + n beats and a token as one beat
@@ -103,52 +107,67 @@ the port, which the counts account for.
      - with ``m_axis_tready`` high, the port is never empty for more than BaryLat + 2 = 5
        consecutive cycles while a beat is owed
    * - progress
-     - once a tracked packet's quad entry is written, with ``m_axis_tready`` held high, its last
-       beat leaves within A + 1 + n + LodLat + 3 cycles (A the beats ahead of it, n its uv sets)
+     - once the tracked packet's quad entry is written, with ``m_axis_tready`` held high, its
+       last beat leaves within A + 1 + n + LodLat + 3 cycles (A the beats ahead of it, n its uv
+       sets)
 
-The tracked packet is picked at random when it is admitted, as in the FIFO harness, and followed
-by the number of owed beats ahead of it.
+Because the tracked packet can be any admitted packet, the order group shows that every packet
+leaves exactly once, in issue order, and that no beat appears that was not admitted.
 
 In the credit group, stored means written and not yet taken by the serializer, counted from the
 queues' own pop strobes. The order group checks the same balance from the port, where a beat
 counts as taken once it shows on ``m_axis``.
 
-The credit group carries internal invariants that tie the harness counts to the pipeline (items
-and uv sets in flight, and the empty slot behind every two-set quad), to the credit registers of
-``car_order`` and to the count and pointers of both queues. The order group adds the beat kind
-held in every live entry of each queue. These are asserted, never assumed. The job file runs the
-credit group alone (``CheckOrder=0``) so that its unbounded proof closes at the full depth of 64. The
-``order`` and ``prove`` tasks check both groups.
+Internal invariants
+~~~~~~~~~~~~~~~~~~~
+
+The invariants are asserted, never assumed, and are proved with the properties. The harness
+reads the state of the environment, the queues and the serializer by hierarchical reference.
+
+- Credits: the items and uv sets in flight in the stand-ins, the empty slot behind every
+  two-set quad, the credit registers of ``car_order``, and the count and pointers of both queues.
+- Contents: every live quad entry holds a quad or token beat with at most two sets (none for a
+  token), every live uv entry holds a uv beat, and the serializer's remaining and sent uv counts
+  match the beat in the output register and its ``tlast``.
+- Position: the beats owed equal the output register, the uv beats still due for the packet in
+  the serializer, and 1 + n for every packet in the quad queue, the bary stand-in and the issue
+  register. The uv beats stored or in the lod stand-in, taken in order, carry the tag and set of
+  the packet they belong to.
+- Tracked packet: its quad beat sits in the output register or at the packet whose owed beats
+  ahead equal the tracker's count, with its kind, tag and sets. Its mark in the bary stand-in
+  is there exactly until its quad entry is written. Once its quad beat has left, it is the
+  serializer's packet.
+
+The credit group alone (``CheckOrder=0``) closes with four steps at the full depth of 64. The
+order and progress groups, with every invariant, close at depths 2 and 4 with ten and twelve
+steps. The progress bound on the tracked packet needs the long window, the other properties
+close with eight steps at depth 4.
+
+The ``reach`` task checks that the depth-4 harness can fill both queues at once, run the port
+idle for the full five cycles while a beat is owed, and send a two-set packet with the sink held
+ready, so the proofs do not rest on assumptions that rule these out.
 
 Running
 -------
 
 SymbiYosys resolves the ``[files]`` entries against the working directory, so the jobs are run
-from ``formal/`` and write their work folders under ``build/formal/``:
+from ``formal/`` and write their work folders under ``build/formal/``. ``make formal`` runs:
 
 .. code-block:: sh
 
    cd formal
    sby -f --prefix ../build/formal/car_fifo car_fifo.sby
-   sby -f --prefix ../build/formal/car_fifo_deep car_fifo_deep.sby
-   sby -f --prefix ../build/formal/car_order car_order.sby credit order
+   sby -f --prefix ../build/formal/car_order car_order.sby
 
-The ``prove`` task of ``car_order.sby`` (every property, unbounded) is a known failure and is not
-part of this list:
-
-.. code-block:: sh
-
-   cd formal
-   sby -f --prefix ../build/formal/car_order car_order.sby prove
-
-``sby`` returns non-zero when a task fails, times out or ends undecided. Every task has a
-``timeout`` in its job file, and a timeout counts as a failure.
+``sby`` returns non-zero when a task fails, times out, ends undecided or leaves a cover statement
+unreached. Every task has a ``timeout`` in its job file, and a timeout counts as a failure.
 
 Results
 -------
 
-The figures below come from the commands under Running, which the ``formal`` make target runs,
-on a shared eight-core machine with other jobs running.
+The figures below come from ``make formal`` on a shared eight-core machine with other jobs
+running. SymbiYosys runs the tasks of one job file side by side, and the whole target took 1 min
+40 s.
 
 .. list-table::
    :header-rows: 1
@@ -159,95 +178,97 @@ on a shared eight-core machine with other jobs running.
      - kind
      - wall time
      - result
-   * - ``car_fifo.sby`` ``prove``
+   * - ``car_fifo.sby`` ``d4``
      - depth 4
      - ``abc pdr``
      - unbounded
-     - 40 s
+     - 3 s
      - pass
-   * - ``car_fifo_deep.sby`` ``d8``
+   * - ``car_fifo.sby`` ``d8``
      - depth 8
      - ``smtbmc yices``
-     - unbounded, k-induction (depth 4)
-     - 2 s
+     - unbounded, k-induction (4 steps)
+     - 1 s
      - pass
-   * - ``car_fifo_deep.sby`` ``d64``
+   * - ``car_fifo.sby`` ``d64``
      - depth 64
      - ``smtbmc yices``
-     - unbounded, k-induction (depth 4)
-     - 3 s
+     - unbounded, k-induction (4 steps)
+     - 2 s
      - pass
    * - ``car_order.sby`` ``credit``
      - 64 and 64
      - ``smtbmc yices``
-     - unbounded, k-induction (depth 4)
-     - 7 s
+     - unbounded, k-induction (4 steps), credit group only
+     - 25 s
      - pass
-   * - ``car_order.sby`` ``order``
-     - 64 and 64
-     - ``abc bmc3``
-     - bounded, 14 cycles
-     - 2 min
+   * - ``car_order.sby`` ``d2``
+     - 2 and 2
+     - ``smtbmc bitwuzla``
+     - unbounded, k-induction (10 steps)
+     - 24 s
      - pass
-   * - ``car_order.sby`` ``prove``
-     - 64 and 64
-     - ``abc pdr``
-     - unbounded
-     - 900 s limit
-     - timeout, undecided (known failure)
+   * - ``car_order.sby`` ``d4``
+     - 4 and 4
+     - ``smtbmc bitwuzla``
+     - unbounded, k-induction (12 steps)
+     - 1 min 35 s
+     - pass
+   * - ``car_order.sby`` ``reach``
+     - 4 and 4
+     - ``smtbmc bitwuzla``
+     - cover, up to 20 steps
+     - 17 s
+     - all three reached
 
-The ``prove`` task had proved 96 of its 194 assertions when it hit the 900 s limit. We did not
-list the undecided ones. The tracked-packet checks have no invariant that locates the packet in the
-pipeline and the queues, which is the likely next step besides a smaller depth (see below).
+With ``smtbmc yices`` the depth-4 induction did not finish within seven minutes. Bitwuzla took
+under a minute for the same job.
 
-The ``order`` task runs with ``aigsmt none``, because the witness of a failure cannot be mapped
-back onto the design once the job script has mapped the queue memories. A failure still ends the task
-with a non-zero status. For a trace, the engine can be switched to ``smtbmc yices``, which takes
-about 3 min 40 s for the same depth.
+Deliberate test bugs
+--------------------
 
 We checked that the proofs can fail by running them on copies of the RTL with deliberate test
-bugs (these copies are not part of the project):
+bugs. These copies are not part of the project. Each bug was run twice: through the ``d2`` task
+as it stands, and as a bounded check of 24 steps with the internal invariants switched off
+(``Invariants=0``), which shows which of the properties above catches it.
 
 .. list-table::
    :header-rows: 1
 
    * - deliberate test bug
-     - task
-     - outcome
+     - ``d2`` with invariants
+     - properties alone, 24 steps
    * - the issue point ignores the uv-queue credit
-     - ``credit``
-     - induction fails (not proved)
+     - counterexample, uv credit balance
+     - counterexample, uv credit balance
    * - the quad-queue credit returns at the write, not at the pop
-     - ``credit``
-     - induction fails (not proved)
+     - counterexample, quad credit balance
+     - counterexample, quad credit balance
    * - no idle cycle after a two-set quad
-     - ``credit``
-     - counterexample in the base case
+     - counterexample, gap invariant
+     - counterexample, uv write collision
    * - ``tlast`` on the wrong uv beat
-     - ``credit``, ``order``
-     - ``credit`` passes, as it should; ``order`` fails at cycle 9
-   * - the FIFO reads ahead into a full output buffer
-     - ``d8``, ``d64``
-     - induction fails (not proved)
+     - counterexample, ``tlast`` invariant
+     - counterexample, ``tlast`` of the tracked packet
+   * - the serializer drops the second uv beat of a two-set quad
+     - counterexample, owed count invariant
+     - counterexample, ``tlast`` of the tracked packet
+   * - the FIFO never bypasses its RAM
+     - counterexample, ``busy_o`` while a beat is owed
+     - counterexample, ``busy_o`` while a beat is owed
+   * - the FIFO writes a bypassed entry over its head
+     - counterexample, uv stream invariant
+     - counterexample, uv set of the tracked packet
 
-The simulation testbench below caught the four ``car_issue`` and ``car_order`` test bugs through
-its own assertions, and a fifth that drops the second uv beat of a two-set quad.
+A FIFO that reads ahead into a full output buffer gives a counterexample in ``car_fifo.sby``
+``d4`` at step 6 (output buffer count), and fails induction in ``d8`` and ``d64``.
 
 What the proofs leave out
 -------------------------
 
-- Unbounded order, framing and progress at a small depth need a depth parameter on
-  ``car_order``. The queue depths come straight from ``car_pkg`` (``CarQuadQDepth``,
-  ``CarUvQDepth``), so the harness can only instantiate 64-entry queues, and at that size the
-  ``prove`` task does not close. ``car_order`` needs ``parameter int unsigned QqDepth =
-  CarQuadQDepth`` and ``parameter int unsigned UvqDepth = CarUvQDepth``, used for the ``Depth`` of
-  ``u_quad_queue`` and ``u_uv_queue``, the reset values of ``qq_free_q`` and ``uvq_free_q`` and the
-  two credit-conservation assertions, with ``QqCountW`` and ``UvqCountW`` at least
-  ``$clog2(depth + 1)``. The harness then sets its ``QqDepth`` and ``UvqDepth`` from new parameters.
-- ``abc pdr`` did not close the credit group at the full depth in the five minutes we gave it,
-  so that group is proved by k-induction.
-- The ``order`` task is a bounded check at the full depth. Its depth covers the pipeline and a
-  handful of packets but not a full queue, which needs at least 64 admissions.
+- Order, framing and progress are proved at queue depths of 2 and 4, not at the 64 entries of
+  the design. At 64 entries the credit group and ``car_fifo`` on its own are proved, and the two
+  order unit testbenches run.
 - Only the fields the serializer reads or that identify a beat are followed: the beat kind, the uv
   set bit, ``nuv`` of the quad entry, ``tlast`` and a tag in the low ``tdata`` bits. The other
   ``tdata`` and ``tuser`` bits take the same path and are not checked.
@@ -267,7 +288,7 @@ Simulation counterpart
 ----------------------
 
 ``dv/unit/order_sva/car_order_sva_tb.sv`` carries the same properties as concurrent assertions
-beside ``car_issue`` and ``car_order`` at the full queue depth, with the unit testbench's stand-in
+beside the shared environment at the full queue depth, with the unit testbench's stand-in
 latencies (24 cycles for bary, 18 for lod), so the idle bound is 26 cycles and the packet slack
 21 cycles. The idle bound is written there as a repetition (``not (idle [*IdleMax + 1])``), which
 the proofs cannot take. Eight trackers follow packets at once, with a 14-bit tag. The stimulus

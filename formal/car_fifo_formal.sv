@@ -1,5 +1,7 @@
 // Formal harness of car_fifo: nothing lost, duplicated or reordered, flags exact.
-module car_fifo_formal (
+module car_fifo_formal #(
+  parameter int unsigned Depth = 4
+) (
   input logic       clk_i,
   input logic       rst_ni,
   input logic       push_req,
@@ -8,8 +10,8 @@ module car_fifo_formal (
   input logic       pick
 );
 
-  localparam int unsigned Width = 8;
-  localparam int unsigned Depth = 4;
+  localparam int unsigned Width  = 8;
+  localparam int unsigned CountW = $clog2(Depth + 1);
 
   logic       push;
   logic       pop;
@@ -36,11 +38,11 @@ module car_fifo_formal (
 
   // REFERENCE
   // One entry, picked at random, is followed through the FIFO.
-  logic [3:0] count_q;
-  logic       tracked_q;
-  logic [7:0] tracked_data_q;
-  logic [3:0] ahead_q;
-  logic [1:0] hidden_q;
+  logic [CountW-1:0] count_q;
+  logic              tracked_q;
+  logic [7:0]        tracked_data_q;
+  logic [CountW-1:0] ahead_q;
+  logic [1:0]        hidden_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,19 +52,19 @@ module car_fifo_formal (
       ahead_q        <= '0;
       hidden_q       <= '0;
     end else begin
-      count_q  <= count_q + 4'(push) - 4'(pop);
+      count_q  <= count_q + CountW'(push) - CountW'(pop);
       hidden_q <= (empty && count_q != '0) ? hidden_q + 2'd1 : 2'd0;
       if (tracked_q && pop) begin
         if (ahead_q == '0) begin
           tracked_q <= 1'b0;
         end else begin
-          ahead_q <= ahead_q - 4'd1;
+          ahead_q <= ahead_q - 1'b1;
         end
       end
       if (!tracked_q && push && pick) begin
         tracked_q      <= 1'b1;
         tracked_data_q <= data;
-        ahead_q        <= count_q - 4'(pop);
+        ahead_q        <= count_q - CountW'(pop);
       end
     end
   end
@@ -77,10 +79,39 @@ module car_fifo_formal (
     if (!started_q) assume (!rst_ni);
   end
 
-  always @(posedge clk_i) begin
+  // INTERNAL INVARIANTS
+  // Asserted, never assumed. They tie the reference to the FIFO's own state so that the proof
+  // closes by induction.
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  logic [CountW-1:0] past_out;
+  logic [AddrW-1:0]  tracked_slot;
+
+  assign past_out     = ahead_q - CountW'(dut.out_count_q) - CountW'(dut.rd_pending_q);
+  assign tracked_slot = AddrW'((32'(dut.rd_ptr_q) + 32'(past_out)) % Depth);
+
+  always_comb begin
     if (rst_ni) begin
-      assert (count_q <= 4'(Depth));
-      assert (full == (count_q == 4'(Depth)));
+      assert (count_q == dut.total_q);
+      assert (32'(dut.total_q) == 32'(dut.ram_count_q) + 32'(dut.rd_pending_q) + 32'(dut.out_count_q));
+      assert (dut.out_count_q <= 2'd2);
+      assert (32'(dut.wr_ptr_q) == (32'(dut.rd_ptr_q) + 32'(dut.ram_count_q)) % Depth);
+      if (tracked_q && 32'(ahead_q) < 32'(dut.out_count_q)) begin
+        assert (dut.out_q[ahead_q[0]] == tracked_data_q);
+      end
+      if (tracked_q && dut.rd_pending_q && 32'(ahead_q) == 32'(dut.out_count_q)) begin
+        assert (dut.u_ram.rdata_q == tracked_data_q);
+      end
+      if (tracked_q && 32'(ahead_q) >= 32'(dut.out_count_q) + 32'(dut.rd_pending_q)) begin
+        assert (dut.u_ram.mem_q[tracked_slot] == tracked_data_q);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(count_q) <= Depth);
+      assert (full == (32'(count_q) == Depth));
       assert (!(!empty && count_q == '0));
       assert (hidden_q <= 2'd2);
       assert (!(tracked_q && ahead_q == '0 && !empty && head != tracked_data_q));

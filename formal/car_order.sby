@@ -1,44 +1,58 @@
 [tasks]
 credit
-order
-prove
+d2
+d4
+reach
 
 [options]
+multiclock off
 credit:
 mode prove
 depth 4
 timeout 600
 --
-order:
-mode bmc
-depth 14
-timeout 900
-aigsmt none
---
-prove:
+d2:
 mode prove
+depth 10
 timeout 900
-aigsmt none
 --
-multiclock off
+d4:
+mode prove
+depth 12
+timeout 900
+--
+reach:
+mode cover
+depth 20
+timeout 600
+--
 
 [engines]
 credit:
 smtbmc yices
 --
-order:
-abc bmc3
+d2:
+smtbmc bitwuzla
 --
-prove:
-abc pdr
+d4:
+smtbmc bitwuzla
+--
+reach:
+smtbmc bitwuzla
 --
 
 [script]
 credit:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_formal.sv --top car_order_formal -G CheckOrder=0
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=64 -G UvqDepth=64 -G CheckOrder=0
 --
-~credit:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_formal.sv --top car_order_formal
+d2:
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=2 -G UvqDepth=2
+--
+d4:
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
+--
+reach:
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
 --
 prep -top car_order_formal
 async2sync
@@ -53,4 +67,6 @@ opt_clean
 ../rtl/car_issue.sv
 ../rtl/car_order.sv
 ../rtl/car_assert.svh
+../dv/unit/order/car_order_env.sv
+../dv/unit/order/car_order_tracker.sv
 car_order_formal.sv

@@ -86,7 +86,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | area after synthesis, whole design | 149,077 um2, 898,929 cells, 217,149 flops | none | `make synth` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
-| proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
+| proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded (depth 64); packet order, framing and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word (the register-file macros are placed only
 in layout), so its area leaves out the queue and slot storage. Layout (`make pnr`) has not been
@@ -98,9 +98,8 @@ run.
   reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.
 - Analytic LOD saturates when |u| or |v| exceeds about 2^63, because the FP32 derivative
   constants overflow in setup. Quad-difference LOD and uv are not affected.
-- The unbounded proof of packet order, framing and progress through the output queues
-  (`formal/car_order.sby`, task `prove`) is undecided after 900 s; those properties are proved
-  bounded to 14 cycles by `make formal`, and credit conservation is proved unbounded.
+- Packet order, framing and progress through the output queues are proved with queues of 2 and
+  4 entries, not at the design's 64 (`formal/car_order.sby`). Credit conservation is proved at 64.
 - The testbench does not place an ERR write-one-to-clear in the same cycle as a new error of that
   bit, nor a counter read in the same cycle as its event; both collisions are specified but
   only checked at idle points.

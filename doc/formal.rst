@@ -260,6 +260,13 @@ as it stands, and as a bounded check of 24 steps with the internal invariants sw
      - counterexample, uv stream invariant
      - counterexample, uv set of the tracked packet
 
+Two bugs that only slow the output down were run through the ``d4`` task: a serializer that
+takes a uv beat only into an empty output register, and a FIFO that reads its RAM only into an
+empty output buffer. Neither is proved: the base case finds no counterexample within 12 steps, and
+induction fails on the wait bound of the tracked packet. A bounded check of the properties alone
+found no counterexample within 15 steps before we stopped it, so these two are not shown to be
+real violations of the bounds.
+
 A FIFO that reads ahead into a full output buffer gives a counterexample in ``car_fifo.sby``
 ``d4`` at step 6 (output buffer count), and fails induction in ``d8`` and ``d64``.
 

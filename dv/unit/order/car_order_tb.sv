@@ -30,7 +30,7 @@ module car_order_tb;
   car_out_events_t         out_events;
   logic                    order_busy;
 
-  // Each issued item is replayed after a fixed delay; its quad x field carries a sequence number.
+  // The quad x field of every item carries its sequence number.
   car_order_env #(
     .TagW    (CarQuadW),
     .BaryLat (BaryLat),

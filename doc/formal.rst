@@ -140,8 +140,8 @@ reads the state of the environment, the queues and the serializer by hierarchica
 
 The credit group alone (``CheckOrder=0``) closes with four steps at the full depth of 64. The
 order and progress groups, with every invariant, close at depths 2 and 4 with ten and twelve
-steps. The progress bound on the tracked packet needs the long window, the other properties
-close with eight steps at depth 4.
+steps. The progress bound on the tracked packet needs the long window. Without it, the other
+properties close with eight steps at depth 4.
 
 The ``reach`` task checks that the depth-4 harness can fill both queues at once, run the port
 idle for the full five cycles while a beat is owed, and send a two-set packet with the sink held
@@ -166,8 +166,8 @@ Results
 -------
 
 The figures below come from ``make formal`` on a shared eight-core machine with other jobs
-running. SymbiYosys runs the tasks of one job file side by side, and the whole target took 1 min
-40 s.
+running. SymbiYosys runs the tasks of one job file side by side, and the whole target took 2 min
+9 s.
 
 .. list-table::
    :header-rows: 1
@@ -182,13 +182,13 @@ running. SymbiYosys runs the tasks of one job file side by side, and the whole t
      - depth 4
      - ``abc pdr``
      - unbounded
-     - 3 s
+     - 9 s
      - pass
    * - ``car_fifo.sby`` ``d8``
      - depth 8
      - ``smtbmc yices``
      - unbounded, k-induction (4 steps)
-     - 1 s
+     - 2 s
      - pass
    * - ``car_fifo.sby`` ``d64``
      - depth 64
@@ -200,25 +200,25 @@ running. SymbiYosys runs the tasks of one job file side by side, and the whole t
      - 64 and 64
      - ``smtbmc yices``
      - unbounded, k-induction (4 steps), credit group only
-     - 25 s
+     - 30 s
      - pass
    * - ``car_order.sby`` ``d2``
      - 2 and 2
      - ``smtbmc bitwuzla``
      - unbounded, k-induction (10 steps)
-     - 24 s
+     - 38 s
      - pass
    * - ``car_order.sby`` ``d4``
      - 4 and 4
      - ``smtbmc bitwuzla``
      - unbounded, k-induction (12 steps)
-     - 1 min 35 s
+     - 1 min 58 s
      - pass
    * - ``car_order.sby`` ``reach``
      - 4 and 4
      - ``smtbmc bitwuzla``
      - cover, up to 20 steps
-     - 17 s
+     - 22 s
      - all three reached
 
 With ``smtbmc yices`` the depth-4 induction did not finish within seven minutes. Bitwuzla took

@@ -264,8 +264,9 @@ Two bugs that only slow the output down were run through the ``d4`` task: a seri
 takes a uv beat only into an empty output register, and a FIFO that reads its RAM only into an
 empty output buffer. Neither is proved: the base case finds no counterexample within 12 steps, and
 induction fails on the wait bound of the tracked packet. A bounded check of the properties alone
-found no counterexample within 15 steps before we stopped it, so these two are not shown to be
-real violations of the bounds.
+found no counterexample within 15 steps before we stopped it, so the proofs do not show these two
+to be real violations of the bounds. ``make unit UNIT=order_sva`` fails on both copies, through
+its packet wait assertion (``store_wait_a``) at the full queue depth.
 
 A FIFO that reads ahead into a full output buffer gives a counterexample in ``car_fifo.sby``
 ``d4`` at step 6 (output buffer count), and fails induction in ``d8`` and ``d64``.

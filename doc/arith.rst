@@ -142,9 +142,9 @@ Barycentrics and depth
 ----------------------
 
 ``car_bary`` reads the slot RAM in the issue cycle and starts the four pixel datapaths
-(``car_bary_pixel``) one cycle later. Every item leaves 30 cycles after it was issued, and
-tokens, end items and idle cycles feed zeros to the datapath so that unwritten slot entries
-never reach the arithmetic. The weighted and edge terms are evaluated exactly in
+(``car_bary_pixel``) one cycle later. Every item leaves 30 cycles after it was issued. Only
+primitive quads enter the pixel datapaths. Tokens and end items travel in the control delay
+line alone, and an idle cycle loads nothing. The weighted and edge terms are evaluated exactly in
 ``car_bary_eval``. It splits W alpha and W beta into 12-bit chunks times the 9-bit position,
 adds the alpha and beta chunk products, joins the even and the odd chunks into one row each,
 and adds the two rows and the quad-origin value in ``car_bary_add3``. That adder compresses
@@ -175,6 +175,17 @@ the same adder.
      - b_i and 1/S selected on S > 0, registered
 
 The depth is the later of the two results, so the barycentrics wait two cycles for it.
+
+A valid bit, reset, travels with each quad through every block and delay line of the pixel
+datapath, and the control fields travel beside their own valid bit in a ``car_delay`` line.
+Data registers have no reset and load only when their stage holds a valid item. The occupancy
+count behind ``busy_o`` and the valid bits are the only reset state. Assertions check that the
+valid bits of all paths agree where they meet, that they match the primitive quads leaving
+the control line, and that every result is known when its valid bit is high.
+``make unit UNIT=bary`` starts from unknown register values, so a data register that leaked
+into a valid result would fail an assertion. We also ran it once with every register of
+``car_bary`` started from random values, where such a leak would show as a mismatch against
+the model, and it passed.
 
 The error budget of a perspective-correct barycentric at a covered pixel is the sum of the
 relative errors of the rounded A-hat_i, of the rounded S, of the reciprocal and of the final

@@ -34,7 +34,6 @@ car_fine_pack.sv
 car_fine.sv
 car_issue.sv
 car_delay.sv
-car_bary_delay.sv
 car_bary_add3.sv
 car_bary_eval.sv
 car_bary_pixel.sv

@@ -30,7 +30,6 @@ module car_bary
   localparam int unsigned CountW = $clog2(Latency + 2);
 
   typedef struct packed {
-    logic            valid;
     car_item_e       kind;
     car_slot_t       slot;
     logic            last;
@@ -65,8 +64,7 @@ module car_bary
   );
 
   // ITEM REGISTER
-  // Tokens, end items and idle cycles feed zeros to the datapath, which keeps unwritten slot
-  // entries and stale fields out of the arithmetic.
+  // Only primitives enter the pixel datapaths. Tokens and end items pass in the control pipeline.
   control_t                            control_d;
   logic                                prim_q;
   car_ahat_t [          2:0]           ahat_q;
@@ -75,7 +73,6 @@ module car_bary
   logic      [CarPixels-1:0][PosW-1:0] y_q;
 
   always_comb begin
-    control_d.valid    = issue_valid_i;
     control_d.kind     = issue_i.kind;
     control_d.slot     = issue_i.slot;
     control_d.last     = issue_i.last;
@@ -88,45 +85,46 @@ module car_bary
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prim_q <= 1'b0;
-      ahat_q <= '0;
-      edge_q <= '0;
-      x_q    <= '0;
-      y_q    <= '0;
     end else begin
       prim_q <= slot_re;
-      ahat_q <= slot_re ? issue_i.ahat : '0;
-      edge_q <= slot_re ? issue_i.e : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_re) begin
+      ahat_q <= issue_i.ahat;
+      edge_q <= issue_i.e;
       for (int p = 0; p < CarPixels; p++) begin
-        x_q[p] <= slot_re ? {p[0], issue_i.eval[p].x} : '0;
-        y_q[p] <= slot_re ? {p[1], issue_i.eval[p].y} : '0;
+        x_q[p] <= {p[0], issue_i.eval[p].x};
+        y_q[p] <= {p[1], issue_i.eval[p].y};
       end
     end
   end
 
   // PIXEL DATAPATHS
-  car_bary_slot_t                      slot;
-  car_fp_t        [CarPixels-1:0][2:0] b;
-  car_fp_t        [CarPixels-1:0]      inv_s;
-  car_fp_t        [CarPixels-1:0]      depth;
-
-  assign slot = prim_q ? slot_rdata : '0;
+  logic    [CarPixels-1:0]      pixel_valid;
+  car_fp_t [CarPixels-1:0][2:0] b;
+  car_fp_t [CarPixels-1:0]      inv_s;
+  car_fp_t [CarPixels-1:0]      depth;
 
   for (genvar p = 0; p < CarPixels; p++) begin : gen_pixel
     car_bary_pixel u_pixel (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .valid_i    (prim_q),
         .ahat_i     (ahat_q),
         .e_i        (edge_q),
-        .walpha_i   (slot.walpha),
-        .wbeta_i    (slot.wbeta),
-        .alpha_i    (slot.alpha),
-        .beta_i     (slot.beta),
+        .walpha_i   (slot_rdata.walpha),
+        .wbeta_i    (slot_rdata.wbeta),
+        .alpha_i    (slot_rdata.alpha),
+        .beta_i     (slot_rdata.beta),
         .x_i        (x_q[p]),
         .y_i        (y_q[p]),
-        .inv_area2_i(slot.inv_area2),
-        .z0_i       (slot.z0),
-        .dz1_i      (slot.dz1),
-        .dz2_i      (slot.dz2),
+        .inv_area2_i(slot_rdata.inv_area2),
+        .z0_i       (slot_rdata.z0),
+        .dz1_i      (slot_rdata.dz1),
+        .dz2_i      (slot_rdata.dz2),
+        .valid_o    (pixel_valid[p]),
         .b_o        (b[p]),
         .inv_s_o    (inv_s[p]),
         .depth_o    (depth[p])
@@ -134,27 +132,33 @@ module car_bary
   end
 
   // CONTROL PIPELINE
+  logic       control_valid;
   control_t   control;
+  logic       prim_info_valid;
   prim_info_t prim_info;
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(control_t)),
       .Cycles(Latency)
   ) u_control_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (control_d),
-      .q_o   (control)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(issue_valid_i),
+      .d_i    (control_d),
+      .valid_o(control_valid),
+      .q_o    (control)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(prim_info_t)),
       .Cycles(PixelLat)
   ) u_prim_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   ({slot.prim_id, slot.front}),
-      .q_o   (prim_info)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(prim_q),
+      .d_i    ({slot_rdata.prim_id, slot_rdata.front}),
+      .valid_o(prim_info_valid),
+      .q_o    (prim_info)
   );
 
   // OUTPUTS
@@ -164,8 +168,8 @@ module car_bary
   car_quad_user_t token_user;
   car_quad_data_t quad_data;
 
-  assign out_prim  = control.valid && (control.kind == CarItemPrim);
-  assign out_token = control.valid && (control.kind == CarItemToken);
+  assign out_prim  = control_valid && (control.kind == CarItemPrim);
+  assign out_token = control_valid && (control.kind == CarItemToken);
 
   always_comb begin
     quad_user           = '0;
@@ -200,7 +204,7 @@ module car_bary
     end
   end
 
-  assign bary_valid_o = control.valid;
+  assign bary_valid_o = control_valid;
 
   always_comb begin
     bary_o.kind  = control.kind;
@@ -214,7 +218,7 @@ module car_bary
   // OCCUPANCY
   logic [CountW-1:0] count_d, count_q;
 
-  assign count_d = count_q + CountW'(issue_valid_i) - CountW'(control.valid);
+  assign count_d = count_q + CountW'(issue_valid_i) - CountW'(control_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,12 +252,14 @@ module car_bary
   `CAR_ASSERT(SlotIndexInRange, slot_we_i |-> 32'(slot_idx_i) < Slots)
   `CAR_ASSERT(TokenPresentAtPop, tok_pop_o |-> !tok_empty_i)
   `CAR_ASSERT(ResultsFinite, out_prim |-> &pixel_finite)
+  `CAR_ASSERT(PixelsWithPrimitive,
+              (pixel_valid == {CarPixels{out_prim}}) && (prim_info_valid == out_prim))
   `CAR_ASSERT_KNOWN(QueueWriteKnown, qq_we_o)
   `CAR_ASSERT(QueueDataKnown, qq_we_o |-> !$isunknown(qq_wdata_o))
   `CAR_ASSERT(LodItemKnown, bary_valid_o |-> !$isunknown(bary_o))
   `CAR_ASSERT(CountBounded, count_q <= CountW'(Latency))
   `CAR_COVER(fallback_pixel_c, out_prim && (inv_s != '0) && (inv_s[0] == CarFpZero))
   `CAR_COVER(token_written_c, out_token)
-  `CAR_COVER(end_passed_c, control.valid && (control.kind == CarItemEnd))
+  `CAR_COVER(end_passed_c, control_valid && (control.kind == CarItemEnd))
 
 endmodule

@@ -4,15 +4,30 @@ module car_bary_add3 #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             valid_i,
     input  logic [Width-1:0] a_i,
     input  logic [Width-1:0] b_i,
     input  logic [Width-1:0] c_i,
+    output logic             valid_o,
     output logic [Width-1:0] s_o
 );
+
+  `include "car_assert.svh"
 
   localparam int unsigned SegW = 24;
   localparam int unsigned Segments = (Width + SegW - 1) / SegW;
   localparam int unsigned PadW = Segments * SegW;
+
+  // VALID
+  logic [1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[0], valid_i};
+    end
+  end
 
   // STAGE 1: COMPRESS AND ADD SEGMENTS
   logic [PadW-1:0] sum;
@@ -37,17 +52,10 @@ module car_bary_add3 #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int j = 0; j < Segments; j++) begin
-        seg_plain_q[j] <= '0;
-        seg_plus_q[j]  <= '0;
-      end
-    end else begin
-      for (int j = 0; j < Segments; j++) begin
-        seg_plain_q[j] <= seg_plain_d[j];
-        seg_plus_q[j]  <= seg_plus_d[j];
-      end
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      seg_plain_q <= seg_plain_d;
+      seg_plus_q  <= seg_plus_d;
     end
   end
 
@@ -65,14 +73,16 @@ module car_bary_add3 #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_q <= '0;
-    end else begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
       s_q <= total[Width-1:0];
     end
   end
 
-  assign s_o = s_q;
+  assign valid_o = valid_q[1];
+  assign s_o     = s_q;
+
+  // ASSERTIONS
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
 
 endmodule

@@ -7,11 +7,13 @@ module car_bary_eval #(
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     valid_i,
     input  logic signed [ConstW-1:0] c_i,
     input  logic signed [SlopeW-1:0] a_i,
     input  logic signed [SlopeW-1:0] b_i,
     input  logic        [  PosW-1:0] x_i,
     input  logic        [  PosW-1:0] y_i,
+    output logic                     valid_o,
     output logic signed [  OutW-1:0] v_o
 );
 
@@ -20,6 +22,17 @@ module car_bary_eval #(
   localparam int unsigned ChunkW = 12;
   localparam int unsigned Chunks = (SlopeW + ChunkW - 1) / ChunkW;
   localparam int unsigned ProdW = ChunkW + PosW + 2;  // signed chunk product and sum of two
+
+  // VALID
+  logic [1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[0], valid_i};
+    end
+  end
 
   // STAGE 1: CHUNK PRODUCTS
   // Only the top chunk carries the sign; the lower chunks are unsigned.
@@ -41,14 +54,8 @@ module car_bary_eval #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < Chunks; k++) begin
-        prod_a_q[k] <= '0;
-        prod_b_q[k] <= '0;
-      end
-      c_q1 <= '0;
-    end else begin
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
       for (int k = 0; k < Chunks; k++) begin
         prod_a_q[k] <= ProdW'(chunk_a[k] * $signed({1'b0, x_i}));
         prod_b_q[k] <= ProdW'(chunk_b[k] * $signed({1'b0, y_i}));
@@ -60,13 +67,8 @@ module car_bary_eval #(
   // STAGE 2: CHUNK SUMS
   logic signed [ProdW-1:0] chunk_sum_q[Chunks];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < Chunks; k++) begin
-        chunk_sum_q[k] <= '0;
-      end
-      c_q2 <= '0;
-    end else begin
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
       for (int k = 0; k < Chunks; k++) begin
         chunk_sum_q[k] <= prod_a_q[k] + prod_b_q[k];
       end
@@ -95,12 +97,14 @@ module car_bary_eval #(
   car_bary_add3 #(
       .Width(OutW)
   ) u_add (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (OutW'(c_q2)),
-      .b_i   (even_row),
-      .c_i   (odd_row),
-      .s_o   (sum)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[1]),
+      .a_i    (OutW'(c_q2)),
+      .b_i    (even_row),
+      .c_i    (odd_row),
+      .valid_o(valid_o),
+      .s_o    (sum)
   );
 
   assign v_o = $signed(sum);
@@ -110,7 +114,7 @@ module car_bary_eval #(
   `CAR_ASSERT_INIT(TopChunkFits, SlopeW - ChunkW * (Chunks - 1) <= ChunkW)
 
   for (genvar k = 0; k < Chunks - 1; k++) begin : gen_chunk_check
-    `CAR_ASSERT(LowChunkSumPositive, chunk_sum_q[k] >= 0)
+    `CAR_ASSERT(LowChunkSumPositive, valid_q[1] |-> chunk_sum_q[k] >= 0)
   end
 
 endmodule

@@ -4,6 +4,7 @@ module car_bary_pixel
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  valid_i,
     input  car_ahat_t [      2:0] ahat_i,       // at the quad origin
     input  car_edge_t [      2:0] e_i,
     input  car_wab_t  [      2:0] walpha_i,
@@ -16,6 +17,7 @@ module car_bary_pixel
     input  car_fp_t               z0_i,
     input  car_fp_t               dz1_i,
     input  car_fp_t               dz2_i,
+    output logic                  valid_o,
     output car_fp_t   [      2:0] b_o,
     output car_fp_t               inv_s_o,
     output car_fp_t               depth_o
@@ -39,6 +41,8 @@ module car_bary_pixel
   localparam int unsigned Latency = SelectAt + 1;
 
   // EXACT WEIGHTED AND EDGE TERMS
+  logic      [2:0] ahat_valid;
+  logic      [2:0] edge_valid;
   car_ahat_t [2:0] ahat;
   car_edge_t [2:0] edge_value;
 
@@ -49,14 +53,16 @@ module car_bary_pixel
         .PosW  (PosW),
         .OutW  (CarAhatW)
     ) u_ahat (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .c_i   (ahat_i[i]),
-        .a_i   (walpha_i[i]),
-        .b_i   (wbeta_i[i]),
-        .x_i   (x_i),
-        .y_i   (y_i),
-        .v_o   (ahat[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_i),
+        .c_i    (ahat_i[i]),
+        .a_i    (walpha_i[i]),
+        .b_i    (wbeta_i[i]),
+        .x_i    (x_i),
+        .y_i    (y_i),
+        .valid_o(ahat_valid[i]),
+        .v_o    (ahat[i])
     );
 
     car_bary_eval #(
@@ -65,35 +71,43 @@ module car_bary_pixel
         .PosW  (PosW),
         .OutW  (CarEdgeW)
     ) u_edge (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .c_i   (e_i[i]),
-        .a_i   (alpha_i[i]),
-        .b_i   (beta_i[i]),
-        .x_i   (x_i),
-        .y_i   (y_i),
-        .v_o   (edge_value[i])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_i),
+        .c_i    (e_i[i]),
+        .a_i    (alpha_i[i]),
+        .b_i    (beta_i[i]),
+        .x_i    (x_i),
+        .y_i    (y_i),
+        .valid_o(edge_valid[i]),
+        .v_o    (edge_value[i])
     );
   end
 
   // WEIGHT SUM
+  logic      sum_valid;
   car_asum_t weight_sum;
   logic      sum_positive;
 
   car_bary_add3 #(
       .Width(CarAsumW)
   ) u_sum (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (CarAsumW'(ahat[0])),
-      .b_i   (CarAsumW'(ahat[1])),
-      .c_i   (CarAsumW'(ahat[2])),
-      .s_o   (weight_sum)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ahat_valid[0]),
+      .a_i    (CarAsumW'(ahat[0])),
+      .b_i    (CarAsumW'(ahat[1])),
+      .c_i    (CarAsumW'(ahat[2])),
+      .valid_o(sum_valid),
+      .s_o    (weight_sum)
   );
 
   assign sum_positive = !weight_sum[CarAsumW-1] && (weight_sum != '0);
 
   // CONVERSIONS
+  logic    [2:0] ahat_fp_valid;
+  logic    [2:0] edge_fp_valid;
+  logic          sum_fp_valid;
   car_fp_t [2:0] ahat_fp;
   car_fp_t [2:0] edge_fp;
   car_fp_t       sum_fp;
@@ -104,9 +118,9 @@ module car_bary_pixel
     ) u_ahat_fp (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(ahat_valid[i]),
         .a_i    (ahat[i]),
-        .valid_o(),
+        .valid_o(ahat_fp_valid[i]),
         .f_o    (ahat_fp[i])
     );
 
@@ -115,9 +129,9 @@ module car_bary_pixel
     ) u_edge_fp (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(edge_valid[i]),
         .a_i    (edge_value[i]),
-        .valid_o(),
+        .valid_o(edge_fp_valid[i]),
         .f_o    (edge_fp[i])
     );
   end
@@ -127,77 +141,93 @@ module car_bary_pixel
   ) u_sum_fp (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(sum_valid),
       .a_i    (weight_sum),
-      .valid_o(),
+      .valid_o(sum_fp_valid),
       .f_o    (sum_fp)
   );
 
   // RECIPROCAL OF THE SUM
+  logic    inv_sum_valid;
   car_fp_t inv_sum;
 
   car_recip u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(sum_fp_valid),
       .x_i    (sum_fp),
-      .valid_o(),
+      .valid_o(inv_sum_valid),
       .r_o    (inv_sum)
   );
 
   // PERSPECTIVE-CORRECT BARYCENTRICS
+  logic          ahat_late_valid;
+  logic    [2:0] persp_valid;
   car_fp_t [2:0] ahat_fp_late;
   car_fp_t [2:0] persp;
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(ahat_fp)),
       .Cycles(RecipAt - AhatFpAt)
   ) u_ahat_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (ahat_fp),
-      .q_o   (ahat_fp_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ahat_fp_valid[0]),
+      .d_i    (ahat_fp),
+      .valid_o(ahat_late_valid),
+      .q_o    (ahat_fp_late)
   );
 
   for (genvar i = 0; i < 3; i++) begin : gen_persp
     car_fp_mul u_mul (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(inv_sum_valid),
         .a_i    (ahat_fp_late[i]),
         .b_i    (inv_sum),
-        .valid_o(),
+        .valid_o(persp_valid[i]),
         .p_o    (persp[i])
     );
   end
 
   // SCREEN-SPACE BARYCENTRICS
+  logic          area_late_valid;
+  logic    [2:0] screen_valid;
   car_fp_t       inv_area2_late;
   car_fp_t [2:0] screen;
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(EdgeFpAt)
   ) u_area_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (inv_area2_i),
-      .q_o   (inv_area2_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .d_i    (inv_area2_i),
+      .valid_o(area_late_valid),
+      .q_o    (inv_area2_late)
   );
 
   for (genvar i = 0; i < 3; i++) begin : gen_screen
     car_fp_mul u_mul (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(1'b1),
+        .valid_i(edge_fp_valid[i]),
         .a_i    (edge_fp[i]),
         .b_i    (inv_area2_late),
-        .valid_o(),
+        .valid_o(screen_valid[i]),
         .p_o    (screen[i])
     );
   end
 
   // DEPTH
+  logic          terms_late_valid;
+  logic          depth_one_valid;
+  logic          depth_two_valid;
+  logic          two_late_valid;
+  logic          z0_late_valid;
+  logic          partial_valid;
+  logic          depth_valid;
   car_fp_t [2:0] depth_terms;  // z0, dz1, dz2
   car_fp_t [2:0] depth_terms_late;
   car_fp_t       depth_one;
@@ -209,154 +239,199 @@ module car_bary_pixel
 
   assign depth_terms = {dz2_i, dz1_i, z0_i};
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(depth_terms)),
       .Cycles(ScreenAt)
   ) u_depth_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (depth_terms),
-      .q_o   (depth_terms_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .d_i    (depth_terms),
+      .valid_o(terms_late_valid),
+      .q_o    (depth_terms_late)
   );
 
   car_fp_mul u_depth_mul1 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(screen_valid[1]),
       .a_i    (screen[1]),
       .b_i    (depth_terms_late[1]),
-      .valid_o(),
+      .valid_o(depth_one_valid),
       .p_o    (depth_one)
   );
 
   car_fp_mul u_depth_mul2 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(screen_valid[2]),
       .a_i    (screen[2]),
       .b_i    (depth_terms_late[2]),
-      .valid_o(),
+      .valid_o(depth_two_valid),
       .p_o    (depth_two)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(CarFmulLat)
   ) u_z0_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (depth_terms_late[0]),
-      .q_o   (z0_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(terms_late_valid),
+      .d_i    (depth_terms_late[0]),
+      .valid_o(z0_late_valid),
+      .q_o    (z0_late)
   );
 
   car_fp_add u_depth_add1 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(depth_one_valid),
       .a_i    (z0_late),
       .b_i    (depth_one),
-      .valid_o(),
+      .valid_o(partial_valid),
       .s_o    (depth_partial)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(CarFaddLat)
   ) u_two_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (depth_two),
-      .q_o   (depth_two_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(depth_two_valid),
+      .d_i    (depth_two),
+      .valid_o(two_late_valid),
+      .q_o    (depth_two_late)
   );
 
   car_fp_add u_depth_add2 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(1'b1),
+      .valid_i(partial_valid),
       .a_i    (depth_partial),
       .b_i    (depth_two_late),
-      .valid_o(),
+      .valid_o(depth_valid),
       .s_o    (depth)
   );
 
   // ALIGN AND SELECT
+  logic          persp_late_valid;
+  logic          screen_late_valid;
+  logic          recip_late_valid;
+  logic          depth_late_valid;
+  logic          positive_late_valid;
   car_fp_t [2:0] persp_late;
   car_fp_t [2:0] screen_late;
   car_fp_t       inv_sum_late;
   car_fp_t       depth_late;
   logic          positive_late;
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(persp)),
       .Cycles(SelectAt - PerspAt)
   ) u_persp_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (persp),
-      .q_o   (persp_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(persp_valid[0]),
+      .d_i    (persp),
+      .valid_o(persp_late_valid),
+      .q_o    (persp_late)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(screen)),
       .Cycles(SelectAt - ScreenAt)
   ) u_screen_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (screen),
-      .q_o   (screen_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(screen_valid[0]),
+      .d_i    (screen),
+      .valid_o(screen_late_valid),
+      .q_o    (screen_late)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(SelectAt - RecipAt)
   ) u_recip_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (inv_sum),
-      .q_o   (inv_sum_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(inv_sum_valid),
+      .d_i    (inv_sum),
+      .valid_o(recip_late_valid),
+      .q_o    (inv_sum_late)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(SelectAt - DepthAt)
   ) u_depth_out_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (depth),
-      .q_o   (depth_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(depth_valid),
+      .d_i    (depth),
+      .valid_o(depth_late_valid),
+      .q_o    (depth_late)
   );
 
-  car_bary_delay #(
+  car_delay #(
       .Width (1),
       .Cycles(SelectAt - SumAt)
   ) u_positive_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (sum_positive),
-      .q_o   (positive_late)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sum_valid),
+      .d_i    (sum_positive),
+      .valid_o(positive_late_valid),
+      .q_o    (positive_late)
   );
 
+  logic          out_valid_q;
   car_fp_t [2:0] b_q;
   car_fp_t       inv_s_q;
   car_fp_t       depth_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_q     <= '0;
-      inv_s_q <= '0;
-      depth_q <= '0;
+      out_valid_q <= 1'b0;
     end else begin
+      out_valid_q <= depth_late_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (depth_late_valid) begin
       b_q     <= positive_late ? persp_late : screen_late;
       inv_s_q <= positive_late ? inv_sum_late : CarFpZero;
       depth_q <= depth_late;
     end
   end
 
+  assign valid_o = out_valid_q;
   assign b_o     = b_q;
   assign inv_s_o = inv_s_q;
   assign depth_o = depth_q;
 
   // ASSERTIONS
+  // Every path carries the same valid bit, delayed to the cycle where the paths meet.
+  logic [4:0] meet_valid;
+
+  assign meet_valid = {
+    persp_late_valid, screen_late_valid, recip_late_valid, positive_late_valid, depth_late_valid
+  };
+
   `CAR_ASSERT_INIT(latency_matches_bary_a, Latency == 29)
+  `CAR_ASSERT_KNOWN(valid_known_a, valid_o)
+  `CAR_ASSERT(term_valid_agree_a, {ahat_valid, edge_valid} == {6{ahat_valid[0]}})
+  `CAR_ASSERT(convert_valid_agree_a, {ahat_fp_valid, edge_fp_valid} == {6{area_late_valid}})
+  `CAR_ASSERT(product_valid_agree_a,
+              (persp_valid == {3{persp_valid[0]}}) && (screen_valid == {3{terms_late_valid}}))
+  `CAR_ASSERT(persp_operands_agree_a, ahat_late_valid == inv_sum_valid)
+  `CAR_ASSERT(
+      depth_operands_agree_a,
+      {z0_late_valid, depth_two_valid} == {2{depth_one_valid}} && two_late_valid == partial_valid)
+  `CAR_ASSERT(select_valid_agree_a, meet_valid == {5{depth_late_valid}})
+  `CAR_ASSERT(results_known_a, valid_o |-> !$isunknown({b_o, inv_s_o, depth_o}))
 
 endmodule

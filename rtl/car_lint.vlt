@@ -24,4 +24,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"
 // The FP32 blocks' valid_o stays open where the caller's pipeline does not carry a valid bit yet.
 lint_off -rule PINCONNECTEMPTY -file "*/car_lod.sv" -match "*'valid_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*/car_lod_level.sv" -match "*'valid_o'*"
-lint_off -rule PINCONNECTEMPTY -file "*/car_bary_pixel.sv" -match "*'valid_o'*"

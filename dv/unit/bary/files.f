@@ -6,7 +6,7 @@
 ../../../rtl/car_int2fp.sv
 ../../../rtl/car_recip_table.sv
 ../../../rtl/car_recip.sv
-../../../rtl/car_bary_delay.sv
+../../../rtl/car_delay.sv
 ../../../rtl/car_bary_add3.sv
 ../../../rtl/car_bary_eval.sv
 ../../../rtl/car_bary_pixel.sv

@@ -210,6 +210,9 @@ module car_fp_mul
   logic [  ManW:0] round_low;
   logic [  ManW:0] man_round;
   logic [     1:0] exp_step;  // normalize plus rounding carry
+  logic            step_overflow;
+  logic            step_underflow;
+  logic [ExpW-1:0] step_field;
   car_fp_t p_d, p_q;
 
   assign top         = upper_q[SumW-1];
@@ -225,19 +228,41 @@ module car_fp_mul
   assign man_round   = top ? round_high : round_low;
   assign exp_step    = 2'(top) + 2'(man_round[ManW]);
 
+  // EXPONENT SELECT
+  // exp_step stops at two; three is decoded like two so that every read stays in range.
+  always_comb begin
+    unique case (exp_step)
+      2'd0: begin
+        step_overflow  = overflow_q[0];
+        step_underflow = underflow_q[0];
+        step_field     = field_q[0];
+      end
+      2'd1: begin
+        step_overflow  = overflow_q[1];
+        step_underflow = underflow_q[1];
+        step_field     = field_q[1];
+      end
+      default: begin
+        step_overflow  = overflow_q[2];
+        step_underflow = underflow_q[2];
+        step_field     = field_q[2];
+      end
+    endcase
+  end
+
   always_comb begin
     unique case (class_q4)
       ClassNan:  p_d = CarFpQnan;
       ClassInf:  p_d = {sign_q4, CarFpPosInf[CarFpW-2:0]};
       ClassZero: p_d = {sign_q4, {(CarFpW - 1) {1'b0}}};
       default: begin
-        if (overflow_q[exp_step]) begin
+        if (step_overflow) begin
           p_d = {sign_q4, CarFpPosInf[CarFpW-2:0]};
-        end else if (underflow_q[exp_step]) begin
+        end else if (step_underflow) begin
           p_d = {sign_q4, {(CarFpW - 1) {1'b0}}};
         end else begin
           // A carry out of the rounding leaves a zero fraction.
-          p_d = {sign_q4, field_q[exp_step], man_round[FracW-1:0]};
+          p_d = {sign_q4, step_field, man_round[FracW-1:0]};
         end
       end
     endcase

@@ -25,8 +25,8 @@ and 0 * inf give the quiet NaN ``0x7fc00000``. An exact cancellation in the adde
    * - ``car_fp_mul``
      - ``CarFmulLat`` = 5
      - operand register and classification; nine 8x8 mantissa partial products; the products
-       as five rows, lower 24 bits added; upper 24 bits added with the lower carry, exponent
-       prepared for each normalize and rounding carry; normalize, round and pack
+       as five rows, lower and upper 24 bits added side by side; lower carry added to the upper
+       half, normalize, exponent prepared for each normalize and rounding carry; round and pack
    * - ``car_fp_add``
      - ``CarFaddLat`` = 5
      - magnitude compare and both exponent differences; swap and alignment shift with sticky;
@@ -34,8 +34,8 @@ and 0 * inf give the quiet NaN ``0x7fc00000``. An exact cancellation in the adde
        exponent with and without the rounding carry; round and pack
    * - ``car_int2fp``
      - ``CarI2fLat`` = 4
-     - magnitude, negated in carry-selected 24-bit segments; leading-zero count; normalizing
-       shift with guard and sticky; round and pack
+     - magnitude, negated by inverting the bits above the lowest set bit, found by a prefix OR;
+       leading-zero count; normalizing shift with guard and sticky; round and pack
    * - ``car_recip``
      - ``CarRecipLat`` = 11
      - see below
@@ -49,7 +49,9 @@ used at 50, 90 and 92 bits.
 The rounding stage of the multiplier and the adder only selects among exponents that the stage
 before has formed, together with their overflow and underflow flags, so the rounding increment
 is the only carry chain in it. Every operand of a block is registered before the first wide
-product or compare that it drives.
+product or compare that it drives. The multiplier normalizes in stage 4, after adding the small
+lower carry to the upper half, so the top product bit, which has many loads, does not sit at
+the start of the rounding carry chain.
 
 Valid bit and reset
 -------------------

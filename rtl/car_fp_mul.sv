@@ -22,8 +22,6 @@ module car_fp_mul
   localparam int unsigned Rows = 5;
   localparam int unsigned ProdW = 2 * ManW;
   localparam int unsigned HalfW = ProdW / 2;  // the rows are added in two halves
-  localparam int unsigned SumW = 32;  // product bits 47:16
-  localparam int unsigned StickyW = ProdW - SumW;
   localparam int unsigned ExpSumW = ExpW + 2;  // signed, holds the unbiased sum
   localparam int unsigned Stages = 5;
   localparam logic signed [ExpSumW-1:0] Bias = 10'sd127;
@@ -121,14 +119,16 @@ module car_fp_mul
     end
   end
 
-  // STAGE 3: ROWS, LOWER HALF
-  // Products 16 bits apart in weight do not overlap, so the nine products form five rows. The
-  // lower half passes its carry of up to four to the upper half.
+  // STAGE 3: ROWS, BOTH HALVES
+  // Products 16 bits apart in weight do not overlap, so the nine products form five rows. Both
+  // halves of the rows are added side by side. The lower half keeps its carry of up to four for
+  // the upper half, and the upper half cannot overflow 24 bits because the product is below 2^48.
   logic [ProdW-1:0] row         [Rows];
   logic [HalfW+2:0] low_sum;
+  logic [HalfW-1:0] high_part;
   logic [HalfW-1:0] low_q;
   logic [      2:0] low_carry_q;
-  logic [HalfW-1:0] row_high_q  [Rows];
+  logic [HalfW-1:0] high_part_q;
 
   assign row[0] = {part_q[2][2], part_q[1][1], part_q[0][0]};
   assign row[1] = ProdW'({part_q[1][2], part_q[0][1]}) << ByteW;
@@ -137,9 +137,11 @@ module car_fp_mul
   assign row[4] = ProdW'(part_q[2][0]) << (2 * ByteW);
 
   always_comb begin
-    low_sum = '0;
+    low_sum   = '0;
+    high_part = '0;
     for (int k = 0; k < Rows; k++) begin
-      low_sum = low_sum + (HalfW + 3)'(row[k][HalfW-1:0]);
+      low_sum   = low_sum + (HalfW + 3)'(row[k][HalfW-1:0]);
+      high_part = high_part + row[k][ProdW-1:HalfW];
     end
   end
 
@@ -150,27 +152,40 @@ module car_fp_mul
       exp_q3      <= exp_q2;
       low_q       <= low_sum[HalfW-1:0];
       low_carry_q <= low_sum[HalfW+:3];
-      for (int k = 0; k < Rows; k++) begin
-        row_high_q[k] <= row[k][ProdW-1:HalfW];
-      end
+      high_part_q <= high_part;
     end
   end
 
-  // STAGE 4: UPPER HALF
-  // The exponent is prepared for every normalize and rounding carry, so stage 5 only selects.
+  // STAGE 4: LOWER CARRY AND NORMALIZE
+  // Normalizing here keeps the loaded top bit off the rounding carry chain of stage 5. The
+  // exponent is prepared for every normalize and rounding carry, so stage 5 only selects.
   logic        [  HalfW-1:0] high_sum;
-  logic        [   SumW-1:0] upper_q;
-  logic                      sticky_q4;
-  logic signed [ExpSumW-1:0] exp_plus  [3];
+  logic                      top;
+  logic        [   ManW-1:0] man_d;
+  logic                      guard_d;
+  logic                      sticky_d;
+  logic                      top_q;
+  logic        [   ManW-1:0] man_q;
+  logic                      guard_q;
+  logic                      sticky_q;
+  logic signed [ExpSumW-1:0] exp_plus [3];
   logic [2:0] overflow_d, overflow_q;
   logic [2:0] underflow_d, underflow_q;
   logic [ExpW-1:0] field_d[3];
   logic [ExpW-1:0] field_q[3];
 
+  assign high_sum = high_part_q + HalfW'(low_carry_q);
+  assign top      = high_sum[HalfW-1];
+
   always_comb begin
-    high_sum = HalfW'(low_carry_q);
-    for (int k = 0; k < Rows; k++) begin
-      high_sum = high_sum + row_high_q[k];
+    if (top) begin
+      man_d    = high_sum;
+      guard_d  = low_q[HalfW-1];
+      sticky_d = |low_q[HalfW-2:0];
+    end else begin
+      man_d    = {high_sum[HalfW-2:0], low_q[HalfW-1]};
+      guard_d  = low_q[HalfW-2];
+      sticky_d = |low_q[HalfW-3:0];
     end
   end
 
@@ -187,8 +202,10 @@ module car_fp_mul
     if (valid_q[2]) begin
       class_q4    <= class_q3;
       sign_q4     <= sign_q3;
-      upper_q     <= {high_sum, low_q[HalfW-1:StickyW]};
-      sticky_q4   <= |low_q[StickyW-1:0];
+      top_q       <= top;
+      man_q       <= man_d;
+      guard_q     <= guard_d;
+      sticky_q    <= sticky_d;
       overflow_q  <= overflow_d;
       underflow_q <= underflow_d;
       for (int k = 0; k < 3; k++) begin
@@ -197,17 +214,7 @@ module car_fp_mul
     end
   end
 
-  // STAGE 5: NORMALIZE AND ROUND
-  // Both alignments are rounded side by side, so the heavily loaded top bit only selects a result.
-  logic            top;
-  logic [ManW-1:0] man_high;
-  logic [ManW-1:0] man_low;
-  logic            guard_high;
-  logic            guard_low;
-  logic            sticky_high;
-  logic            sticky_low;
-  logic [  ManW:0] round_high;
-  logic [  ManW:0] round_low;
+  // STAGE 5: ROUND AND PACK
   logic [  ManW:0] man_round;
   logic [     1:0] exp_step;  // normalize plus rounding carry
   logic            step_overflow;
@@ -215,18 +222,8 @@ module car_fp_mul
   logic [ExpW-1:0] step_field;
   car_fp_t p_d, p_q;
 
-  assign top         = upper_q[SumW-1];
-  assign man_high    = upper_q[SumW-1-:ManW];
-  assign man_low     = upper_q[SumW-2-:ManW];
-  assign guard_high  = upper_q[SumW-1-ManW];
-  assign guard_low   = upper_q[SumW-2-ManW];
-  assign sticky_high = sticky_q4 | (|upper_q[SumW-2-ManW:0]);
-  assign sticky_low  = sticky_q4 | (|upper_q[SumW-3-ManW:0]);
-
-  assign round_high  = {1'b0, man_high} + (ManW + 1)'(guard_high && (sticky_high || man_high[0]));
-  assign round_low   = {1'b0, man_low} + (ManW + 1)'(guard_low && (sticky_low || man_low[0]));
-  assign man_round   = top ? round_high : round_low;
-  assign exp_step    = 2'(top) + 2'(man_round[ManW]);
+  assign man_round = {1'b0, man_q} + (ManW + 1)'(guard_q && (sticky_q || man_q[0]));
+  assign exp_step  = 2'(top_q) + 2'(man_round[ManW]);
 
   // EXPONENT SELECT
   // exp_step stops at two; three is decoded like two so that every read stays in range.

@@ -20,9 +20,6 @@ module car_int2fp
   localparam int unsigned PadW = InW + ManW + 1;  // room for a short input to reach the guard bit
   localparam int unsigned LzW = $clog2(InW + 1);
   localparam int unsigned Bias = 127;
-  localparam int unsigned SegW = 24;  // carry-select segment of the negation
-  localparam int unsigned Segments = (InW + SegW - 1) / SegW;
-  localparam int unsigned SegPadW = Segments * SegW;
   localparam int unsigned Stages = 4;
 
   // VALID
@@ -37,34 +34,20 @@ module car_int2fp
   end
 
   // STAGE 1: MAGNITUDE
-  // The negation adds one to the inverted input. Each segment is incremented on its own and
-  // takes the increment only while every segment below it is all ones.
+  // A negative input is negated by inverting every bit above its lowest set bit. The OR of the
+  // bits below each position is built as a prefix tree, so the stage is log2(InW) gates deep.
   logic sign_q1, sign_q2, sign_q3;
-  logic [InW-1:0] inverted;
-  logic [SegPadW-1:0] inverted_pad;
-  logic [SegPadW-1:0] incremented;
+  logic [InW-1:0] below;  // bit i: a bit of a_i below i is set
   logic [InW-1:0] mag_d, mag_q1, mag_q2;
 
-  assign inverted     = a_i[InW-1] ? ~a_i : a_i;
-  assign inverted_pad = SegPadW'(inverted);
-
   always_comb begin
-    logic carry;
-    carry = a_i[InW-1];
-    for (int j = 0; j < Segments; j++) begin
-      incremented[j*SegW+:SegW] = carry ? inverted_pad[j*SegW+:SegW] + 1'b1
-                                         : inverted_pad[j*SegW+:SegW];
-      carry = carry && (&inverted_pad[j*SegW+:SegW]);
+    below = a_i << 1;
+    for (int unsigned span = 1; span < InW; span = span * 2) begin
+      below = below | (below << span);
     end
   end
 
-  assign mag_d = incremented[InW-1:0];
-
-  if (SegPadW > InW) begin : gen_pad
-    logic unused_pad;
-
-    assign unused_pad = ^incremented[SegPadW-1:InW];
-  end
+  assign mag_d = a_i ^ ({InW{a_i[InW-1]}} & below);
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin

@@ -226,8 +226,10 @@ module car_fp_tb;
   // Inputs sampled with valid go into the expectation queues, and each output taken with its
   // valid is compared with the head of its queue.
   bit [15:0] valid_history;  // valid at the last 16 rising edges, newest in bit 0
+  bit        reset_seen = 1'b0;  // a rising edge has sampled the reset
 
   always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
     valid_history <= rst_n ? {valid_history[14:0], valid} : '0;
     if (rst_n && valid) begin
       mul_expect.push_back(mul_model(mul_a, mul_b));
@@ -238,7 +240,7 @@ module car_fp_tb;
 
   // Each valid output must come exactly the unit latency after its input.
   task automatic check_valid(string name, logic got, int unsigned latency);
-    if (got !== valid_history[latency-1]) begin
+    if (reset_seen && (got !== valid_history[latency-1])) begin
       errors++;
       if (errors < 20) $display("%s valid_o: got %b want %b", name, got, valid_history[latency-1]);
     end
@@ -251,7 +253,7 @@ module car_fp_tb;
     check_valid("MUL", mul_valid, CarFmulLat);
     check_valid("ADD", add_valid, CarFaddLat);
     check_valid("I2F", conv_valid, CarI2fLat);
-    if (mul_valid === 1'b1) begin
+    if (reset_seen && (mul_valid === 1'b1)) begin
       want = mul_expect.pop_front();
       checks++;
       mul_ops++;
@@ -260,7 +262,7 @@ module car_fp_tb;
         if (errors < 20) $display("MUL mismatch: got %h want %h", mul_p, want);
       end
     end
-    if (add_valid === 1'b1) begin
+    if (reset_seen && (add_valid === 1'b1)) begin
       want = add_expect.pop_front();
       checks++;
       add_ops++;
@@ -269,7 +271,7 @@ module car_fp_tb;
         if (errors < 20) $display("ADD mismatch: got %h want %h", add_s, want);
       end
     end
-    if (conv_valid === 1'b1) begin
+    if (reset_seen && (conv_valid === 1'b1)) begin
       value = conv_input.pop_front();
       checks++;
       conv_ops++;

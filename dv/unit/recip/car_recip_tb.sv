@@ -77,8 +77,10 @@ module car_recip_tb;
   // PIPELINE SCOREBOARD
   car_fp_t operands[$];
   bit      [CarRecipLat-1:0] valid_history;  // valid at the last rising edges, newest in bit 0
+  bit                        reset_seen = 1'b0;  // a rising edge has sampled the reset
 
   always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
     valid_history <= rst_n ? {valid_history[CarRecipLat-2:0], valid} : '0;
     if (rst_n && valid) operands.push_back(x);
   end
@@ -87,11 +89,11 @@ module car_recip_tb;
   always @(negedge clk) begin
     car_fp_t operand;
     string   why;
-    if (r_valid !== valid_history[CarRecipLat-1]) begin
+    if (reset_seen && (r_valid !== valid_history[CarRecipLat-1])) begin
       errors++;
       if (errors < 20) $display("valid_o: got %b want %b", r_valid, valid_history[CarRecipLat-1]);
     end
-    if (r_valid === 1'b1) begin
+    if (reset_seen && (r_valid === 1'b1)) begin
       operand = operands.pop_front();
       checks++;
       why = check(operand, r);

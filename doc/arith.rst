@@ -243,9 +243,9 @@ Synthesis
 ---------
 
 Each block was synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps
-clock, ports at 500 ps). The synthesis script maps for speed, so each netlist is built for a
-period shorter than the clock. The report gives WNS and TNS as zero once every path meets the
-clock, so the table also gives the slack of the worst endpoint in the same report.
+clock, ports at 500 ps). The synthesis script maps for speed by default, so each netlist is
+built for a period shorter than the clock. The report gives WNS and TNS as zero once every path
+meets the clock, so the table also gives the slack of the worst endpoint in the same report.
 
 .. list-table::
    :header-rows: 1
@@ -258,43 +258,94 @@ clock, so the table also gives the slack of the worst endpoint in the same repor
    * - ``make synth SYNTH_TOP=car_bary``
      - 0
      - 0
-     - 1,244.6
-     - 47,469.3
+     - 1,141.1
+     - 47,496.0
    * - ``make synth SYNTH_TOP=car_fp_add``
      - 0
      - 0
-     - 1,304.6
-     - 288.0
+     - 1,428.0
+     - 253.6
    * - ``make synth SYNTH_TOP=car_fp_mul``
      - 0
      - 0
-     - 1,423.6
-     - 560.4
+     - 1,436.7
+     - 503.1
    * - ``make synth SYNTH_TOP=car_int2fp``
      - 0
      - 0
-     - 1,433.5
-     - 286.2
+     - 1,383.5
+     - 259.1
    * - ``make synth SYNTH_TOP=car_recip``
      - 0
      - 0
-     - 1,282.8
-     - 954.8
+     - 1,292.5
+     - 902.0
 
-Within ``car_bary`` the worst endpoint is the sum register of a depth adder. The slot RAM of
-``car_bary`` is above 4,096 bits, so synthesis cuts it to one word and its read path is not in
-these figures.
+The slot RAM of ``car_bary`` is above 4,096 bits, so synthesis cuts it to one word and its read
+path is not in these figures.
 
-Before this pipelining, runs with the balanced goal missed the clock on every block, by 25.8 ps
-(``car_fp_mul``) to 270.9 ps (``car_bary``). After it they met the clock with only
-74 to 560 ps to spare, since the balanced goal spends the slack of a stage on area until its own
-estimate is close to zero. The balanced goal on the current RTL
-(``make synth SYNTH_TOP=car_bary SYNTH_GOAL=balanced``, and the same for the other two) puts
-``car_bary`` 113.1 ps late at 40,424.3 um^2, and ``car_fp_mul`` and ``car_recip`` at 416.3 and
-712.7 um^2. The speed goal therefore costs about a sixth more area on ``car_bary`` and a third
-more on the multiplier and the reciprocal.
+The balanced goal (``SYNTH_GOAL=balanced make synth SYNTH_TOP=car_bary``) spends the spare time
+of each stage on area until its own estimate is close to zero. The table gives ``car_bary``
+before the valid bits, after them, and after the two timing changes below. Flops are counted by
+cell type in the netlist that the run writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+     - cells
+     - flops with reset
+     - flops without reset
+   * - every data register reset, ``en_i`` tied high
+     - -113.1
+     - -634.8
+     - 40,424.3
+     - 230,116
+     - 54,884
+     - 1,402
+   * - valid bits, data registers without reset
+     - -48.7
+     - -285.3
+     - 41,512.6
+     - 276,717
+     - 65
+     - 56,098
+   * - current
+     - 0 (worst endpoint 22.5)
+     - 0
+     - 40,630.8
+     - 270,636
+     - 65
+     - 54,370
+
+A data register without reset needs a load enable. The synthesis script excludes clock-gating
+cells, so each enable becomes a multiplexer in front of its flop, which accounts for most of the
+added cells. The 65 reset flops are the valid bits and the occupancy count. Synthesis merges the
+valid chains of the blocks, because they carry the same bit.
+
+Before the valid bits, the worst path ran from the weight-sum register into the negation of
+``car_int2fp``, where the sign selected the inverted input in front of a carry-selected
+increment. After them, it ran from the top product bit of a multiplier through a rounding
+increment that synthesis had shared behind the normalize select. The conversion now inverts the
+bits above the lowest set bit, found by a prefix OR, and applies the sign last. The multiplier
+now normalizes in stage 4. Both changes keep every result bit and the latency.
+
+The worst path left runs from the depth multiplier's operand register. Synthesis merges that
+register across the four pixels, because dz2 is the same for all of them, so it drives some 60
+loads. The balanced goal on the blocks alone gives 205.4 um^2 for ``car_fp_add``, 352.3 for
+``car_fp_mul`` and 639.9 for ``car_recip``, all meeting the clock, and 227.3 um^2 for
+``car_int2fp``, which misses by 8.2 ps on a path from its input port. Synthesis turns the prefix
+OR into a chain to save area there, and the port's 500 ps input delay leaves less time than a
+register does inside ``car_bary``.
+
+Earlier, before the FP32 pipelines were deepened, runs with the balanced goal missed the clock
+on every block, by 25.8 ps (``car_fp_mul``) to 270.9 ps (``car_bary``).
 
 The synthesis report does not buffer a net with many loads, while the synthesizer plans as if
 it were buffered. A product that is driven straight from an input port therefore fails in the
-report even where it fits, so the multiplier registers its operands first. The place and route
-flow has not been run on these blocks.
+report even where it fits, so the multiplier registers its operands first. Synthesis also
+merges registers whose inputs are equal or complementary, so a register copy cannot split the
+loads of a net. The place and route flow has not been run on these blocks.

@@ -25,8 +25,8 @@ and 0 * inf give the quiet NaN ``0x7fc00000``. An exact cancellation in the adde
    * - ``car_fp_mul``
      - ``CarFmulLat`` = 5
      - operand register and classification; nine 8x8 mantissa partial products; the products
-       as five rows, lower 24 bits added; upper 24 bits added with the lower carry, exponent
-       prepared for each normalize and rounding carry; normalize, round and pack
+       as five rows, lower and upper 24 bits added side by side; lower carry added to the upper
+       half, normalize, exponent prepared for each normalize and rounding carry; round and pack
    * - ``car_fp_add``
      - ``CarFaddLat`` = 5
      - magnitude compare and both exponent differences; swap and alignment shift with sticky;
@@ -34,8 +34,8 @@ and 0 * inf give the quiet NaN ``0x7fc00000``. An exact cancellation in the adde
        exponent with and without the rounding carry; round and pack
    * - ``car_int2fp``
      - ``CarI2fLat`` = 4
-     - magnitude, negated in carry-selected 24-bit segments; leading-zero count; normalizing
-       shift with guard and sticky; round and pack
+     - magnitude, negated by inverting the bits above the lowest set bit, found by a prefix OR;
+       leading-zero count; normalizing shift with guard and sticky; round and pack
    * - ``car_recip``
      - ``CarRecipLat`` = 11
      - see below
@@ -49,7 +49,9 @@ used at 50, 90 and 92 bits.
 The rounding stage of the multiplier and the adder only selects among exponents that the stage
 before has formed, together with their overflow and underflow flags, so the rounding increment
 is the only carry chain in it. Every operand of a block is registered before the first wide
-product or compare that it drives.
+product or compare that it drives. The multiplier normalizes in stage 4, after adding the small
+lower carry to the upper half, so the top product bit, which has many loads, does not sit at
+the start of the rounding carry chain.
 
 Valid bit and reset
 -------------------
@@ -142,9 +144,9 @@ Barycentrics and depth
 ----------------------
 
 ``car_bary`` reads the slot RAM in the issue cycle and starts the four pixel datapaths
-(``car_bary_pixel``) one cycle later. Every item leaves 30 cycles after it was issued, and
-tokens, end items and idle cycles feed zeros to the datapath so that unwritten slot entries
-never reach the arithmetic. The weighted and edge terms are evaluated exactly in
+(``car_bary_pixel``) one cycle later. Every item leaves 30 cycles after it was issued. Only
+primitive quads enter the pixel datapaths. Tokens and end items travel in the control delay
+line alone, and an idle cycle loads nothing. The weighted and edge terms are evaluated exactly in
 ``car_bary_eval``. It splits W alpha and W beta into 12-bit chunks times the 9-bit position,
 adds the alpha and beta chunk products, joins the even and the odd chunks into one row each,
 and adds the two rows and the quad-origin value in ``car_bary_add3``. That adder compresses
@@ -175,6 +177,17 @@ the same adder.
      - b_i and 1/S selected on S > 0, registered
 
 The depth is the later of the two results, so the barycentrics wait two cycles for it.
+
+A valid bit, reset, travels with each quad through every block and delay line of the pixel
+datapath, and the control fields travel beside their own valid bit in a ``car_delay`` line.
+Data registers have no reset and load only when their stage holds a valid item. The occupancy
+count behind ``busy_o`` and the valid bits are the only reset state. Assertions check that the
+valid bits of all paths agree where they meet, that they match the primitive quads leaving
+the control line, and that every result is known when its valid bit is high.
+``make unit UNIT=bary`` starts from unknown register values, so a data register that leaked
+into a valid result would fail an assertion. We also ran it once with every register of
+``car_bary`` started from random values, where such a leak would show as a mismatch against
+the model, and it passed.
 
 The error budget of a perspective-correct barycentric at a covered pixel is the sum of the
 relative errors of the rounded A-hat_i, of the rounded S, of the reciprocal and of the final
@@ -230,9 +243,9 @@ Synthesis
 ---------
 
 Each block was synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps
-clock, ports at 500 ps). The synthesis script maps for speed, so each netlist is built for a
-period shorter than the clock. The report gives WNS and TNS as zero once every path meets the
-clock, so the table also gives the slack of the worst endpoint in the same report.
+clock, ports at 500 ps). The synthesis script maps for speed by default, so each netlist is
+built for a period shorter than the clock. The report gives WNS and TNS as zero once every path
+meets the clock, so the table also gives the slack of the worst endpoint in the same report.
 
 .. list-table::
    :header-rows: 1
@@ -245,43 +258,94 @@ clock, so the table also gives the slack of the worst endpoint in the same repor
    * - ``make synth SYNTH_TOP=car_bary``
      - 0
      - 0
-     - 1,244.6
-     - 47,469.3
+     - 1,141.1
+     - 47,496.0
    * - ``make synth SYNTH_TOP=car_fp_add``
      - 0
      - 0
-     - 1,304.6
-     - 288.0
+     - 1,428.0
+     - 253.6
    * - ``make synth SYNTH_TOP=car_fp_mul``
      - 0
      - 0
-     - 1,423.6
-     - 560.4
+     - 1,436.7
+     - 503.1
    * - ``make synth SYNTH_TOP=car_int2fp``
      - 0
      - 0
-     - 1,433.5
-     - 286.2
+     - 1,383.5
+     - 259.1
    * - ``make synth SYNTH_TOP=car_recip``
      - 0
      - 0
-     - 1,282.8
-     - 954.8
+     - 1,292.5
+     - 902.0
 
-Within ``car_bary`` the worst endpoint is the sum register of a depth adder. The slot RAM of
-``car_bary`` is above 4,096 bits, so synthesis cuts it to one word and its read path is not in
-these figures.
+The slot RAM of ``car_bary`` is above 4,096 bits, so synthesis cuts it to one word and its read
+path is not in these figures.
 
-Before this pipelining, runs with the balanced goal missed the clock on every block, by 25.8 ps
-(``car_fp_mul``) to 270.9 ps (``car_bary``). After it they met the clock with only
-74 to 560 ps to spare, since the balanced goal spends the slack of a stage on area until its own
-estimate is close to zero. The balanced goal on the current RTL
-(``make synth SYNTH_TOP=car_bary SYNTH_GOAL=balanced``, and the same for the other two) puts
-``car_bary`` 113.1 ps late at 40,424.3 um^2, and ``car_fp_mul`` and ``car_recip`` at 416.3 and
-712.7 um^2. The speed goal therefore costs about a sixth more area on ``car_bary`` and a third
-more on the multiplier and the reciprocal.
+The balanced goal (``SYNTH_GOAL=balanced make synth SYNTH_TOP=car_bary``) spends the spare time
+of each stage on area until its own estimate is close to zero. The table gives ``car_bary``
+before the valid bits, after them, and after the two timing changes below. Flops are counted by
+cell type in the netlist that the run writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - WNS (ps)
+     - TNS (ps)
+     - area (um^2)
+     - cells
+     - flops with reset
+     - flops without reset
+   * - every data register reset, ``en_i`` tied high
+     - -113.1
+     - -634.8
+     - 40,424.3
+     - 230,116
+     - 54,884
+     - 1,402
+   * - valid bits, data registers without reset
+     - -48.7
+     - -285.3
+     - 41,512.6
+     - 276,717
+     - 65
+     - 56,098
+   * - current
+     - 0 (worst endpoint 22.5)
+     - 0
+     - 40,630.8
+     - 270,636
+     - 65
+     - 54,370
+
+A data register without reset needs a load enable. The synthesis script excludes clock-gating
+cells, so each enable becomes a multiplexer in front of its flop, which accounts for most of the
+added cells. The 65 reset flops are the valid bits and the occupancy count. Synthesis merges the
+valid chains of the blocks, because they carry the same bit.
+
+Before the valid bits, the worst path ran from the weight-sum register into the negation of
+``car_int2fp``, where the sign selected the inverted input in front of a carry-selected
+increment. After them, it ran from the top product bit of a multiplier through a rounding
+increment that synthesis had shared behind the normalize select. The conversion now inverts the
+bits above the lowest set bit, found by a prefix OR, and applies the sign last. The multiplier
+now normalizes in stage 4. Both changes keep every result bit and the latency.
+
+The worst path left runs from the depth multiplier's operand register. Synthesis merges that
+register across the four pixels, because dz2 is the same for all of them, so it drives some 60
+loads. The balanced goal on the blocks alone gives 205.4 um^2 for ``car_fp_add``, 352.3 for
+``car_fp_mul`` and 639.9 for ``car_recip``, all meeting the clock, and 227.3 um^2 for
+``car_int2fp``, which misses by 8.2 ps on a path from its input port. Synthesis turns the prefix
+OR into a chain to save area there, and the port's 500 ps input delay leaves less time than a
+register does inside ``car_bary``.
+
+Earlier, before the FP32 pipelines were deepened, runs with the balanced goal missed the clock
+on every block, by 25.8 ps (``car_fp_mul``) to 270.9 ps (``car_bary``).
 
 The synthesis report does not buffer a net with many loads, while the synthesizer plans as if
 it were buffered. A product that is driven straight from an input port therefore fails in the
-report even where it fits, so the multiplier registers its operands first. The place and route
-flow has not been run on these blocks.
+report even where it fits, so the multiplier registers its operands first. Synthesis also
+merges registers whose inputs are equal or complementary, so a register copy cannot split the
+loads of a net. The place and route flow has not been run on these blocks.

@@ -31,6 +31,9 @@ expected output items, one per token and one per kept triangle that covers at le
      - one accepted input beat, in acceptance order
    * - ``clear_err(mask)``
      - software wrote ones to ``ERR``
+   * - ``err_after(start, events, event_cycle, clear, clear_cycle)``
+     - returns ``ERR`` after flag events and a write-one-to-clear at the given cycles, where an
+       event in the same cycle as the clear keeps its bit set
 
 The testbench calls ``push_beat`` before ``commit`` for the same clock edge, so a token accepted
 in the cycle in which a commit completes takes the old set.
@@ -168,6 +171,9 @@ in ``$error``. It covers:
 - a perspective-correct triangle with w = (1, 2, 4), where b = (40, 6, 3)/49, depth, u, v, the
   analytic derivatives and both LOD modes are compared with values derived by hand, and the 4x
   evaluation position and the S fallback,
+- u and v scaled by 2^k for k from 60 to 126 in both derivative modes, where every derivative
+  must scale by exactly 2^k and the LOD rise by k, and a common offset of 2^k on every vertex,
+  which must leave the LOD of the differences unchanged,
 - the span rasterizer against a per-sample test on random triangles,
 - the scoreboard on a clean run in reverse quad order, and on 20 runs that each carry one
   deliberate output fault (mask, ``prim_last``, lost, duplicated and reordered packets, value

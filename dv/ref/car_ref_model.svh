@@ -68,6 +68,14 @@ class car_ref_model;
     err &= ~mask;
   endfunction
 
+  // ERR after one set of flag events and one write-one-to-clear, each at its own cycle. An event
+  // in the same cycle as the clear keeps its bit set.
+  function bit [2:0] err_after(bit [2:0] start, bit [2:0] events, longint event_cycle,
+                               bit [2:0] clear, longint clear_cycle);
+    if (event_cycle < clear_cycle) return (start | events) & ~clear;
+    return (start & ~clear) | events;
+  endfunction
+
   function int unsigned prim_counter();
     return prim_counter_q;
   endfunction

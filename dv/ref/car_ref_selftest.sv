@@ -688,6 +688,64 @@ module car_ref_selftest_tb;
           "fallback uses E / 2A");
   endtask
 
+  // Derivatives and LOD of large uv: scaling u and v by 2^k scales every derivative by 2^k and
+  // adds k to the LOD, and a common offset of 2^k leaves the derivatives of the rest unchanged.
+  task automatic test_large_uv();
+    car_ref_model       model = new();
+    car_ref_quad_values base      [2];
+    car_ref_quad_values vals;
+    int                 exponents [7] = '{0, 60, 62, 64, 70, 100, 126};
+    real                scale;
+    real                offset;
+    real                rel;
+
+    for (int mode = 0; mode < 2; mode++) begin
+      model.push_beat(token(.uv_sets(1), .deriv_quad(mode[0])), 1'b1, 1'b0);
+      tri3(model, vtx(0, 0, 0.5, 1.0, 0.25, -0.5), vtx(8, 0, 1.0, 2.0, 1.0, 0.75),
+           vtx(0, 8, 0.25, 4.0, -1.0, 1.0));
+      base[mode] = model.last_prim.evaluate(0, 0, 16'h1111);
+    end
+    foreach (exponents[n]) begin
+      scale = 2.0 ** exponents[n];
+      for (int mode = 0; mode < 2; mode++) begin
+        model.push_beat(token(.uv_sets(1), .deriv_quad(mode[0])), 1'b1, 1'b0);
+        tri3(model, vtx(0, 0, 0.5, 1.0, 0.25 * scale, -0.5 * scale),
+             vtx(8, 0, 1.0, 2.0, 1.0 * scale, 0.75 * scale), vtx(0, 8, 0.25, 4.0, -1.0 * scale, scale));
+        vals = model.last_prim.evaluate(0, 0, 16'h1111);
+        for (int p = 0; p < 4; p++) begin
+          rel = 1e-12 * scale;
+          check(near(vals.dudx[p][0], scale * base[mode].dudx[p][0], rel)
+                && near(vals.dudy[p][0], scale * base[mode].dudy[p][0], rel)
+                && near(vals.dvdx[p][0], scale * base[mode].dvdx[p][0], rel)
+                && near(vals.dvdy[p][0], scale * base[mode].dvdy[p][0], rel),
+                $sformatf("derivatives scale with uv at 2^%0d, mode %0d, pixel %0d", exponents[n],
+                          mode, p));
+          check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n]), 1e-9),
+                $sformatf("LOD rises by %0d at 2^%0d, mode %0d, pixel %0d", exponents[n],
+                          exponents[n], mode, p));
+          check(near(vals.u[p][0], scale * base[mode].u[p][0], 1e-15 * scale),
+                $sformatf("u scales at 2^%0d", exponents[n]));
+        end
+
+        // Offset of 2^k on every vertex, differences of 2^(k-10)
+        if (exponents[n] < 10) continue;
+        offset = scale;
+        scale  = 2.0 ** (exponents[n] - 10);
+        model.push_beat(token(.uv_sets(1), .deriv_quad(mode[0])), 1'b1, 1'b0);
+        tri3(model, vtx(0, 0, 0.5, 1.0, offset + 0.25 * scale, offset - 0.5 * scale),
+             vtx(8, 0, 1.0, 2.0, offset + 1.0 * scale, offset + 0.75 * scale),
+             vtx(0, 8, 0.25, 4.0, offset - 1.0 * scale, offset + scale));
+        vals = model.last_prim.evaluate(0, 0, 16'h1111);
+        for (int p = 0; p < 4; p++) begin
+          check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n] - 10),
+                     1e-6),
+                $sformatf("LOD with an offset of 2^%0d, mode %0d, pixel %0d", exponents[n], mode, p));
+        end
+        scale = offset;
+      end
+    end
+  endtask
+
   // Span rasterizer against a per-sample test on random triangles
   task automatic test_random_coverage();
     car_ref_model           model = new();
@@ -829,6 +887,7 @@ module car_ref_selftest_tb;
     test_fan(1'b1);
     test_malformed();
     test_bary();
+    test_large_uv();
     test_random_coverage();
     test_scoreboard();
     $display("Self-test: %0d checks, %0d failed", checks, failures);

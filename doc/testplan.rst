@@ -26,10 +26,17 @@ tests are in ``dv/tb/car_tb_tests.svh``. All stimulus is generated in SystemVeri
        40 cycles, valid runs of 1 to 120). Idle cycles carry random data, ``tuser`` and ``tlast``.
    * - shader-array sink
      - ``m_axis_tready_i`` always high, random (60 % high by default), bursty (runs of 20 to
-       400 cycles ready, then as long stalled), or held low.
+       400 cycles ready, then as long stalled), held low, or left to a timed trial.
    * - APB host
      - Write and read tasks with byte strobes and random ``pprot_i``. Each access has a setup
-       and an access phase and waits for ``pready_o``.
+       and an access phase, and the access phase is held with address, data and strobes stable
+       through every cycle in which ``pready_o`` is low.
+   * - timed trial
+     - Takes the input, APB and sink ports for one trial and drives them cycle by cycle: a list
+       of input beats back to back from a given cycle, one APB access whose access phase is in a
+       given cycle, and a sink that is ready in one given cycle only. It records the cycle of
+       every input handshake, the APB completion and its read data, the first output handshake,
+       and the cycles in which ``irq_o`` rises and falls.
    * - monitors
      - At every edge out of reset, in this order: an accepted input beat goes to
        ``model.push_beat``, a completed ``COMMIT`` write with ``pstrb_i[0]`` and ``pwdata_i[0]``
@@ -66,6 +73,7 @@ Checks made in every test
   a quad mask is never zero.
 - During reset, at every edge and 0.2 ns after the assertion: ``s_axis_tready_o``,
   ``m_axis_tvalid_o``, ``pready_o`` and ``irq_o`` are low.
+- From cycle 2 after a reset, an APB access phase with ``pready_o`` low is an error.
 
 Closed-mesh invariant
 ~~~~~~~~~~~~~~~~~~~~~
@@ -77,6 +85,15 @@ mode only mask bit 4p may be set. The meshes are grids with jittered interior ve
 vertices move only along their edge), with a random diagonal per cell, a random first vertex and
 a random winding per triangle, and a shuffled triangle order. Fans use ring points on the
 region's boundary and one shared interior vertex. Cull mode is none.
+
+First cycles after reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``reset_mid`` and ``reset_idle`` the monitor also checks the first two cycles after every
+reset, the test's first reset included. Cycle 1 ends at the first edge at which ``rst_ni`` is
+high. In cycle 1 ``s_axis_tready_o`` and ``pready_o`` must be low, and in cycle 2 both must be
+high. The tests offer an input beat and an APB access in cycle 1 and require both to complete
+in cycle 2.
 
 Tests
 -----
@@ -166,8 +183,10 @@ simulator, but tests with parallel threads can interleave differently.
    * - ``regs_race``
      - Streaming draws while random staging writes and commits run in parallel; then four
        commit writes timed to complete in the same cycle as a token is accepted.
-     - At least one same-cycle collision; the colliding token renders with the old full
-       viewport and the next token's triangle is culled by the new 8 by 8 viewport.
+     - Cover point ``commit_token_collisions``: the monitor counts edges at which a ``COMMIT``
+       write completes and a token is accepted, and the test fails when it stays 0. The
+       colliding token renders with the old full viewport, the next token's triangle is culled
+       by the new 8 by 8 viewport, and the scoreboard checks both against the model.
    * - ``regs``
      - Reset values of every register; unused bits; ``VP_SIZE`` saturation; byte strobes; 40
        random staged writes with read-back at aliased addresses; six unmapped addresses; writes
@@ -179,9 +198,39 @@ simulator, but tests with parallel threads can interleave differently.
    * - ``reset_mid``
      - Three resets in traffic: with the output held and an APB write in its access phase,
        in the middle of an input packet, and with the sink always ready. A token beat and the
-       APB write are held through reset.
-     - Both complete at the first edge after reset; ``SC_MIN`` holds the written value;
-       ``CNT_TOKENS`` is 0; traffic after the reset is checked in full.
+       APB write are held through reset and cycle 1.
+     - The first-cycle checks after every reset; the beat is accepted and the write
+       completes in cycle 2; ``SC_MIN`` holds the written value; ``CNT_TOKENS`` is 0; traffic
+       after the reset is checked in full.
+   * - ``reset_idle``
+     - Twelve resets of 2 to 6 cycles from idle. Each offers a token beat in cycle 1 (valid from
+       the reset or from cycle 1) and an APB read of ``ID`` or write of ``SC_MAX`` with its
+       access phase in cycle 1, its setup phase in cycle 1, or none. Ten triangles follow.
+     - The first-cycle checks; the beat is accepted and the access completes in cycle 2;
+       the read data and ``SC_MAX`` are correct; the common register checks after each reset.
+   * - ``err_clear_race``
+     - For each ``ERR`` flag, with only its ``IRQ_EN`` bit set, a packet that raises it (one
+       vertex beat with ``tlast``, a NaN z, an x of 32768) and a write of one to that bit,
+       swept from 1 cycle before to 66 cycles after the beat that raises it. Three more trials
+       per flag aim the write at the measured event cycle while the flag is already set.
+     - Event cycle from ``irq_o``; ``ERR`` read back against ``err_after`` of the model;
+       ``irq_o`` falls two cycles after the clear only when the event came first; the flag is
+       set within 64 cycles of its beat.
+   * - ``cnt_read_race``
+     - For each counter, a read swept from 1 cycle before to 66 cycles after its event: a
+       one-quad triangle (``CNT_TRI_IN``), a one-beat damaged packet (``CNT_MALFORMED``), a
+       token and a one-quad triangle whose output beat waits until the sink is ready in one
+       chosen cycle (``CNT_TOKENS``, ``CNT_QUADS``), a zero-area triangle (``CNT_CULLED``) and
+       a triangle with a NaN y (``CNT_REJECTED``).
+     - A read up to and including the event's cycle returns the model's count before the
+       event, a read more than 64 cycles after a port event returns the count after it, and
+       every other read returns one of the two. Prints the last offset with the old count.
+   * - ``lod_range``
+     - Two uv sets with u and v of magnitude 2^60, 2^62, 2^64, 2^70, 2^80, 2^90, 2^100 and
+       2^126 (differences finite in FP32), w from 1 to 4, in both derivative modes, four
+       triangles of 30 to 60 pixels each.
+     - Scoreboard bounds; prints every LOD miss and one ``TB-LOD`` line per magnitude and
+       mode, and fails when fewer than 99 % of that case's pixels are within 1/32.
    * - ``random``
      - 1500 items: tokens with every field random, small and medium triangles with random z, w
        (ratios up to 2^16), u and v, slivers, guard-band and invalid triangles, damaged packets
@@ -235,17 +284,25 @@ Where the specification leaves a choice, we test this reading:
   Only ``regs`` (full-word writes) and ``random`` (random strobes) depend on this.
 - A ``COMMIT`` write sets the committed set at its completing edge, so a token accepted at the
   same edge takes the set from before the write.
-- The reset-release cycle is the first edge at which ``rst_ni`` is sampled high. An APB access
-  whose setup phase started before reset and a beat held valid through reset complete at that
-  edge.
+- A counter's event is the handshake it counts where one exists at the ports: the accepted
+  ``tlast`` beat of the triangle or damaged packet for ``CNT_TRI_IN`` and ``CNT_MALFORMED``,
+  and the output beat taken for ``CNT_QUADS`` and ``CNT_TOKENS``. A read completing in that
+  cycle or earlier must return the count before the event.
+- A flag's event cycle is the cycle at whose end ``ERR`` would be set, two cycles before
+  ``irq_o`` is first high with the flag enabled.
 - ``irq_o`` changes at the edge after the one at which ``ERR`` or ``IRQ_EN`` changes.
 
 Not covered
 -----------
 
-- A one written to an ``ERR`` bit in the same cycle as a new event of that bit, and a counter
-  read in the same cycle as its event. The testbench cannot place an internal event at a chosen
-  edge, so these collisions are left to the unit tests.
+- The cycle in which ``CNT_CULLED`` or ``CNT_REJECTED`` counts is not visible at the ports,
+  so ``cnt_read_race`` sweeps those reads over every cycle from the ``tlast`` beat to 64 cycles
+  after it, and cannot tell which read met the count in its cycle. The same holds for the
+  cycle in which ``CNT_TRI_IN`` and ``CNT_MALFORMED`` count after their beat: a read of the
+  old value in the counting cycle and a read of the new value one cycle earlier look the same.
+- In ``err_clear_race`` the trials with the flag already set cannot see the event on
+  ``irq_o``, so they rely on the event latency measured by the sweep, which must be the same
+  in every trial of that flag.
 - The 64-cycle bound on flag and counter visibility and the 8-cycle bound on ``STATUS.busy``
   are checked only at idle points, not cycle by cycle.
 - Counter wrap at 2^32.
@@ -253,13 +310,46 @@ Not covered
 Known issues
 ------------
 
+- ``reset_mid`` and ``reset_idle`` fail on a design that accepts an input beat or completes an
+  APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
+  flops that are low in cycle 1.
+- ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
 
-Cover points
-------------
+Testbench cover points
+----------------------
 
-The cover points of this plan are the cover properties in the RTL, one for each situation that
+These are counted by the testbench, and the test fails when one is never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - test
+     - cover point
+     - situation
+   * - ``regs_race``
+     - ``commit_token_collisions``
+     - a ``COMMIT`` write completes at the edge that accepts a token
+   * - ``err_clear_race``
+     - same-cycle clears, per flag
+     - the write of one to the flag completes in its event cycle
+   * - ``cnt_read_race``
+     - same-cycle reads, per counter
+     - a read of ``CNT_TRI_IN``, ``CNT_MALFORMED``, ``CNT_TOKENS`` or ``CNT_QUADS`` completes
+       at the edge of its event
+   * - ``cnt_read_race``
+     - read offsets of ``CNT_CULLED`` and ``CNT_REJECTED``
+     - a read completes at every offset from 0 to 64 cycles after the ``tlast`` beat
+   * - ``reset_mid``, ``reset_idle``
+     - ``reset_cycle_checked``
+     - cycles 1 and 2 were checked after every reset of the test, the first included
+
+RTL cover points
+----------------
+
+The cover points of this plan are also the cover properties in the RTL, one for each situation that
 a test must reach. ``make coverage`` collects them with line and branch coverage over every test
 of the regression and fails when any of them is never hit.
 

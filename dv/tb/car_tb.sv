@@ -260,7 +260,7 @@ module car_tb;
   endfunction
 
   // SHADER ARRAY SINK
-  int sink_mode;        // 0 always ready, 1 random, 2 bursty, 3 stalled
+  int sink_mode;        // 0 always ready, 1 random, 2 bursty, 3 stalled, 4 driven by the test
   int sink_ready_pct = 60;
   int sink_run;
   bit sink_stall_run;
@@ -277,6 +277,7 @@ module car_tb;
         sink_run--;
         m_axis_tready_i <= !sink_stall_run;
       end
+      4: ;
       default: m_axis_tready_i <= 1'b0;
     endcase
   end
@@ -338,8 +339,10 @@ module car_tb;
   longint      last_quad_cycle;
   longint      last_out_cycle;
   longint      reset_rise_cycle = -100;
-  bit          in_first_after_reset;
-  bit          apb_first_after_reset;
+  longint      in_first_after_reset;      // cycle of the first input beat after the last reset
+  longint      apb_first_after_reset;     // cycle of the first APB completion after it
+  bit          reset_cycle_check;         // check the first two cycles after every reset
+  int unsigned reset_cycle_checked;
   int unsigned prim_quads[longint];     // quad packets seen per primitive ID
   bit          prim_front[longint];
   longint      last_prim = -1;
@@ -420,13 +423,27 @@ module car_tb;
         if (first_in_cycle < 0) first_in_cycle = cycle;
         last_in_cycle = cycle;
         if (s_axis_tuser_i[0]) last_token_cycle = cycle;
-        if (cycle == reset_rise_cycle + 1) in_first_after_reset = 1'b1;
+        if (in_first_after_reset < 0) in_first_after_reset = cycle - reset_rise_cycle;
       end
 
       if (psel_i && penable_i && pready_o === 1'b1) begin
         apb_complete();
-        if (cycle == reset_rise_cycle + 1) apb_first_after_reset = 1'b1;
+        if (apb_first_after_reset < 0) apb_first_after_reset = cycle - reset_rise_cycle;
         if (last_commit_cycle == cycle && last_token_cycle == cycle) commit_token_collisions++;
+      end
+
+      // First cycles after reset
+      if (psel_i && penable_i && pready_o !== 1'b1 && cycle >= reset_rise_cycle + 2) begin
+        tb_fail($sformatf("APB wait state in cycle %0d after reset", cycle - reset_rise_cycle));
+      end
+      if (reset_cycle_check && cycle == reset_rise_cycle + 1) begin
+        if (s_axis_tready_o !== 1'b0) tb_fail("cycle 1 after reset: s_axis_tready_o high, expected low");
+        if (pready_o !== 1'b0) tb_fail("cycle 1 after reset: pready_o high, expected low");
+      end
+      if (reset_cycle_check && cycle == reset_rise_cycle + 2) begin
+        if (s_axis_tready_o !== 1'b1) tb_fail("cycle 2 after reset: s_axis_tready_o low, expected high");
+        if (pready_o !== 1'b1) tb_fail("cycle 2 after reset: pready_o low, expected high");
+        reset_cycle_checked++;
       end
 
       if ($isunknown(m_axis_tvalid_o)) tb_fail("m_axis_tvalid_o unknown");
@@ -476,7 +493,11 @@ module car_tb;
     end
   end
 
-  always @(posedge rst_ni) reset_rise_cycle = cycle;
+  always @(posedge rst_ni) begin
+    reset_rise_cycle      = cycle;
+    in_first_after_reset  = -1;
+    apb_first_after_reset = -1;
+  end
 
   // WATCHDOG
   longint watchdog_limit = 1_000_000;
@@ -626,6 +647,7 @@ module car_tb;
     $display("TB: test %s seed %0d scale %0d%%", test_name, seed, scale_pct);
     stage_reset();
     perf_clear();
+    reset_cycle_check = test_name == "reset_mid" || test_name == "reset_idle";
     do_reset();
     case (test_name)
       "smoke":             test_smoke();
@@ -646,6 +668,10 @@ module car_tb;
       "regs_race":         test_regs_race();
       "regs":              test_regs();
       "reset_mid":         test_reset_mid();
+      "reset_idle":        test_reset_idle();
+      "err_clear_race":    test_err_clear_race();
+      "cnt_read_race":     test_cnt_read_race();
+      "lod_range":         test_lod_range();
       "random":            test_random();
       "perf_single":       test_perf_single();
       "perf_large":        test_perf_large();

@@ -850,8 +850,6 @@ task automatic test_reset_mid();
     end else if (it == 1) begin
       wait (s_axis_tvalid_i && !s_axis_tuser_i[0] && !s_axis_tlast_i);
     end
-    in_first_after_reset  = 1'b0;
-    apb_first_after_reset = 1'b0;
     fork
       apb_access(1'b1, CarRegScMin, 32'h0005_0007, 4'hf, rdata, error);
       begin
@@ -866,15 +864,10 @@ task automatic test_reset_mid();
         s_axis_tlast_i  = 1'b1;
         repeat (5) @(posedge clk_i);
         rst_ni <= 1'b1;
-        @(posedge clk_i);
-        @(posedge clk_i);
-        s_axis_tvalid_i <= 1'b0;
-        drv_enable = 1'b1;
-        #0.1;
+        hold_beat_until_taken(4);
       end
     join
-    if (!in_first_after_reset) tb_fail("input beat not accepted in the first cycle after reset");
-    if (!apb_first_after_reset) tb_fail("APB access not completed in the first cycle after reset");
+    check_first_cycles($sformatf("reset_mid %0d", it), 1'b1, 1'b1);
     if (error) tb_fail("APB write after reset with pslverr");
     check_reg(CarRegScMin, 32'h0005_0007, "SC_MIN written across reset");
     check_reg(CarRegCntTokens, 32'h0, "CNT_TOKENS right after reset");
@@ -884,6 +877,456 @@ task automatic test_reset_mid();
     random_triangles(scaled(30), 200);
     drain();
     check_registers();
+  end
+  if (reset_cycle_checked != 4) tb_fail($sformatf("cover: first cycles checked after %0d of 4 resets", reset_cycle_checked));
+endtask
+
+// RESET FROM IDLE
+
+// Keep the offered beat valid until it is taken, for at most limit cycles
+task automatic hold_beat_until_taken(int limit);
+  bit taken = 1'b0;
+  for (int n = 0; n < limit && !taken; n++) begin
+    @(negedge clk_i);
+    taken = s_axis_tready_o === 1'b1 && rst_ni === 1'b1;
+    @(posedge clk_i);
+  end
+  s_axis_tvalid_i <= 1'b0;
+  drv_enable = 1'b1;
+  #0.1;
+endtask
+
+task automatic check_first_cycles(string name, bit beat_offered, bit apb_offered);
+  if (beat_offered && in_first_after_reset != 2) begin
+    tb_fail($sformatf("%s: input beat offered in cycle 1 accepted in cycle %0d after reset, expected 2",
+                      name, in_first_after_reset));
+  end
+  if (apb_offered && apb_first_after_reset != 2) begin
+    tb_fail($sformatf("%s: APB access offered in cycle 1 completed in cycle %0d after reset, expected 2",
+                      name, apb_first_after_reset));
+  end
+endtask
+
+task automatic test_reset_idle();
+  int resets = 0;
+  for (int it = 0; it < 12; it++) begin
+    car_tb_draw_t draw = draw_random();
+    int           hold = rng.range(2, 6);
+    int           apb_mode = it % 3;        // 0 access phase in cycle 1, 1 setup phase in cycle 1, 2 none
+    bit           beat_in_reset = (it / 3) % 2 == 1;
+    bit           write = (it / 6) % 2 == 1;
+    logic [31:0]  value = {1'b0, 15'(rng.range(0, 16383)), 1'b0, 15'(rng.range(0, 16383))};
+    logic [31:0]  rdata;
+    bit           error;
+    string        name = $sformatf("reset_idle %0d (%0d reset cycles, APB %s %s, beat from %s)", it,
+                                   hold, write ? "write" : "read",
+                                   apb_mode == 0 ? "access in cycle 1" : apb_mode == 1 ? "setup in cycle 1" : "none",
+                                   beat_in_reset ? "reset" : "cycle 1");
+    draw.cull = 2'd0;
+    drain();
+
+    // Reset with a token beat and an APB access offered around its release
+    drv_enable = 1'b0;
+    @(posedge clk_i);
+    #0.4;
+    rst_ni = 1'b0;
+    resets++;
+    if (beat_in_reset) begin
+      s_axis_tvalid_i = 1'b1;
+      s_axis_tdata_i  = token_data(draw);
+      s_axis_tuser_i  = 1'b1;
+      s_axis_tlast_i  = 1'b1;
+    end
+    fork
+      if (apb_mode < 2) begin
+        repeat (hold - 2 + apb_mode) @(posedge clk_i);
+        apb_access(write, write ? CarRegScMax : CarRegId, value, 4'hf, rdata, error);
+        if (error) tb_fail($sformatf("%s: pslverr", name));
+      end
+      begin
+        repeat (hold) @(posedge clk_i);
+        rst_ni <= 1'b1;
+        if (!beat_in_reset) begin
+          s_axis_tvalid_i <= 1'b1;
+          s_axis_tdata_i  <= token_data(draw);
+          s_axis_tuser_i  <= 1'b1;
+          s_axis_tlast_i  <= 1'b1;
+        end
+        hold_beat_until_taken(4);
+      end
+    join
+    check_first_cycles(name, 1'b1, apb_mode < 2);
+    if (write && apb_mode < 2) check_reg(CarRegScMax, value, {name, ": SC_MAX"});
+
+    // Traffic under the new draw
+    random_triangles(10, 200);
+    drain();
+    check_registers();
+  end
+  if (reset_cycle_checked != resets + 1) begin
+    tb_fail($sformatf("cover: first cycles checked after %0d of %0d resets", reset_cycle_checked, resets + 1));
+  end
+endtask
+
+// TIMED TRIALS
+// One trial drives the input, APB and sink ports itself, cycle by cycle from its start: the beats
+// of trial_beats back to back from cycle first_beat, one APB access whose access phase is in cycle
+// apb_cycle and, when sink_cycle is above zero, m_axis_tready_i high in that cycle only. It records
+// in cycles from its start what completed when.
+
+car_tb_beat_t trial_beats[$];
+int           trial_accept[$];
+int           trial_apb_done;
+logic [31:0]  trial_rdata;
+int           trial_out_cycle;
+int           trial_irq_rise;
+int           trial_irq_fall;
+
+task automatic timed_trial(int first_beat, bit write, logic [11:0] addr, logic [31:0] wdata,
+                           int apb_cycle, int sink_cycle, int length);
+  int next = 0;
+  bit offering = 1'b0;
+  int apb_state = 0;       // 0 idle, 1 setup, 2 access, 3 done
+  trial_accept.delete();
+  trial_apb_done  = -1;
+  trial_rdata     = 'x;
+  trial_out_cycle = -1;
+  trial_irq_rise  = -1;
+  trial_irq_fall  = -1;
+  while (apb_busy) @(posedge clk_i);
+  apb_busy   = 1'b1;
+  drv_enable = 1'b0;
+  if (sink_cycle > 0) sink_mode = 4;
+  @(posedge clk_i);
+
+  for (int t = 1; t <= length; t++) begin
+    // Inputs of cycle t
+    if (!offering && next < trial_beats.size() && t >= first_beat) offering = 1'b1;
+    s_axis_tvalid_i <= offering;
+    if (offering) begin
+      s_axis_tdata_i <= trial_beats[next].data;
+      s_axis_tuser_i <= trial_beats[next].token;
+      s_axis_tlast_i <= trial_beats[next].last;
+    end
+    if (apb_state == 0 && t == apb_cycle - 1) begin
+      psel_i    <= 1'b1;
+      penable_i <= 1'b0;
+      pwrite_i  <= write;
+      paddr_i   <= addr;
+      pwdata_i  <= write ? wdata : rng.u32();
+      pstrb_i   <= write ? 4'hf : 4'h0;
+      apb_state = 1;
+    end else if (apb_state == 1) begin
+      penable_i <= 1'b1;
+      apb_state = 2;
+    end else if (apb_state == 3) begin
+      psel_i    <= 1'b0;
+      penable_i <= 1'b0;
+      pwrite_i  <= 1'b0;
+      apb_state = 4;
+    end
+    if (sink_cycle > 0) m_axis_tready_i <= (t == sink_cycle);
+
+    // Handshakes at the end of cycle t
+    @(negedge clk_i);
+    if (offering && s_axis_tready_o === 1'b1) begin
+      trial_accept.push_back(t);
+      next++;
+      offering = 1'b0;
+    end
+    if (apb_state == 2 && pready_o === 1'b1) begin
+      trial_apb_done = t;
+      trial_rdata    = prdata_o;
+      apb_state      = 3;
+    end
+    if (trial_out_cycle < 0 && m_axis_tvalid_o === 1'b1 && m_axis_tready_i === 1'b1) trial_out_cycle = t;
+    if (trial_irq_rise < 0 && irq_o === 1'b1) trial_irq_rise = t;
+    else if (trial_irq_rise >= 0 && trial_irq_fall < 0 && irq_o === 1'b0) trial_irq_fall = t;
+    @(posedge clk_i);
+  end
+
+  s_axis_tvalid_i <= 1'b0;
+  psel_i          <= 1'b0;
+  penable_i       <= 1'b0;
+  pwrite_i        <= 1'b0;
+  if (apb_state == 1 || apb_state == 2) tb_fail("timed trial: APB access still open at the end");
+  if (next < trial_beats.size()) tb_fail($sformatf("timed trial: %0d beats never accepted", trial_beats.size() - next));
+  sink_mode  = 0;
+  drv_enable = 1'b1;
+  #0.1;
+  apb_busy = 1'b0;
+endtask
+
+function automatic car_tb_beat_t beat_of(logic [255:0] data, bit token, bit last);
+  car_tb_beat_t beat;
+  beat.data  = data;
+  beat.token = token;
+  beat.last  = last;
+  return beat;
+endfunction
+
+// Triangle covering exactly one quad, as in perf_single
+task automatic trial_triangle(logic [31:0] field_value = '0, int field = -1);
+  int           x = rng.range(0, 400) * 512;
+  int           y = rng.range(0, 300) * 512;
+  logic [255:0] data[3];
+  data[0] = vertex_data(vtx_sub(x + 2, y + 3));
+  data[1] = vertex_data(vtx_sub(x + 501, y + 1));
+  data[2] = vertex_data(vtx_sub(x + 4, y + 499));
+  if (field >= 0) data[2][32*field +: 32] = field_value;
+  for (int n = 0; n < 3; n++) trial_beats.push_back(beat_of(data[n], 1'b0, n == 2));
+endtask
+
+// ERR WRITE-ONE-TO-CLEAR AGAINST A NEW EVENT
+// The cycle in which a flag is set is seen on irq_o, which follows ERR one cycle later with the
+// flag's IRQ_EN bit set: irq_o is first high two cycles after the event cycle.
+
+task automatic err_packet(int flag);
+  trial_beats.delete();
+  case (flag)
+    0: trial_beats.push_back(beat_of(vertex_data(vtx_px(40.0, 40.0)), 1'b0, 1'b1));
+    1: trial_triangle(CarFpQnan, 2);
+    default: trial_triangle(32'h4700_0000, 0);
+  endcase
+endtask
+
+task automatic test_err_clear_race();
+  string names[3] = '{"malformed", "invalid vertex", "guard band"};
+  sink_mode = 0;
+  for (int flag = 0; flag < 3; flag++) begin
+    bit [2:0]    clear = 3'(1 << flag);
+    int unsigned hits = 0;
+    int          latency_min = 1000;
+    int          latency_max = -1;
+    apb_write(CarRegIrqEn, 32'(clear));
+
+    for (int offset = -1; offset <= 66; offset++) begin
+      car_ref_model probe = new();
+      bit [2:0]     events;
+      bit [2:0]     expected;
+      logic [31:0]  value;
+      int           raise;
+      int           event_cycle;
+      string        name;
+      drain();
+      apb_write(CarRegErr, 32'h7);
+      wait_cycles(2);
+      if (irq_o !== 1'b0 || model.err != 0) tb_fail("err_clear_race: ERR not clear before the trial");
+
+      err_packet(flag);
+      foreach (trial_beats[n]) probe.push_beat(trial_beats[n].data, trial_beats[n].token, trial_beats[n].last);
+      events = probe.err;
+      if (events != clear) tb_fail($sformatf("err_clear_race: model raises ERR %03b for the %s packet", events, names[flag]));
+      raise = 4 + trial_beats.size() - 1;
+      timed_trial(4, 1'b1, CarRegErr, 32'(clear), raise + offset, 0, raise + 72);
+      raise = trial_accept[trial_accept.size() - 1];
+      name  = $sformatf("%s flag, clear %0d cycles after the beat", names[flag], trial_apb_done - raise);
+
+      // Event cycle from irq_o, outcome from the model's rule
+      if (trial_irq_rise < 0) begin
+        apb_read(CarRegErr, value);
+        tb_fail($sformatf("%s: irq_o never rose and ERR reads %03b; an event in the clear's cycle must keep the bit set (model %03b)",
+                          name, value[2:0], clear));
+        model.err = value[2:0];
+        continue;
+      end
+      event_cycle = trial_irq_rise - 2;
+      if (event_cycle - raise < latency_min) latency_min = event_cycle - raise;
+      if (event_cycle - raise > latency_max) latency_max = event_cycle - raise;
+      if (event_cycle < raise || event_cycle - raise > 64) begin
+        tb_fail($sformatf("%s: flag set %0d cycles after its beat", name, event_cycle - raise));
+      end
+      if (event_cycle == trial_apb_done) hits++;
+      expected = model.err_after(3'b000, events, event_cycle, clear, trial_apb_done);
+      if (event_cycle < trial_apb_done && trial_irq_fall != trial_apb_done + 2) begin
+        tb_fail($sformatf("%s: irq_o fell in trial cycle %0d, expected %0d", name, trial_irq_fall, trial_apb_done + 2));
+      end
+      if (event_cycle >= trial_apb_done && trial_irq_fall >= 0) begin
+        tb_fail($sformatf("%s: irq_o fell in trial cycle %0d with the flag set in cycle %0d and cleared in %0d",
+                          name, trial_irq_fall, event_cycle, trial_apb_done));
+      end
+      model.err = expected;
+      apb_read(CarRegErr, value);
+      if (value[2:0] !== expected) begin
+        tb_fail($sformatf("%s (flag set in cycle %0d, clear in %0d): ERR %03b, expected %03b", name,
+                          event_cycle, trial_apb_done, value[2:0], expected));
+      end
+    end
+    $display("TB: %s flag set %0d to %0d cycles after its beat, %0d clears in the same cycle",
+             names[flag], latency_min, latency_max, hits);
+    if (hits == 0) tb_fail($sformatf("cover: no ERR clear of the %s flag in the cycle of its event", names[flag]));
+
+    // The same collision with the flag already set; its cycle is taken from the sweep
+    if (latency_min == latency_max) begin
+      for (int n = 0; n < 3; n++) begin
+        logic [31:0] value;
+        drain();
+        err_packet(flag);
+        timed_trial(4, 1'b0, CarRegId, '0, 6, 0, 80);
+        drain();
+        if (irq_o !== 1'b1) tb_fail("err_clear_race: flag not set before the second event");
+        err_packet(flag);
+        timed_trial(4, 1'b1, CarRegErr, 32'(clear), 4 + trial_beats.size() - 1 + latency_min, 0, 80);
+        if (trial_irq_fall >= 0 || irq_o !== 1'b1) begin
+          tb_fail($sformatf("%s flag already set: irq_o fell in trial cycle %0d with a clear in the event's cycle %0d",
+                            names[flag], trial_irq_fall, trial_apb_done));
+        end
+        model.err = model.err_after(clear, clear, trial_accept[trial_accept.size() - 1] + latency_min, clear,
+                                    trial_apb_done);
+        apb_read(CarRegErr, value);
+        if (value[2:0] !== model.err) begin
+          tb_fail($sformatf("%s flag already set, clear in the event's cycle: ERR %03b, expected %03b",
+                            names[flag], value[2:0], model.err));
+        end
+      end
+    end
+    apb_write(CarRegErr, 32'h7);
+    wait_cycles(2);
+  end
+  apb_write(CarRegIrqEn, 32'h0);
+endtask
+
+// COUNTER READ AGAINST ITS EVENT
+// Events seen at the ports: the accepted tlast beat for CNT_TRI_IN and CNT_MALFORMED, the output
+// handshake for CNT_QUADS and CNT_TOKENS. The culled and rejected decisions are internal, so
+// those reads are swept over every admissible cycle after the tlast beat.
+
+function automatic int unsigned model_counter(int kind);
+  case (kind)
+    0: return model.cnt_tri_in;
+    1: return model.cnt_malformed;
+    2: return model.cnt_tokens;
+    3: return model.cnt_quads;
+    4: return model.cnt_culled;
+    default: return model.cnt_rejected;
+  endcase
+endfunction
+
+task automatic test_cnt_read_race();
+  string       names[6] = '{"CNT_TRI_IN", "CNT_MALFORMED", "CNT_TOKENS", "CNT_QUADS", "CNT_CULLED", "CNT_REJECTED"};
+  logic [11:0] addrs[6] = '{CarRegCntTriIn, CarRegCntMalform, CarRegCntTokens, CarRegCntQuads, CarRegCntCulled,
+                            CarRegCntReject};
+  sink_mode = 0;
+  send_token(draw_default());
+  drain();
+  for (int kind = 0; kind < 6; kind++) begin
+    bit          at_output = kind == 2 || kind == 3;
+    bit          internal = kind >= 4;
+    int unsigned hits = 0;
+    int          first_new = 1000;
+    int          last_old = -1000;
+    bit          offsets_read[int];
+
+    for (int offset = -1; offset <= 66; offset++) begin
+      int unsigned old_count;
+      int unsigned new_count;
+      int          event_cycle;
+      int          sink_cycle;
+      int          raise;
+      int          read_offset;
+      drain();
+      old_count = model_counter(kind);
+      trial_beats.delete();
+      case (kind)
+        0, 3: trial_triangle();
+        1: trial_beats.push_back(beat_of(vertex_data(vtx_px(40.0, 40.0)), 1'b0, 1'b1));
+        2: trial_beats.push_back(beat_of(token_data(draw_default()), 1'b1, 1'b1));
+        4: begin
+          car_tb_vtx_t corner = vtx_px(60.0, 60.0);
+          for (int n = 0; n < 3; n++) trial_beats.push_back(beat_of(vertex_data(corner), 1'b0, n == 2));
+        end
+        default: trial_triangle(CarFpQnan, 1);
+      endcase
+      raise      = 4 + trial_beats.size() - 1;
+      sink_cycle = at_output ? raise + 150 : 0;
+      event_cycle = at_output ? sink_cycle : raise;
+      timed_trial(4, 1'b0, addrs[kind], '0, event_cycle + offset, sink_cycle, event_cycle + 72);
+      new_count = model_counter(kind);
+      if (new_count != old_count + 1) tb_fail($sformatf("cnt_read_race: model %s rose by %0d", names[kind], new_count - old_count));
+
+      event_cycle = at_output ? trial_out_cycle : trial_accept[trial_accept.size() - 1];
+      if (at_output && trial_out_cycle != sink_cycle) begin
+        tb_fail($sformatf("%s: output beat taken in trial cycle %0d, expected it waiting in cycle %0d",
+                          names[kind], trial_out_cycle, sink_cycle));
+        continue;
+      end
+      read_offset = trial_apb_done - event_cycle;
+      offsets_read[read_offset] = 1'b1;
+      if (read_offset == 0 && !internal) hits++;
+      if (trial_rdata === old_count && read_offset > last_old) last_old = read_offset;
+      if (trial_rdata === new_count && read_offset < first_new) first_new = read_offset;
+
+      if (read_offset <= 0 && trial_rdata !== old_count) begin
+        tb_fail($sformatf("%s read %0d cycles after its %s: %0d, expected the value before the event %0d",
+                          names[kind], read_offset, at_output ? "output beat" : "input beat", trial_rdata,
+                          old_count));
+      end else if (read_offset > 64 && !internal && trial_rdata !== new_count) begin
+        tb_fail($sformatf("%s read %0d cycles after its event: %0d, expected %0d", names[kind], read_offset,
+                          trial_rdata, new_count));
+      end else if (trial_rdata !== old_count && trial_rdata !== new_count) begin
+        tb_fail($sformatf("%s read %0d cycles after its event: %0d, expected %0d or %0d", names[kind],
+                          read_offset, trial_rdata, old_count, new_count));
+      end
+    end
+    drain();
+    check_reg(addrs[kind], model_counter(kind), names[kind]);
+    $display("TB: %s read returns the old count up to %0d and the new count from %0d cycles after its event, %0d same-cycle reads",
+             names[kind], last_old, first_new, hits);
+    if (!internal && hits == 0) tb_fail($sformatf("cover: no %s read in the cycle of its event", names[kind]));
+    if (internal) begin
+      for (int n = 0; n <= 64; n++) begin
+        if (!offsets_read.exists(n)) tb_fail($sformatf("cover: no %s read %0d cycles after the triangle", names[kind], n));
+      end
+    end
+  end
+endtask
+
+// ANALYTIC LOD OF LARGE UV
+
+task automatic test_lod_range();
+  int exponents[8] = '{60, 62, 64, 70, 80, 90, 100, 126};
+  sink_mode = 0;
+  foreach (exponents[e]) begin
+    for (int deriv = 0; deriv < 2; deriv++) begin
+      car_tb_draw_t draw = draw_default();
+      real          scale = 2.0 ** exponents[e];
+      int unsigned  checked = sb.lod_checked;
+      int unsigned  close = sb.lod_within;
+      int unsigned  errors = sb.errors;
+      draw.deriv_quad = deriv[0];
+      draw.uv_sets    = 2'd2;
+      draw.log2_w0    = exponents[e] >= 100 ? 4'd0 : 4'(rng.range(0, 10));
+      draw.log2_h0    = exponents[e] >= 100 ? 4'd0 : 4'(rng.range(0, 10));
+      draw.log2_w1    = exponents[e] >= 100 ? 4'd1 : 4'(rng.range(0, 10));
+      draw.log2_h1    = exponents[e] >= 100 ? 4'd2 : 4'(rng.range(0, 10));
+      send_token(draw);
+      for (int n = 0; n < 4; n++) begin
+        car_tb_vtx_t vertex[3];
+        real         x = rng.uniform(40.0, 900.0);
+        real         y = rng.uniform(40.0, 600.0);
+        vertex[0] = vtx_px(x, y);
+        vertex[1] = vtx_px(x + rng.uniform(30.0, 60.0), y + rng.uniform(-8.0, 8.0));
+        vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
+        foreach (vertex[i]) begin
+          vertex[i].w  = rng.uniform(1.0, 4.0);
+          vertex[i].u0 = scale * rng.uniform(-1.0, 1.0);
+          vertex[i].v0 = scale * rng.uniform(-1.0, 1.0);
+          vertex[i].u1 = scale * rng.uniform(-1.0, 1.0);
+          vertex[i].v1 = scale * rng.uniform(-1.0, 1.0);
+        end
+        front.tri_shuffled(vertex[0], vertex[1], vertex[2]);
+      end
+      drain();
+      checked = sb.lod_checked - checked;
+      close  = sb.lod_within - close;
+      $display("TB-LOD uv 2^%0d %s: %0d of %0d pixel and set pairs within 1/32, %0d scoreboard errors",
+               exponents[e], deriv ? "quad" : "analytic", close, checked, sb.errors - errors);
+      if (checked == 0) tb_fail($sformatf("lod_range 2^%0d: no LOD checked", exponents[e]));
+      else if (100 * close < 99 * checked) begin
+        tb_fail($sformatf("lod_range uv 2^%0d %s derivatives: LOD within 1/32 at %0d of %0d pixels, below 99%%",
+                          exponents[e], deriv ? "quad" : "analytic", close, checked));
+      end
+    end
   end
 endtask
 

@@ -188,7 +188,8 @@ Known limits
   packet is still open can see the block ahead of the model.
 - Counters and flags are updated at the input beat that causes them. The specification lets the
   block show them up to 64 cycles later, so the testbench must compare them at rest or allow
-  that delay.
+  that delay. ``err_clear_race`` measures the cycle of each flag event on ``irq_o`` and then
+  sets the model's ``err`` to ``err_after`` of that cycle and the clear's.
 - The specification's example of a value just outside the negative band edge,
   -32768.001953125, has no FP32 encoding and rounds to -32768.0, which is inside. The self-test
   uses -32768.00390625 (0xC7000001), the first FP32 value outside.

@@ -34,7 +34,6 @@ if {$top eq "car_top"} {
   read_sdc $root/syn/car_unit.sdc
 }
 
-
 synthesize -effort medium -goal $goal
 
 report_wns -max
@@ -43,4 +42,5 @@ report_wns -min
 report_checks -path_delay max -group_path_count 10 -format end
 report_checks -path_delay max -path_count 1
 report_design_area
+report_cell_usage
 write_netlist $out/$top.v

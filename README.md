@@ -42,7 +42,7 @@ viewport, scissor, sample pattern, error flags and counters.
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
 | `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
-| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, test plan, design review |
+| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, `synthesis.rst`, test plan, design review |
 | `formal/` | proof harnesses |
 | `syn/` | timing constraints |
 | `sw/` | register header |
@@ -61,7 +61,7 @@ make lint test elab coverage formal mutants
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
   driven nets.
 - `make coverage`, `make formal`, `make mutants`, `make synth`: coverage, proofs, mutation run and
-  synthesis with timing at the slow corner.
+  synthesis with timing at the slow corner (`doc/synthesis.rst`).
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator.
 
@@ -82,8 +82,10 @@ Each figure names the make target that measured it. The requirement is given bes
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
 | barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,234,393 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
 | LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `make synth` |
-| area after synthesis, whole design | 149,077 um2, 898,929 cells, 217,149 flops | none | `make synth` |
+| worst slack at 400 MHz, slow corner, whole design, speed goal | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `SYNTH_GOAL=speed make synth` |
+| area after synthesis, whole design, speed goal | 149,077 um2, 898,929 cells, 217,149 flops | none | `SYNTH_GOAL=speed make synth` |
+| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS -116.1 ps, TNS -4,028.6 ps, known miss | 2,500 ps clock | `SYNTH_GOAL=balanced make synth` |
+| area after synthesis, whole design, balanced goal | 140,349 um2, 806,458 cells, 217,149 flops; per unit in `doc/synthesis.rst` | none | `SYNTH_GOAL=balanced make synth` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
@@ -93,6 +95,9 @@ in layout), so its area leaves out the queue and slot storage. Layout (`make pnr
 run.
 
 ## Known issues
+
+- Under the balanced synthesis goal the whole design misses the 400 MHz clock at the slow corner
+  (WNS -116.1 ps, `doc/synthesis.rst`).
 
 - With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
   reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.

@@ -1,7 +1,7 @@
 # Synthesis for ASAP7 at the slow corner. Arguments: repo root, output folder, threads, top module.
 lassign $argv root out threads top
 if {$top eq ""} { set top car_top }
-set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "speed"}]
+set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "balanced"}]
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \

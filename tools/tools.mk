@@ -17,7 +17,7 @@ vl_lint = verilator --lint-only -Wall -F $(1) --top-module $(2) $(3)
 slang_lint = slang -F $(1) --top $(2) $(3)
 
 # Structural check of the whole design: no latch, loop, undriven or multiply driven net
-elab_cmd = cd rtl && gatesyn lint --top $(1) --rules chip --no-latches -f $(notdir $(2))
+elab_cmd = tools/elab.sh $(1) $(2) tools/elab_waivers.txt
 
 # Regression runner
 regress_cmd = tools/regress.sh $(1) $(2)

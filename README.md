@@ -59,7 +59,7 @@ make lint test elab coverage formal mutants
 - `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
 - `make test`: every unit and top-level test in `dv/regress.list` under the simulator.
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
-  driven nets.
+  driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
 - `make coverage`, `make formal`, `make mutants`, `make synth`: coverage, proofs, mutation run and
   synthesis with timing at the slow corner (`doc/synthesis.rst`).
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
@@ -96,6 +96,9 @@ run.
 
 ## Known issues
 
+- `make elab` fails on four warnings that an array read can pass the end of the array, three in
+  `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
+  being made provably in range.
 - Under the balanced synthesis goal the whole design misses the 400 MHz clock at the slow corner
   (WNS -116.1 ps, `doc/synthesis.rst`).
 

@@ -2,19 +2,22 @@
 # Line and branch coverage: every test of the regression list rebuilt under Verilator with coverage on.
 # Usage: tools/coverage.sh LIST BUILD_DIR
 set -u
+source "$(dirname "$0")/testlist.sh"
 list=$1
 out=$2
 jobs=${REGRESS_JOBS:-$(nproc)}
 mkdir -p "$out/data"
 status=0
 
+# The model self-test exercises no RTL, so coverage leaves it out.
 build_one() {
-  local kind=$1 target=$2 flist top dir opt=-O1
-  case "$kind" in
-    unit) flist="dv/unit/$target/files.f"; top="car_${target}_tb"; dir="$out/build_unit_$target" ;;
-    top)  flist="dv/tb/files.f"; top="car_tb"; dir="$out/build_top"; opt=-O0 ;;
-    *)    return 0 ;;
-  esac
+  local kind=$1 target=$2 flist top dir="$out/build_unit_$2" opt=-O1
+  [ "$kind" = ref ] && return 0
+  testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
+  if [ "$kind" = top ]; then
+    dir="$out/build_top"
+    opt=-O0
+  fi
   [ -x "$dir/V$top" ] && return 0
   # The whole-block model is one very large function, which only compiles in time unoptimized.
   verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
@@ -23,27 +26,30 @@ build_one() {
 }
 
 run_one() {
-  local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6 top dir args
-  case "$kind" in
-    unit) top="car_${target}_tb"; dir="$out/build_unit_$target"; args="" ;;
-    top)  top="car_tb"; dir="$out/build_top"; args="+TEST=$target"
-          case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac ;;
-    *)    return 0 ;;
-  esac
+  local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6 flist top dir="$out/build_unit_$3" args=""
+  [ "$kind" = ref ] && return 0
+  testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
+  if [ "$kind" = top ]; then
+    dir="$out/build_top"
+    args="+TEST=$target"
+    case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
+  fi
   timeout "${REGRESS_TIMEOUT:-900}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/data/$name.dat" $args $extra >"$out/$name.log" 2>&1
   echo "ran $name rc=$?"
 }
-export -f run_one build_one
+export -f run_one build_one testlist_bench
 export out
 
+testlist_entries "$list" >"$out/tests.txt" || exit 1
+
 # Each distinct testbench is built once, several at a time
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $2, $3}' | sort -u |
+awk '{print $2, $3}' "$out/tests.txt" | sort -u |
   awk '$1 == "top" {print $1, "all"; next} {print}' | sort -u |
   xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' | tee "$out/runs.txt"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |
+  tee "$out/runs.txt"
 
 # A test that fails under coverage is a failure too
 if grep -v ' rc=0$' "$out/runs.txt" | grep -q .; then

@@ -2,6 +2,7 @@
 # Runs the regression list under the simulator, several tests at once, and prints one line per test.
 # Usage: tools/regress.sh LIST BUILD_DIR
 set -u
+source "$(dirname "$0")/testlist.sh"
 list=$1
 out=$2
 jobs=${REGRESS_JOBS:-$(nproc)}
@@ -10,14 +11,11 @@ mkdir -p "$out"
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
   local log="$out/$name.log"
-  local flist top args
-  case "$kind" in
-    unit) flist="dv/unit/$target/files.f"; top="car_${target}_tb"; args="" ;;
-    ref)  flist="dv/ref/$target.f"; top="car_ref_${target}_tb"; args="" ;;
-    top)  flist="dv/tb/files.f"; top="car_tb"
-          args="+TEST=$target --two-state=random:$seed --two-state-module car_top" ;;
-    *)    echo "FAIL $name (unknown kind $kind)"; return ;;
-  esac
+  local flist top args=""
+  testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
+  if [ "$kind" = top ]; then
+    args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
+  fi
   local start=$SECONDS
   timeout "${REGRESS_TIMEOUT:-900}" poppy sim -F "$flist" --top "$top" --seed "$seed" $args $extra \
     >"$log" 2>&1
@@ -30,11 +28,11 @@ run_one() {
   if [ "$verdict" = PASS ] && [ "$known" = known ]; then verdict=XPASS; fi
   printf '%-6s %-32s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - start)) $rc
 }
-export -f run_one
+export -f run_one testlist_bench
 export out
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' |
+testlist_entries "$list" >"$out/tests.txt" || exit 1
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |
   tee "$out/summary.txt"
 
 pass=$(grep -c '^PASS' "$out/summary.txt")
@@ -43,4 +41,8 @@ known=$(grep -c '^KNOWN' "$out/summary.txt")
 xpass=$(grep -c '^XPASS' "$out/summary.txt")
 echo "known failures (listed in the README): $known, known failures now passing: $xpass"
 echo "$pass passed, $fail failed"
+if [ "$(wc -l <"$out/summary.txt")" -ne "$(wc -l <"$out/tests.txt")" ] || [ ! -s "$out/tests.txt" ]; then
+  echo "regression: $(wc -l <"$out/tests.txt") tests listed, $(wc -l <"$out/summary.txt") reported"
+  exit 1
+fi
 [ "$fail" -eq 0 ]

@@ -1,0 +1,19 @@
+# Entries of LIST, one a line: name kind target seed known [plusargs..]. A line with fewer fields or
+# an unknown kind stops the run.
+testlist_entries() {
+  awk '
+    /^[[:space:]]*(#|$)/ { next }
+    NF < 5 || $2 !~ /^(unit|ref|top)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    { print }
+    END { exit bad }' "$1"
+}
+
+# Sets flist and top for a kind and target
+testlist_bench() {
+  case "$1" in
+    unit) flist="dv/unit/$2/files.f"; top="car_$2_tb" ;;
+    ref)  flist="dv/ref/$2.f"; top="car_ref_$2_tb" ;;
+    top)  flist="dv/tb/files.f"; top="car_tb" ;;
+    *)    return 1 ;;
+  esac
+}

@@ -39,7 +39,7 @@ synthesize -effort medium -goal $goal
 report_wns -max
 report_tns -max
 report_wns -min
-report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -group_path_count 100 -format end
 report_checks -path_delay max -path_count 1
 report_design_area
 report_cell_usage

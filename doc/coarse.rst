@@ -22,25 +22,26 @@ large triangle.
      - registered skid buffer, ``tri_ready_o`` from a flop
    * - products
      - ``car_coarse_prep.sv``
-     - alpha times sample box x0 and x1, beta times y0 and y1
+     - alpha and beta times the sample box edges and the sample offsets, in two parts each; signs
+       of alpha and beta, which pick the far and near edges
    * - corners
      - ``car_coarse_prep.sv``
-     - edge terms at the reject, accept and quad corners, chosen by the signs of alpha and beta
-   * - constants
+     - edge terms at the reject and accept corners, at each sample and at the pixel box corner
+   * - sums
      - ``car_coarse_prep.sv``
-     - offsets of E, the accept corner and the four quad rows from the walked value
+     - walked value at the first tile, offsets of E and the accept corner, best sample
    * - start
      - ``car_coarse_prep.sv``
-     - walked value at the first tile
+     - offsets of the four quad rows
    * - walk
      - ``car_coarse_walk.sv``
      - one visited tile a cycle
    * - edge values
      - ``car_coarse_test.sv``
-     - E and A-hat resolved, accept sums and quad row sums
+     - low half of E, A-hat resolved, accept sums and quad row sums
    * - quad tests
      - ``car_coarse_test.sv``
-     - sixteen quad tests per edge, mask and accept
+     - high half of E, sixteen quad tests per edge, mask and accept
    * - hold
      - ``car_coarse.sv``
      - keeps one item back until its ``last`` flag is known
@@ -48,7 +49,8 @@ large triangle.
      - ``car_coarse.sv``
      - output register
 
-``car_coarse_pkg.sv`` holds the stage records and the split-accumulator functions. The files
+``car_coarse_pkg.sv`` holds the stage records, the walked-value and split-accumulator functions,
+and the wide sums that the fine rasterizer uses too. The files
 must be compiled in the order package, prep, walk, test, top.
 
 Walked value
@@ -192,22 +194,32 @@ Accumulators and timing
 -----------------------
 
 The loop path is a sign bit of F, a few gates of move decision and box-edge compares, a six-way
-mux and one add. F is 50 bits and is added in one piece. A-hat is 90 bits and is kept as three
-30-bit parts with a held carry into each of the upper two. A step adds each part with the carry
-held from the part below on the previous step, and keeps its own carry out for the next step. A
-subtract passes the inverted step with carry-in set on the lowest part, so no step is negated.
-The value is resolved in the edge-value stage.
+mux and one add. F is kept as two 25-bit halves with the carry out of the low half held for one
+step, and A-hat as three 30-bit parts with a held carry into each of the upper two. A step adds
+each part with the carry held from the part below on the previous step, and keeps its own carry
+out for the next step. A subtract passes the inverted step with carry-in set on the lowest part,
+so no step is negated. The sign of F is the sign bit of its high half, flipped when the held
+carry ripples through every lower bit of that half, which is a wide AND rather than an add.
 
-Outside the loop no add is wider than 44 bits. E at the tile origin is a 40-bit add whose carry
-selects between two precomputed upper parts. The accept and quad tests only need a sign, and
-every offset added to F is below 2^41 in magnitude. The edge-value stage adds each offset to the
-low 43 bits of F and checks the range of F beside the add. When F is out of range the stage
-keeps the clamp value itself in place of the sum, which has the same sign at every later test.
-The prep stages use 25 by 9 bit multiplies and sums of up to four terms ahead of one 40-bit add.
+Outside the loop no carry chain is longer than 39 bits. Every offset added to F is below 2^36 in
+magnitude: alpha and beta are below 2^24, and every corner and sample lies within 2047
+subpixels of the tile's reject corner in x and in y. The edge-value stage adds each offset to the
+low 39 bits of F, with the held carry as a third term, and checks the range of F (38 bits) beside
+the add. When F is out of range the stage keeps the clamp value itself in place of the sum,
+which has the same sign at every later test. E at the tile origin is added over two stages, the
+low half in the edge-value stage and the high half with both carries in the quad-test stage.
+
+The prep stages multiply 13-bit and 12-bit parts of each coefficient by 8-bit box edges and
+sample offsets, and pick the far and near products by the signs in the same stage. The corner
+stage reduces each corner sum (nine terms, 37 bits) and each sample value (four terms, 34 bits)
+in one carry-save tree. The sums stage compares the four sample values in six compares side by
+side and subtracts the box corner from each, and forms F at the first tile and the offsets of E
+and the accept corner. The start stage forms the quad row offsets from the best sample and
+multiples of 512 alpha and beta. The wide sums are written as carry-select adds in three
+segments.
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
-shorter than the clock and keeps its slack rather than trading it into area.
+ports at 500 ps) under the balanced goal, which trades slack beyond the clock into area.
 
 .. list-table::
    :header-rows: 1
@@ -220,20 +232,33 @@ shorter than the clock and keeps its slack rather than trading it into area.
    * - ``make synth SYNTH_TOP=car_coarse``
      - 0
      - 0
-     - 1,006.5
-     - 13,216.0
+     - 57.5
+     - 12,625.6
 
-The clock is met. The worst endpoint is in the constants register of the prep stages
-(``u_prep.sum_q``), reached from the ``tile_ready_i`` port.
+The balanced goal builds each path only as fast as its own layout estimate needs, and on long
+carry chains that estimate was 4 to 8% more optimistic than the timing report. The rework
+therefore shortens the carry chains, so that their smallest forms meet the clock in the report.
+The margin is small and moves with unrelated edits, because synthesis spends any extra slack on
+area. The worst endpoint is the A-hat accumulator of the walk loop (``u_walk.acc_q``). In the
+whole design the unit still misses by up to 21.7 ps (``doc/synthesis.rst``), on the sample value
+sums of the corner stage and on the A-hat accumulator, which is a known issue.
 
-Earlier runs with the balanced goal missed the clock by 47.1 ps, and by 51.0 ps after the walk
-accumulator was split and the quad offsets were reduced to two terms. Three further
-restructurings of the prep stages (products split at bit 13, F added over two stages, and both)
-each moved the miss into the 40-bit sums, the walk loop and the edge-value stage, 96 to 129 ps
-late, and none was kept. The balanced goal on the current RTL
-(``make synth SYNTH_TOP=car_coarse SYNTH_GOAL=balanced``) reports -123.0 ps at 11,568.0 um^2,
-on the three-term quad offset sum from the corner register to the constants register, while its
-own layout estimate meets the clock.
+Before the rework the unit missed the clock by 123.0 ps under the balanced goal (11,568.0 um^2),
+in every prep stage, the walk loop (-28.6 ps) and the edge-value stage (-23.6 ps). Unit runs of
+the same synthesis during the rework recorded these steps:
+
+- prep stages rebalanced with products in two parts and carry-select sums: the corner stage
+  missed by 221 to 255 ps, most of it a sign select with a fan-out of over 100 in front of
+  nine-term sums,
+- signs picked in the products stage, the clamp narrowed from 43 to 38 bits and E added over two
+  stages: -26.2 ps in the walk loop and -18.8 ps in the corner stage,
+- F with a held carry cleared the walk loop, and sample values with the box corner subtracted a
+  stage later brought the corner stage to -24.0 ps, on a sign flop with a fan-out of 73,
+- the gated coefficients registered in the products stage cleared the unit alone, but the whole
+  design missed by 142.7 ps in the start stage, on a sign flop with a fan-out of 42 in front of
+  the quad row offsets, which the same gating in the sums stage removed,
+- plain adds in place of the carry-select sums missed by 161.2 ps, and narrower compares and quad
+  tests by 37.6 ps, so neither was kept.
 
 Rate of partly covered tiles
 ----------------------------
@@ -270,13 +295,14 @@ Triangles are small, slivers, larger than the clip, spanning the guard band, one
 sample grid (so that E = 0 falls on samples and box corners), in 1x and 4x with random patterns,
 with random input gaps and output backpressure down to 25%.
 
-Runs so far: ``make unit UNIT=coarse`` and ``make vunit UNIT=coarse`` pass on the current RTL
-with seed 1, and ``make unit UNIT=coarse SIM_SEED=n`` passes for seeds 2 to 5 with the cycle
-figures above. Line and branch coverage has not been collected.
+Runs so far: ``make unit UNIT=coarse`` passes on the current RTL for seeds 1 to 5
+(``SIM_SEED=n``) with the cycle figures above, and ``make unit UNIT=coarse_extra`` with seed 1.
+``make vunit UNIT=coarse`` passes with seed 1. Line and branch coverage has not been collected.
 
 The following deliberate test bugs were each applied by hand to a copy of the RTL outside the
 repository and run with seed 1. They are not part of the design. They were run on the RTL before
-the timing changes, so the held-carry bug refers to the former two-part accumulator.
+the earlier timing changes, so the held-carry bug refers to the former two-part accumulator, and
+they have not been run again on the split walked value and the rebalanced prep stages.
 
 .. list-table::
    :header-rows: 1

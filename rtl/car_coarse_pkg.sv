@@ -11,12 +11,28 @@ package car_coarse_pkg;
   localparam int unsigned CarQuadStep = 9;  // log2 of 512 subpixels
   localparam int unsigned CarQuadDim = 4;  // quads along one side of a tile
 
-  localparam int unsigned CarSatW = 43;  // walked value clamped for the sign tests
+  localparam int unsigned CarSatW = 38;  // walked value clamped for the sign tests
   localparam int unsigned CarTestW = CarSatW + 1;
 
   typedef logic signed [CarCornerW-1:0] car_corner_t;
   typedef logic signed [CarSatW-1:0] car_sat_t;
   typedef logic signed [CarTestW-1:0] car_test_t;
+
+  // F and E in two halves
+  localparam int unsigned CarEdgeLowW = CarEdgeW / 2;
+  localparam int unsigned CarEdgeHighW = CarEdgeW - CarEdgeLowW;
+
+  typedef logic [CarEdgeLowW:0] car_edge_low_t;  // with the carry out
+  typedef logic [CarEdgeHighW-1:0] car_edge_high_t;
+
+  // The walked value F with the carry out of its low half held for one step, like the A-hat
+  // parts, so no add inside the walk loop is wider than 26 bits. Its value is
+  // (high + carry) * 2^25 + low.
+  typedef struct packed {
+    car_edge_high_t         high;
+    logic [CarEdgeLowW-1:0] low;
+    logic                   carry;
+  } car_walk_f_t;
 
   // A-hat in three 30-bit parts. The carry out of each part is held for one step and added into
   // the next part up on the following step, so no add inside the walk loop is wider than 31 bits.
@@ -73,7 +89,7 @@ package car_coarse_pkg;
     car_tile_coord_t   tile_y;
     logic              reject;
     logic              tri_last;  // last visit of the triangle
-    car_edge_t [2:0]   f;
+    car_walk_f_t [2:0] f;
     car_acc_t [2:0]    acc;
   } car_coarse_visit_t;
 
@@ -85,7 +101,10 @@ package car_coarse_pkg;
     logic                            reject;
     logic                            tri_last;
     logic [2:0]                      accept_edge;
-    car_edge_t [2:0]                 e;
+    car_edge_low_t [2:0]             e_low;        // E at the tile origin, low part and its carry
+    car_edge_high_t [2:0]            f_high;       // upper parts of F and its offset, added next
+    logic [2:0]                      f_carry;      // held carry of F
+    car_edge_high_t [2:0]            edge_high;
     car_ahat_t [2:0]                 ahat;
     car_test_t [2:0][CarQuadDim-1:0] quad_row;     // test value of quad (0, qy)
   } car_coarse_eval_t;
@@ -97,9 +116,60 @@ package car_coarse_pkg;
     logic      tri_last;
   } car_coarse_cand_t;
 
+  // WIDE SUMS
+  // Sums of sign-extended values of several widths are formed at one width, wide enough for the
+  // sample sums of the fine rasterizer, and synthesis trims the bits that nothing reads. They are
+  // written as carry-select adds in three segments, with the upper segments formed for both
+  // carries, because the balanced synthesis goal otherwise maps a long sum to one ripple chain
+  // that misses the clock. A segment for a carry in is {a, 1} + {b, 1}, an adder of its own.
+  localparam int unsigned CarWideW = CarEdgeW + 2;
+  localparam int unsigned CarWideLowW = 18;
+  localparam int unsigned CarWideMidW = 17;
+  localparam int unsigned CarWideTopW = CarWideW - CarWideLowW - CarWideMidW;
+
+  typedef logic [CarWideW-1:0] car_wide_t;
+
+  typedef struct packed {
+    car_wide_t sum;
+    car_wide_t carry;
+  } car_wide_csa_t;
+
+  function automatic car_wide_t car_wide_sum(car_wide_t a, car_wide_t b, logic carry_in);
+    logic [  CarWideLowW:0] low;
+    logic [  CarWideMidW:0] mid_base;
+    logic [  CarWideMidW:0] mid_next;
+    logic [CarWideTopW-1:0] top_base;
+    logic [CarWideTopW-1:0] top_next;
+    logic [  CarWideMidW:0] mid;
+    low = {1'b0, a[CarWideLowW-1:0]} + {1'b0, b[CarWideLowW-1:0]} + (CarWideLowW + 1)'(carry_in);
+    mid_base = {1'b0, a[CarWideLowW+:CarWideMidW]} + {1'b0, b[CarWideLowW+:CarWideMidW]};
+    mid_next = (CarWideMidW + 1)'(({1'b0, a[CarWideLowW+:CarWideMidW], 1'b1} +
+                                   {1'b0, b[CarWideLowW+:CarWideMidW], 1'b1}) >> 1);
+    top_base = a[CarWideW-1-:CarWideTopW] + b[CarWideW-1-:CarWideTopW];
+    top_next = CarWideTopW'(({a[CarWideW-1-:CarWideTopW], 1'b1} +
+                             {b[CarWideW-1-:CarWideTopW], 1'b1}) >> 1);
+    mid = low[CarWideLowW] ? mid_next : mid_base;
+    return {mid[CarWideMidW] ? top_next : top_base, mid[CarWideMidW-1:0], low[CarWideLowW-1:0]};
+  endfunction
+
+  // Three terms to two
+  function automatic car_wide_csa_t car_wide_csa(car_wide_t a, car_wide_t b, car_wide_t c);
+    car_wide_csa_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // a > b for signed values narrower than the wide sums
+  function automatic logic car_wide_greater(car_wide_t a, car_wide_t b);
+    car_wide_t difference;
+    difference = car_wide_sum(b, ~a, 1'b1);
+    return difference[CarWideW-1];
+  endfunction
+
   // EDGE VALUE ARITHMETIC
-  // Every offset added to a walked value is below 2^41 in magnitude, so a walked value clamped to
-  // 43 bits keeps the sign of each sum and no test outside the walk loop ripples 50 bits.
+  // Every offset added to a walked value is below 2^36 in magnitude, so a walked value clamped to
+  // 38 bits keeps the sign of each sum and no test outside the walk loop ripples 50 bits.
   function automatic logic car_edge_in_range(logic [CarEdgeW-CarSatW:0] top);
     return (top == '0) || (top == '1);
   endfunction
@@ -108,15 +178,29 @@ package car_coarse_pkg;
     return {negative, {(CarSatW - 1) {!negative}}};
   endfunction
 
-  // Exact sum as a 40-bit add with the upper bits selected by its carry
-  function automatic car_edge_t car_edge_add(car_edge_t value, car_corner_t offset);
-    logic [           CarCornerW:0] lo_sum;
-    logic [CarEdgeW-CarCornerW-1:0] hi_base;
-    logic [CarEdgeW-CarCornerW-1:0] hi_next;
-    lo_sum  = {1'b0, value[CarCornerW-1:0]} + {1'b0, offset};
-    hi_base = value[CarEdgeW-1:CarCornerW] + {(CarEdgeW - CarCornerW) {offset[CarCornerW-1]}};
-    hi_next = hi_base + 1'b1;
-    return {lo_sum[CarCornerW] ? hi_next : hi_base, lo_sum[CarCornerW-1:0]};
+  // WALKED VALUE
+  function automatic car_walk_f_t car_walk_f_load(car_edge_t value);
+    car_walk_f_t f;
+    f.high  = value[CarEdgeW-1:CarEdgeLowW];
+    f.low   = value[CarEdgeLowW-1:0];
+    f.carry = 1'b0;
+    return f;
+  endfunction
+
+  // The step is added as d + carry_in, so a subtract passes ~d with carry_in set
+  function automatic car_walk_f_t car_walk_f_add(car_walk_f_t f, car_edge_t step, logic carry_in);
+    car_walk_f_t                 sum;
+    logic        [CarEdgeLowW:0] low;
+    low       = {1'b0, f.low} + {1'b0, step[CarEdgeLowW-1:0]} + (CarEdgeLowW + 1)'(carry_in);
+    sum.high  = f.high + step[CarEdgeW-1:CarEdgeLowW] + CarEdgeHighW'(f.carry);
+    sum.low   = low[CarEdgeLowW-1:0];
+    sum.carry = low[CarEdgeLowW];
+    return sum;
+  endfunction
+
+  // The held carry flips the sign only when it ripples through every lower bit of the high half.
+  function automatic logic car_walk_f_negative(car_edge_high_t high, logic carry);
+    return high[CarEdgeHighW-1] ^ (carry && (&high[CarEdgeHighW-2:0]));
   endfunction
 
   // SPLIT ACCUMULATOR
@@ -129,10 +213,10 @@ package car_coarse_pkg;
 
   // The step is added as d + carry_in, so a subtract passes ~d with carry_in set
   function automatic car_acc_t car_acc_add(car_acc_t acc, car_ahat_t step, logic carry_in);
-    car_acc_t                   sum;
+    car_acc_t                        sum;
     car_acc_part_t [CarAccParts-1:0] step_part;
-    logic [CarAccParts-1:0]     part_in;
-    logic [CarAccPartW:0]       part_sum;
+    logic          [CarAccParts-1:0] part_in;
+    logic          [  CarAccPartW:0] part_sum;
     step_part = step;
     part_in   = {acc.carry, carry_in};
     for (int p = 0; p < CarAccParts; p++) begin
@@ -147,14 +231,14 @@ package car_coarse_pkg;
 
   function automatic car_ahat_t car_acc_resolve(car_acc_t acc);
     car_acc_part_t [CarAccParts-1:0] value;
-    logic [CarAccPartW:0]            part_sum;
+    logic          [  CarAccPartW:0] part_sum;
     logic                            carry_out;
     value[0]  = acc.part[0];
     carry_out = 1'b0;
     for (int p = 1; p < CarAccParts; p++) begin
       part_sum  = {1'b0, acc.part[p]} + (CarAccPartW + 1)'(acc.carry[p]) +
           (CarAccPartW + 1)'(carry_out);
-      value[p]  = part_sum[CarAccPartW-1:0];
+      value[p] = part_sum[CarAccPartW-1:0];
       carry_out = part_sum[CarAccPartW];
     end
     return value;

@@ -38,17 +38,17 @@ module car_coarse_walk
 
   // DATAPATH STATE
   car_coarse_walk_tri_t       tri_q;
-  car_edge_t            [2:0] f_q;
+  car_walk_f_t          [2:0] f_q;
   car_acc_t             [2:0] acc_q;
-  car_edge_t            [2:0] right_f_q;
+  car_walk_f_t          [2:0] right_f_q;
   car_acc_t             [2:0] right_acc_q;
-  car_edge_t            [2:0] below_f_q;
+  car_walk_f_t          [2:0] below_f_q;
   car_acc_t             [2:0] below_acc_q;
 
   // CANDIDATES
-  car_edge_t            [2:0] f_left;
-  car_edge_t            [2:0] f_right;
-  car_edge_t            [2:0] f_down;
+  car_walk_f_t          [2:0] f_left;
+  car_walk_f_t          [2:0] f_right;
+  car_walk_f_t          [2:0] f_down;
   car_acc_t             [2:0] acc_left;
   car_acc_t             [2:0] acc_right;
   car_acc_t             [2:0] acc_down;
@@ -63,9 +63,9 @@ module car_coarse_walk
       step_y       = car_edge_t'(tri_q.ctx.beta[i]) <<< CarTileStep;
       wstep_x      = car_ahat_t'(tri_q.ctx.walpha[i]) <<< CarTileStep;
       wstep_y      = car_ahat_t'(tri_q.ctx.wbeta[i]) <<< CarTileStep;
-      f_right[i]   = f_q[i] + step_x;
-      f_left[i]    = f_q[i] + ~step_x + car_edge_t'(1);
-      f_down[i]    = f_q[i] + step_y;
+      f_right[i]   = car_walk_f_add(f_q[i], step_x, 1'b0);
+      f_left[i]    = car_walk_f_add(f_q[i], ~step_x, 1'b1);
+      f_down[i]    = car_walk_f_add(f_q[i], step_y, 1'b0);
       acc_right[i] = car_acc_add(acc_q[i], wstep_x, 1'b0);
       acc_left[i]  = car_acc_add(acc_q[i], ~wstep_x, 1'b1);
       acc_down[i]  = car_acc_add(acc_q[i], wstep_y, 1'b0);
@@ -90,7 +90,7 @@ module car_coarse_walk
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      fail[i] = f_q[i][CarEdgeW-1];
+      fail[i] = car_walk_f_negative(f_q[i].high, f_q[i].carry);
     end
     reject       = |fail;
     stop_left    = |(fail & tri_q.worse_left);
@@ -194,8 +194,8 @@ module car_coarse_walk
     if (start_ready_o) begin
       if (start_valid_i) begin
         tri_q <= start_i.shape;
-        f_q   <= start_i.f;
         for (int i = 0; i < 3; i++) begin
+          f_q[i]   <= car_walk_f_load(start_i.f[i]);
           acc_q[i] <= car_acc_load(start_i.ahat[i]);
         end
       end

@@ -30,16 +30,16 @@ Pipeline
        column bases of the step held in ``row_sel_q`` and ``col_sel_q``
    * - test
      - ``u_test.step_q``
-     - sixteen sign checks, clip, quad coverage masks
+     - upper parts of the sample sums, sixteen sign checks, clip, quad coverage masks
    * - group buffer
      - ``main_q``, ``next_q``
      - holds the quads of one step, sends one a cycle
    * - emit
      - ``emit_q``
-     - E at the quad origin, low half of A-hat, evaluation offsets
+     - E and A-hat at the quad origin in carry-save form, evaluation offsets
    * - hold
      - ``hold_q``
-     - high half of A-hat, waits for the next item to set ``last``
+     - E and A-hat resolved, waits for the next item to set ``last``
    * - output
      - ``out_q``, ``skid_q``
      - registered ``quad_o``, with a skid so that the stall enable inside is a flop
@@ -74,10 +74,16 @@ first step, so that each row base costs one add on load.
 The tile register keeps the row base and the column base of the current step (``row_sel_q``,
 ``col_sel_q``). They are loaded with the tile for its first step and reloaded from the row bases
 and from alpha_i when the next step is picked, so the step select sits before these registers.
-On each step the walk adds the row base to the eight row offsets and the column base to the eight
-column offsets, with no select in front of the adds. The test stage then makes one add and looks
-at the sign, 48 times. The sums are two bits wider than E (``CarFineSumW``) because partial sums at
-samples outside the clip are not bounded by the 50-bit range of E.
+On each step the walk adds the low 20 bits of the row base to those of the eight row offsets, and
+the same for the columns, with no select in front of the adds. The upper parts of base and
+offset travel apart, so no long carry crosses the step register. The test stage adds the upper
+parts with the three carries and looks at the sign, 48 times.
+
+Every sample of a tile lies less than 2^36 from the tile origin in E, because alpha and beta are
+below 2^24 in magnitude and a sample is at most 2047 subpixels from the origin in x and in y. The
+products stage therefore clamps E to 38 bits (an E beyond the range becomes the largest value of
+its sign) before it takes off the bias. The clamp keeps the sign of every sample sum, and the
+sums fit in 39 bits (``CarFineSumW``). The exact E travels on in the tile context for emission.
 
 Slot k = 4a + b holds these offsets, in subpixels from the step origin:
 
@@ -113,12 +119,12 @@ the test stage one cycle and never reaches the buffer, unless it ends a primitiv
 results only drive data bits and that valid bit, and no ready signal, which keeps the test adders
 off the stall path.
 
-The emit stage forms E at the quad origin as E plus gated copies of 512 alpha, 1024 alpha,
-512 beta and 1024 beta, in one carry-propagate add. A-hat takes the same five operands,
-reduced to carry-save form by three rows of full adders. The low 45 bits are resolved in the emit
-stage and the high 45 bits, with the carry, on the way into the hold register. The evaluation
-offset of a pixel is the center, except in 4x mode where a pixel with one to three covered
-samples takes the pattern position of its lowest covered sample.
+The emit stage reduces E plus gated copies of 512 alpha, 1024 alpha, 512 beta and 1024 beta to
+carry-save form by three rows of full adders, and A-hat with its five operands the same way. Both
+are resolved on the way into the hold register. The upper 45 bits of A-hat are formed for both
+carries out of the lower 45 and picked by the carry, so no add is longer than 45 bits. The
+evaluation offset of a pixel is the center, except in 4x mode where a pixel with one to three
+covered samples takes the pattern position of its lowest covered sample.
 
 Last-quad hold
 --------------
@@ -209,7 +215,8 @@ Results on seed 1:
      - one quad a cycle, 16 cycles a full tile
 
 Seeds 2 to 5 (``make unit UNIT=fine SIM_SEED=n``) pass on the current RTL with the same rate
-phase result.
+phase result. The ``make vunit UNIT=fine`` row is from the RTL before the 38-bit clamp and the
+split sample sums, and has not been run again.
 
 For fans and sliver pairs the testbench counts the coverage of every sample over the group. No
 sample may be covered twice, and the shared vertex and every sample on a shared edge must be
@@ -219,8 +226,7 @@ Timing
 ------
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The synthesis script maps for speed, so the netlist is built for a period
-shorter than the clock and keeps its slack rather than trading it into area.
+ports at 500 ps) under the balanced goal, which trades slack beyond the clock into area.
 
 .. list-table::
    :header-rows: 1
@@ -233,18 +239,29 @@ shorter than the clock and keeps its slack rather than trading it into area.
    * - ``make synth SYNTH_TOP=car_fine``
      - 0
      - 0
-     - 1,319.5
-     - 12,464.4
+     - 50.1
+     - 10,060.6
 
-The clock is met. The worst endpoint is in ``car_fine_pack``, from ``main_q`` to ``emit_q`` (quad
-pick, A-hat terms and the low half of the add).
+The balanced goal builds each path only as fast as its own layout estimate needs, and on long
+carry chains that estimate was 4 to 8% more optimistic than the timing report. We therefore keep
+every carry chain short enough that its smallest form meets the clock in the report: E is clamped
+to 38 bits for the tests, the walk adds only the low 20 bits of each sample sum and the test stage
+the rest, and E and A-hat at the quad origin are resolved a stage after their carry-save
+reduction. The margin is small and moves with unrelated edits, because synthesis spends any
+extra slack on area. The worst endpoint is ``u_pack.next_valid_q``, from the step register of the
+test stage. In the whole design the unit meets the clock with its worst endpoint at +5.5 ps
+(``doc/synthesis.rst``).
 
-Earlier runs with the balanced goal missed the clock by 150.1 ps before the products stage, by
-51.5 ps with it, and by 12.3 ps once the step bases were registered, the last misses all on
-``emit_q`` to ``hold_q`` and ``main_pending_q`` to ``emit_q``. Splitting the A-hat add at bit 65
-cleared those but moved the miss to the 50-bit E add, so it was not kept. The balanced goal on
-the current RTL (``make synth SYNTH_TOP=car_fine SYNTH_GOAL=balanced``) still reports -12.3 ps
-at 10,283.5 um^2, while its own layout estimate meets the clock.
+Before the rework the unit missed the clock by 12.3 ps under the balanced goal (10,283.5 um^2),
+on the high half of the A-hat add into ``hold_q``. Unit runs of the same synthesis during the
+rework recorded these steps:
+
+- carry-save emit with E and A-hat resolved into the hold register moved the miss to the 52-bit
+  sums from the walk to the test stage (-63.1 ps),
+- carry-select sums in the walk and the test stage made that worse (-122.8 ps),
+- the 38-bit clamp of E reduced it to -34.0 ps, and splitting the sums at the step register
+  cleared it,
+- plain adds in place of the carry-select sums of the hold stage missed by 73.7 ps there.
 
 Known gaps:
 

@@ -1,6 +1,10 @@
 // Quad buffer, quad-origin arithmetic, last-quad hold and output register of the fine rasterizer.
 module car_fine_pack
   import car_pkg::*;
+  import car_coarse_pkg::car_wide_t;
+  import car_coarse_pkg::car_wide_csa_t;
+  import car_coarse_pkg::car_wide_csa;
+  import car_coarse_pkg::car_wide_sum;
   import car_fine_pkg::*;
 (
     input  logic            clk_i,
@@ -135,26 +139,32 @@ module car_fine_pack
     end
 
     for (int i = 0; i < 3; i++) begin
-      car_edge_t                 alpha9;
-      car_edge_t                 beta9;
-      car_ahat_t                 walpha9;
-      car_ahat_t                 wbeta9;
-      car_ahat_t [          4:0] term;
-      car_ahat_t                 s1;
-      car_ahat_t                 c1;
-      car_ahat_t                 s2;
-      car_ahat_t                 c2;
-      car_ahat_t                 s3;
-      car_ahat_t                 c3;
-      logic      [CarFineLowW:0] low;
+      car_wide_t           alpha9;
+      car_wide_t           beta9;
+      car_ahat_t           walpha9;
+      car_ahat_t           wbeta9;
+      car_ahat_t     [4:0] term;
+      car_ahat_t           s1;
+      car_ahat_t           c1;
+      car_ahat_t           s2;
+      car_ahat_t           c2;
+      car_ahat_t           s3;
+      car_ahat_t           c3;
+      car_wide_csa_t       e_first;
+      car_wide_csa_t       e_second;
+      car_wide_csa_t       e_third;
 
       // Edge value
-      alpha9 = car_edge_t'($signed(main_q.ctx.alpha[i])) <<< 9;
-      beta9 = car_edge_t'($signed(main_q.ctx.beta[i])) <<< 9;
-      emit.e[i] = main_q.ctx.e[i] + (qx[0] ? alpha9 : '0) + (qx[1] ? (alpha9 <<< 1) : '0) +
-                  (qy[0] ? beta9 : '0) + (qy[1] ? (beta9 <<< 1) : '0);
+      alpha9 = car_wide_t'(main_q.ctx.alpha[i]) <<< 9;
+      beta9 = car_wide_t'(main_q.ctx.beta[i]) <<< 9;
+      e_first = car_wide_csa(car_wide_t'(main_q.ctx.e[i]), qx[0] ? alpha9 : '0,
+                             qx[1] ? (alpha9 <<< 1) : '0);
+      e_second = car_wide_csa(e_first.sum, e_first.carry, qy[0] ? beta9 : '0);
+      e_third = car_wide_csa(e_second.sum, e_second.carry, qy[1] ? (beta9 <<< 1) : '0);
+      emit.e_sum[i] = car_edge_t'(e_third.sum);
+      emit.e_carry[i] = car_edge_t'(e_third.carry);
 
-      // A-hat in carry-save form, low half resolved here
+      // A-hat
       // Items other than quads get zero terms here, so that the hold stage needs no gate after its
       // add.
       walpha9 = car_ahat_t'($signed(main_q.ctx.walpha[i])) <<< 9;
@@ -170,12 +180,8 @@ module car_fine_pack
       c2 = ((s1 & c1) | (s1 & term[3]) | (c1 & term[3])) <<< 1;
       s3 = s2 ^ c2 ^ term[4];
       c3 = ((s2 & c2) | (s2 & term[4]) | (c2 & term[4])) <<< 1;
-      low = {1'b0, s3[CarFineLowW-1:0]} + {1'b0, c3[CarFineLowW-1:0]};
-
-      emit.ahat_low[i] = low[CarFineLowW-1:0];
-      emit.ahat_carry[i] = low[CarFineLowW];
-      emit.ahat_sum[i] = s3[CarAhatW-1:CarFineLowW];
-      emit.ahat_cy[i] = c3[CarAhatW-1:CarFineLowW];
+      emit.ahat_sum[i] = s3;
+      emit.ahat_carry[i] = c3;
     end
   end
 
@@ -218,13 +224,31 @@ module car_fine_pack
       hold_d.quad_y   = emit_q.quad_y;
       hold_d.coverage = emit_q.coverage;
       hold_d.eval     = emit_q.eval;
-      hold_d.e        = emit_q.e;
+      for (int i = 0; i < 3; i++) begin
+        hold_d.e[i] = car_edge_t
+            '(car_wide_sum(car_wide_t'(emit_q.e_sum[i]), car_wide_t'(emit_q.e_carry[i]), 1'b0));
+      end
     end
     for (int i = 0; i < 3; i++) begin
-      hold_d.ahat[i] = {
-        emit_q.ahat_sum[i] + emit_q.ahat_cy[i] + CarFineHighW'(emit_q.ahat_carry[i]),
-        emit_q.ahat_low[i]
-      };
+      car_wide_t                    low;
+      logic      [CarFineHighW-1:0] high_base;
+      logic      [CarFineHighW-1:0] high_next;
+      low = car_wide_sum(
+        car_wide_t'(emit_q.ahat_sum[i][CarFineLowW-1:0]),
+        car_wide_t'(emit_q.ahat_carry[i][CarFineLowW-1:0]),
+        1'b0
+      );
+      high_base = CarFineHighW'(car_wide_sum(
+        car_wide_t'(emit_q.ahat_sum[i][CarAhatW-1:CarFineLowW]),
+        car_wide_t'(emit_q.ahat_carry[i][CarAhatW-1:CarFineLowW]),
+        1'b0
+      ));
+      high_next = CarFineHighW'(car_wide_sum(
+        car_wide_t'(emit_q.ahat_sum[i][CarAhatW-1:CarFineLowW]),
+        car_wide_t'(emit_q.ahat_carry[i][CarAhatW-1:CarFineLowW]),
+        1'b1
+      ));
+      hold_d.ahat[i] = {low[CarFineLowW] ? high_next : high_base, low[CarFineLowW-1:0]};
     end
   end
 

@@ -5,7 +5,12 @@ package car_fine_pkg;
 
   // WIDTHS
   localparam int unsigned CarFineSlots = 8;  // row or column offsets of one step
-  localparam int unsigned CarFineSumW = CarEdgeW + 2;  // partial and full sample sums
+  // Every sample of a tile lies less than 2^36 from its origin in E, so E is clamped to 38 bits for
+  // the tests, which keeps the sign of each sample sum and fits the sums in 39.
+  localparam int unsigned CarFineClampW = 38;
+  localparam int unsigned CarFineSumW = CarFineClampW + 1;  // partial and full sample sums
+  localparam int unsigned CarFineSumLowW = 20;  // low part, added in the walk
+  localparam int unsigned CarFineSumHighW = CarFineSumW - CarFineSumLowW;
   localparam int unsigned CarFineColW = CarAbW + 13;  // alpha or beta times an offset
   localparam int unsigned CarFineLowW = CarAhatW / 2;  // low half of the A-hat add
   localparam int unsigned CarFineHighW = CarAhatW - CarFineLowW;
@@ -16,6 +21,8 @@ package car_fine_pkg;
 
   typedef logic signed [CarFineSumW-1:0] car_fine_sum_t;
   typedef logic signed [CarFineColW-1:0] car_fine_col_t;
+  typedef logic [CarFineSumLowW:0] car_fine_sum_low_t;  // with the carry out
+  typedef logic [CarFineSumHighW-1:0] car_fine_sum_high_t;
   typedef logic [CarFinePartLoW-1:0] car_fine_part_lo_t;
   typedef logic signed [CarFinePartHiW-1:0] car_fine_part_hi_t;
   typedef logic [CarFineMulW-1:0] car_fine_mul_t;
@@ -50,14 +57,20 @@ package car_fine_pkg;
 
   // Walk to test, one step
   typedef struct packed {
-    car_item_e                             kind;
-    logic                                  prim_end;  // last step of its primitive
-    logic                                  accept;
-    car_fine_qpos_t                        pos;       // origin quad of the step
-    logic [CarTests-1:0]                   enable;    // clip and quad mask of each test
-    car_fine_sum_t [2:0][CarFineSlots-1:0] row;
-    car_fine_col_t [2:0][CarFineSlots-1:0] col;
-    car_fine_ctx_t                         ctx;
+    car_item_e                                  kind;
+    logic                                       prim_end;       // last step of its primitive
+    logic                                       accept;
+    car_fine_qpos_t                             pos;            // origin quad of the step
+    logic [CarTests-1:0]                        enable;         // clip and quad mask of each test
+    // Row and column sums of each slot: the low part added, the upper parts of base and offset
+    // still apart
+    car_fine_sum_low_t [2:0][CarFineSlots-1:0]  row_low;
+    car_fine_sum_high_t [2:0][CarFineSlots-1:0] row_high;
+    car_fine_sum_high_t [2:0]                   row_base_high;
+    car_fine_sum_low_t [2:0][CarFineSlots-1:0]  col_low;
+    car_fine_sum_high_t [2:0][CarFineSlots-1:0] col_high;
+    car_fine_sum_high_t [2:0]                   col_base_high;
+    car_fine_ctx_t                              ctx;
   } car_fine_step_t;
 
   // Test to pack, up to four quads
@@ -72,21 +85,31 @@ package car_fine_pkg;
 
   // One item on its way to the hold register
   typedef struct packed {
-    car_item_e                    kind;
-    logic                         close;       // primitive ends without a quad here
-    logic                         prim_last;   // last quad of its primitive
-    car_slot_t                    slot;
-    logic [1:0]                   nuv;
-    car_quad_coord_t              quad_x;
-    car_quad_coord_t              quad_y;
-    logic [CarTests-1:0]          coverage;
-    car_offset_t [CarPixels-1:0]  eval;
-    car_edge_t [2:0]              e;
-    logic [2:0][CarFineLowW-1:0]  ahat_low;
-    logic [2:0]                   ahat_carry;
-    logic [2:0][CarFineHighW-1:0] ahat_sum;    // high half in carry-save form
-    logic [2:0][CarFineHighW-1:0] ahat_cy;
+    car_item_e                   kind;
+    logic                        close;       // primitive ends without a quad here
+    logic                        prim_last;   // last quad of its primitive
+    car_slot_t                   slot;
+    logic [1:0]                  nuv;
+    car_quad_coord_t             quad_x;
+    car_quad_coord_t             quad_y;
+    logic [CarTests-1:0]         coverage;
+    car_offset_t [CarPixels-1:0] eval;
+    car_edge_t [2:0]             e_sum;       // E and A-hat in carry-save form
+    car_edge_t [2:0]             e_carry;
+    car_ahat_t [2:0]             ahat_sum;
+    car_ahat_t [2:0]             ahat_carry;
   } car_fine_emit_t;
+
+  function automatic car_fine_sum_t car_fine_clamp(car_edge_t value);
+    logic in_range;
+    in_range = (value[CarEdgeW-1:CarFineClampW-1] == '0) || (value[CarEdgeW-1:CarFineClampW-1] == '1);
+    if (in_range) begin
+      return car_fine_sum_t'($signed(value[CarFineClampW-1:0]));
+    end
+    return car_fine_sum_t'($signed(
+        {value[CarEdgeW-1], {(CarFineClampW - 1) {!value[CarEdgeW-1]}}}
+    ));
+  endfunction
 
   // Index of the lowest set bit, zero when none is set
   function automatic logic [3:0] car_fine_first16(input logic [15:0] bits);

@@ -46,10 +46,18 @@ module car_fine_test
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       for (int t = 0; t < CarTests; t++) begin
-        car_fine_sum_t sum;
-        sum = $signed(step_q.row[i][(t/8)*4+t%4]) +
-            car_fine_sum_t'($signed(step_q.col[i][((t/4)%2)*4+t%4]));
-        pass[i][t] = !sum[CarFineSumW-1];
+        car_fine_sum_low_t  row_low;
+        car_fine_sum_low_t  col_low;
+        car_fine_sum_low_t  low;
+        car_fine_sum_high_t high;
+        row_low = step_q.row_low[i][(t/8)*4+t%4];
+        col_low = step_q.col_low[i][((t/4)%2)*4+t%4];
+        low = {1'b0, row_low[CarFineSumLowW-1:0]} + {1'b0, col_low[CarFineSumLowW-1:0]};
+        high = step_q.row_base_high[i] + step_q.row_high[i][(t/8)*4+t%4] +
+            step_q.col_base_high[i] + step_q.col_high[i][((t/4)%2)*4+t%4] +
+            CarFineSumHighW'(row_low[CarFineSumLowW]) + CarFineSumHighW'(col_low[CarFineSumLowW]) +
+            CarFineSumHighW'(low[CarFineSumLowW]);
+        pass[i][t] = !high[CarFineSumHighW-1];
       end
     end
     hit = step_q.enable & (step_q.accept ? '1 : (pass[0] & pass[1] & pass[2]));

@@ -134,8 +134,7 @@ module car_fine_walk
     first = car_fine_qpos_t'(car_fine_first16(steps));
 
     for (int i = 0; i < 3; i++) begin
-      e_bias[i]      = car_fine_sum_t'($signed(tile_i.e[i])) -
-          car_fine_sum_t'(!tile_i.top_left[i]);
+      e_bias[i]      = car_fine_clamp(tile_i.e[i]) - car_fine_sum_t'(!tile_i.top_left[i]);
       alpha3[i]      = (triple_t'(tile_i.alpha[i]) <<< 1) + triple_t'(tile_i.alpha[i]);
       beta3[i]       = (triple_t'(tile_i.beta[i]) <<< 1) + triple_t'(tile_i.beta[i]);
       alpha_first[i] = triple_t'(tile_i.alpha[i]) * triple_t'($signed({1'b0, first.x}));
@@ -202,11 +201,10 @@ module car_fine_walk
       // The non-top-left edges are biased by -1 so that every test is a sign check.
       row_base[i][0] = e_bias_q[i];
       row_base[i][1] = e_bias_q[i] + (car_fine_sum_t'($signed(prep_q.beta[i])) <<< QuadShift);
-      row_base[i][2] = e_bias_q[i] +
-          (car_fine_sum_t'($signed(prep_q.beta[i])) <<< (QuadShift + 1));
+      row_base[i][2] = e_bias_q[i] + (car_fine_sum_t'($signed(prep_q.beta[i])) <<< (QuadShift + 1));
       row_base[i][3] = e_bias_q[i] + (car_fine_sum_t'(beta3_q[i]) <<< QuadShift);
-      row_sel[i]     = e_bias_q[i] + (car_fine_sum_t'(beta_first_q[i]) <<< QuadShift);
-      col_sel[i]     = car_fine_col_t'(alpha_first_q[i]) <<< QuadShift;
+      row_sel[i] = e_bias_q[i] + (car_fine_sum_t'(beta_first_q[i]) <<< QuadShift);
+      col_sel[i] = car_fine_col_t'(alpha_first_q[i]) <<< QuadShift;
     end
   end
 
@@ -228,15 +226,15 @@ module car_fine_walk
 
   // STEP SEQUENCE
   // A primitive tile with an empty mask still takes one step, to carry its end of primitive.
-  assign has_step     = |remain_q;
-  assign rest         = remain_q & ~(Quads'(1) << pick_q);
-  assign tile_done    = (kind_q != CarItemPrim) || (rest == '0);
-  assign advance      = valid_q && step_ready_i;
-  assign load         = prep_valid_q && load_ready;
-  assign pos          = car_fine_qpos_t'(pick_q);
-  assign next_pos     = car_fine_qpos_t'(car_fine_first16(rest));
+  assign has_step   = |remain_q;
+  assign rest       = remain_q & ~(Quads'(1) << pick_q);
+  assign tile_done  = (kind_q != CarItemPrim) || (rest == '0);
+  assign advance    = valid_q && step_ready_i;
+  assign load       = prep_valid_q && load_ready;
+  assign pos        = car_fine_qpos_t'(pick_q);
+  assign next_pos   = car_fine_qpos_t'(car_fine_first16(rest));
 
-  assign load_ready   = !valid_q || (step_ready_i && tile_done);
+  assign load_ready = !valid_q || (step_ready_i && tile_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,10 +289,23 @@ module car_fine_walk
     step_o.pos      = pos;
     step_o.ctx      = ctx_q;
 
+    // The upper parts are added in the test stage, so no long carry crosses this register.
     for (int i = 0; i < 3; i++) begin
+      car_fine_sum_t col_base;
+      col_base = car_fine_sum_t'(col_sel_q[i]);
+      step_o.row_base_high[i] = row_sel_q[i][CarFineSumW-1:CarFineSumLowW];
+      step_o.col_base_high[i] = col_base[CarFineSumW-1:CarFineSumLowW];
       for (int k = 0; k < CarFineSlots; k++) begin
-        step_o.row[i][k] = row_sel_q[i] + car_fine_sum_t'($signed(row_off_q[i][k]));
-        step_o.col[i][k] = col_sel_q[i] + col_off_q[i][k];
+        car_fine_sum_t row_offset;
+        car_fine_sum_t col_offset;
+        row_offset = car_fine_sum_t'(row_off_q[i][k]);
+        col_offset = car_fine_sum_t'(col_off_q[i][k]);
+        step_o.row_low[i][k] = {1'b0, row_sel_q[i][CarFineSumLowW-1:0]} +
+            {1'b0, row_offset[CarFineSumLowW-1:0]};
+        step_o.col_low[i][k] = {1'b0, col_base[CarFineSumLowW-1:0]} +
+            {1'b0, col_offset[CarFineSumLowW-1:0]};
+        step_o.row_high[i][k] = row_offset[CarFineSumW-1:CarFineSumLowW];
+        step_o.col_high[i][k] = col_offset[CarFineSumW-1:CarFineSumLowW];
       end
     end
 

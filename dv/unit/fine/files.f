@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/car_pkg.sv
+../../../rtl/car_coarse_pkg.sv
 ../../../rtl/car_fine_pkg.sv
 ../../../rtl/car_fine_walk.sv
 ../../../rtl/car_fine_test.sv

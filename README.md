@@ -82,10 +82,8 @@ Each figure names the make target that measured it. The requirement is given bes
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
 | barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,234,393 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
 | LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design, speed goal | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `SYNTH_GOAL=speed make synth` |
-| area after synthesis, whole design, speed goal | 149,077 um2, 898,929 cells, 217,149 flops | none | `SYNTH_GOAL=speed make synth` |
-| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS -116.1 ps, TNS -4,028.6 ps, known miss | 2,500 ps clock | `SYNTH_GOAL=balanced make synth` |
-| area after synthesis, whole design, balanced goal | 140,349 um2, 806,458 cells, 217,149 flops; per unit in `doc/synthesis.rst` | none | `SYNTH_GOAL=balanced make synth` |
+| worst slack at 400 MHz, slow corner, whole design | WNS -48.5 ps, TNS -305.9 ps, known miss | 2,500 ps clock | `make synth` |
+| area after synthesis, whole design | 141,090 um2, 813,670 cells, 216,969 flops; per unit in `doc/synthesis.rst` | none | `make synth` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
@@ -99,8 +97,9 @@ run.
 - `make elab` fails on four warnings that an array read can pass the end of the array, three in
   `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
   being made provably in range.
-- Under the balanced synthesis goal the whole design misses the 400 MHz clock at the slow corner
-  (WNS -116.1 ps, `doc/synthesis.rst`).
+- The whole design misses the 400 MHz clock at the slow corner under the balanced synthesis goal
+  by 48.5 ps, on 15 endpoints in `car_setup`, `car_coarse` and `car_lod` (`doc/synthesis.rst`).
+  `car_coarse` and `car_fine` alone meet it.
 
 - With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
   reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.

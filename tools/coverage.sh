@@ -26,7 +26,8 @@ build_one() {
 }
 
 run_one() {
-  local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6 flist top dir="$out/build_unit_$3" args=""
+  local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
+  local flist top dir="$out/build_unit_$3" args=""
   [ "$kind" = ref ] && return 0
   testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
   if [ "$kind" = top ]; then

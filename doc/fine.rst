@@ -215,8 +215,7 @@ Results on seed 1:
      - one quad a cycle, 16 cycles a full tile
 
 Seeds 2 to 5 (``make unit UNIT=fine SIM_SEED=n``) pass on the current RTL with the same rate
-phase result. The ``make vunit UNIT=fine`` row is from the RTL before the 38-bit clamp and the
-split sample sums, and has not been run again.
+phase result, and ``make vunit UNIT=fine`` gives the rate row above on it too.
 
 For fans and sliver pairs the testbench counts the coverage of every sample over the group. No
 sample may be covered twice, and the shared vertex and every sample on a shared edge must be

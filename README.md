@@ -94,6 +94,11 @@ run.
 
 ## Known issues
 
+- `make mutants` fails on rows M04 and M11 of `dv/mutants/mutants.tsv`, because the coarse timing
+  rework removed the lines that they change. The same faults on the new lines of
+  `rtl/car_coarse_prep.sv` (the offsets of the accept corner and of E with the reject corner
+  added instead of subtracted) were applied by hand to a copy and are caught by
+  `make unit UNIT=coarse`; the table has not been updated.
 - `make elab` fails on four warnings that an array read can pass the end of the array, three in
   `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
   being made provably in range.

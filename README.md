@@ -85,7 +85,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design | WNS -48.5 ps, TNS -305.9 ps, known miss | 2,500 ps clock | `make synth` |
 | area after synthesis, whole design | 141,090 um2, 813,670 cells, 216,969 flops; per unit in `doc/synthesis.rst` | none | `make synth` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points, measured before the coarse and fine timing rework | 90%, every cover point | `make coverage` |
-| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
+| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, before the coarse and fine timing rework (M04 and M11 now fail to apply, see known issues) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word (the register-file macros are placed only

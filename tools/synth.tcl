@@ -1,7 +1,7 @@
 # Synthesis for ASAP7 at the slow corner. Arguments: repo root, output folder, threads, top module.
 lassign $argv root out threads top
 if {$top eq ""} { set top car_top }
-set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "speed"}]
+set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "balanced"}]
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \
@@ -34,13 +34,13 @@ if {$top eq "car_top"} {
   read_sdc $root/syn/car_unit.sdc
 }
 
-
 synthesize -effort medium -goal $goal
 
 report_wns -max
 report_tns -max
 report_wns -min
-report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -group_path_count 100 -format end
 report_checks -path_delay max -path_count 1
 report_design_area
+report_cell_usage
 write_netlist $out/$top.v

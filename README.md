@@ -42,7 +42,7 @@ viewport, scissor, sample pattern, error flags and counters.
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
 | `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
-| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, test plan, design review |
+| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, `synthesis.rst`, test plan, design review |
 | `formal/` | proof harnesses |
 | `syn/` | timing constraints |
 | `sw/` | register header |
@@ -59,9 +59,9 @@ make lint test elab coverage formal mutants
 - `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
 - `make test`: every unit and top-level test in `dv/regress.list` under the simulator.
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
-  driven nets.
+  driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
 - `make coverage`, `make formal`, `make mutants`, `make synth`: coverage, proofs, mutation run and
-  synthesis with timing at the slow corner.
+  synthesis with timing at the slow corner (`doc/synthesis.rst`).
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator.
 
@@ -82,10 +82,10 @@ Each figure names the make target that measured it. The requirement is given bes
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
 | barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,234,393 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
 | LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `make synth` |
-| area after synthesis, whole design | 149,077 um2, 898,929 cells, 217,149 flops | none | `make synth` |
-| line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
-| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
+| worst slack at 400 MHz, slow corner, whole design | WNS -48.5 ps, TNS -305.9 ps, known miss | 2,500 ps clock | `make synth` |
+| area after synthesis, whole design | 141,090 um2, 813,670 cells, 216,969 flops; per unit in `doc/synthesis.rst` | none | `make synth` |
+| line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points, measured before the coarse and fine timing rework | 90%, every cover point | `make coverage` |
+| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, before the coarse and fine timing rework (M04 and M11 now fail to apply, see known issues) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded (depth 64); packet order, framing and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word (the register-file macros are placed only
@@ -93,6 +93,18 @@ in layout), so its area leaves out the queue and slot storage. Layout (`make pnr
 run.
 
 ## Known issues
+
+- `make mutants` fails on rows M04 and M11 of `dv/mutants/mutants.tsv`, because the coarse timing
+  rework removed the lines that they change. The same faults on the new lines of
+  `rtl/car_coarse_prep.sv` (the offsets of the accept corner and of E with the reject corner
+  added instead of subtracted) were applied by hand to a copy and are caught by
+  `make unit UNIT=coarse`; the table has not been updated.
+- `make elab` fails on four warnings that an array read can pass the end of the array, three in
+  `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
+  being made provably in range.
+- The whole design misses the 400 MHz clock at the slow corner under the balanced synthesis goal
+  by 48.5 ps, on 15 endpoints in `car_setup`, `car_coarse` and `car_lod` (`doc/synthesis.rst`).
+  `car_coarse` and `car_fine` alone meet it.
 
 - With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
   reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.

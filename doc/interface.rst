@@ -637,8 +637,10 @@ Errors and interrupt
 
 Each ``ERR`` bit is set by its event and stays set until software writes one to it. ``irq_o`` is
 high while any ``ERR`` bit and its ``IRQ_EN`` bit are both set, and follows a change of either
-one cycle later. A flag becomes visible within 64 cycles of the input beat that caused it being
-accepted, and a counter within 64 cycles of its event.
+one cycle later. A flag is set at one clock edge, within 64 cycles of the edge that accepted the
+input beat that caused it. ``CNT_QUADS`` and ``CNT_TOKENS`` count at the edge at which the last
+beat of the packet is taken by the sink. The other counters count at one edge within 64 cycles of
+the edge that accepted the beat ending the input packet.
 
 ``STATUS.busy`` is one while any accepted input beat has not yet left as output or been
 discarded, and zero once the block is idle. It may lag by up to 8 cycles.
@@ -650,8 +652,8 @@ Collisions
   committed before that write.
 - A one written to an ``ERR`` bit in the same cycle as a new error event of that bit: the bit
   stays set.
-- A counter event in the same cycle as a read of that counter: the read returns the value before
-  the event.
+- A counter event in the same cycle as a read of that counter: a read that completes at the edge
+  at which the counter counts returns the value before the count.
 - Staging writes while a draw is in flight change nothing that the draw uses until the next
   commit and the next token.
 

@@ -87,10 +87,10 @@ No item sent before a reset may come out, ``valid_o`` must follow ``valid_i`` by
 latency, and each result must match an exact model. The operands are negative integers and -0,
 so a wrong sign shows, and every sum and product of them is an integer below 2^24.
 
-Until ``car_setup_weight`` carries valid bits it uses ``car_fp_mul_hold``, ``car_fp_add_hold``,
-``car_int2fp_hold`` and ``car_recip_hold``. These are the earlier versions of the four blocks
-under new names, with ``en_i``, reset data registers and no valid bit, because that unit holds
-its whole pipeline, shared FP32 units included, while its output is stalled.
+``car_setup_weight`` uses the four blocks as they are, valid bits included. Its shared units are
+not held while its output is stalled. They run on, and each result is written into the context
+of its triangle, which reads it on reaching the stage that needs it (Setup weighting stage,
+section Stall behaviour).
 
 Reciprocal
 ----------

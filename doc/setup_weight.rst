@@ -120,6 +120,15 @@ their first unit and read at most fifteen stages later, so five entries are enou
 values are read only in stages 1 to 3. Each bound is checked at elaboration from the stage
 numbers.
 
+Neither ``ctx_q`` nor ``work_q`` has a power-of-two size, so every read compares its index with
+each entry and ORs the entries it selects. An index without an entry reads zero, where an indexed
+read would give X in simulation and an arbitrary value after synthesis. A ``work_q`` read compares
+the context index with c and c + 5 for entry c, so the modulo subtract sits only on the write
+side. The per-edge fields read by phase (W products, alpha, beta and E) are selected the same way,
+and phase 3 reads zero. Under the balanced goal, ``make synth SYNTH_TOP=car_setup`` went from
+108.7 ps to 122.9 ps of slack at the slow corner and from 191,547 to 191,672 cells with this
+decode.
+
 Stores, operand registers and delay lines have no reset and load only for a valid triangle.
 Valid bits, the kind bits, the context counter, the skid buffer flag and the output valid are
 reset.

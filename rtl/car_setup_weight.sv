@@ -122,6 +122,31 @@ module car_setup_weight
     return WorkW'((tag >= ctx_t'(WorkEntries)) ? tag - ctx_t'(WorkEntries) : tag);
   endfunction
 
+  // STORE READS
+  // Neither store has a power-of-two size, so reads compare the index with each entry and give
+  // zero for an index that has none.
+  function automatic csw_ctx_t ctx_at(csw_ctx_t store[Contexts], ctx_t tag);
+    csw_ctx_t value;
+    value = '0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (tag == ctx_t'(c)) begin
+        value |= store[c];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic csw_work_t work_at(csw_work_t store[WorkEntries], ctx_t tag);
+    csw_work_t value;
+    value = '0;
+    for (int unsigned c = 0; c < WorkEntries; c++) begin
+      if ((tag == ctx_t'(c)) || (tag == ctx_t'(c + WorkEntries))) begin
+        value |= store[c];
+      end
+    end
+    return value;
+  endfunction
+
   localparam int unsigned FpSignBit = CarFpW - 1;
   localparam int unsigned GapW = 2;
   localparam logic [GapW-1:0] PrimGap = 2'd2;  // cycles of ready low after a triangle
@@ -348,11 +373,11 @@ module car_setup_weight
     end
   end
 
-  assign term_ctx  = ctx_q[term_tag];
-  assign sub_ctx   = ctx_q[sub_tag];
-  assign lane_ctx  = ctx_q[lane_tag];
-  assign term_work = work_q[work_index(term_tag)];
-  assign lane_work = work_q[work_index(lane_tag)];
+  assign term_ctx  = ctx_at(ctx_q, term_tag);
+  assign sub_ctx   = ctx_at(ctx_q, sub_tag);
+  assign lane_ctx  = ctx_at(ctx_q, lane_tag);
+  assign term_work = work_at(work_q, term_tag);
+  assign lane_work = work_at(work_q, lane_tag);
 
   // WEIGHTED TERMS
   logic       term_valid_q;
@@ -371,6 +396,25 @@ module car_setup_weight
   logic       prod_tag_valid;
   ctx_t       prod_tag;
   phase_t     prod_phase;
+  car_wprod_t term_w;
+  car_ab_t    term_alpha;
+  car_ab_t    term_beta;
+  car_edge_t  term_e;
+
+  always_comb begin
+    term_w     = '0;
+    term_alpha = '0;
+    term_beta  = '0;
+    term_e     = '0;
+    for (int unsigned p = 0; p < Phases; p++) begin
+      if (term_phase == phase_t'(p)) begin
+        term_w     = term_work.wprod[p];
+        term_alpha = term_ctx.item.alpha[p];
+        term_beta  = term_ctx.item.beta[p];
+        term_e     = term_ctx.item.e[p];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,10 +428,10 @@ module car_setup_weight
     if (term_issue) begin
       term_tag_q   <= term_tag;
       term_phase_q <= term_phase;
-      term_w_q     <= '{default: term_work.wprod[term_phase]};
-      term_alpha_q <= term_ctx.item.alpha[term_phase];
-      term_beta_q  <= term_ctx.item.beta[term_phase];
-      term_e_q     <= term_ctx.item.e[term_phase];
+      term_w_q     <= '{default: term_w};
+      term_alpha_q <= term_alpha;
+      term_beta_q  <= term_beta;
+      term_e_q     <= term_e;
     end
   end
 
@@ -500,7 +544,7 @@ module car_setup_weight
   // DERIVATIVE EXPONENT OFFSET
   // The largest term exponent builds up over the three phases. The differences of both sets are
   // in the context before the last phase arrives, so deriv_exp is set with it.
-  assign conv_work  = work_q[work_index(conv_tag)];
+  assign conv_work  = work_at(work_q, conv_tag);
 
   always_comb begin
     term_exp = exp_max(exp_of(walpha_fp), exp_of(wbeta_fp));
@@ -542,7 +586,7 @@ module car_setup_weight
   ctx_t                                     q_tag;
 
   assign sum_issue = en && prim[StSum];
-  assign sum_ctx   = ctx_q[tag_q[StSum]];
+  assign sum_ctx   = ctx_at(ctx_q, tag_q[StSum]);
 
   for (genvar i = 0; i < 3; i++) begin : g_qrows
     assign qx_rows[i] = CswWSumW'(sum_ctx.walpha[i]);
@@ -645,7 +689,7 @@ module car_setup_weight
 
   assign q_valid = qx_fp_valid;
 
-  assign q_ctx   = ctx_q[q_tag];
+  assign q_ctx   = ctx_at(ctx_q, q_tag);
 
   // RECIPROCAL OF 2A
   logic    recip_issue;
@@ -806,7 +850,7 @@ module car_setup_weight
   assign diff_valid = sub_diff_valid[0];
 
   // Largest difference exponent of the enabled sets
-  assign diff_work  = work_q[work_index(diff_tag)];
+  assign diff_work  = work_at(work_q, diff_tag);
 
   always_comb begin
     diff_exp = exp_max(
@@ -1049,8 +1093,8 @@ module car_setup_weight
   // OUTPUT ASSEMBLY
   csw_ctx_t last;
 
-  assign last      = ctx_q[tag_q[StLast]];
-  assign last_work = work_q[work_index(tag_q[StLast])];
+  assign last      = ctx_at(ctx_q, tag_q[StLast]);
+  assign last_work = work_at(work_q, tag_q[StLast]);
 
   always_comb begin
     tri_d      = '0;
@@ -1156,22 +1200,36 @@ module car_setup_weight
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic ahat_ok;
-  logic spacing_ok;
-  logic tags_ok;
+  // verilator lint_off UNUSEDSIGNAL
+  csw_ctx_t  prod_ctx;
+  csw_work_t prod_work;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      ahat_ok;
+  logic      spacing_ok;
+  logic      tags_ok;
+
+  assign prod_ctx  = ctx_at(ctx_q, prod_tag);
+  assign prod_work = work_at(work_q, prod_tag);
+
+  // Phase 3 does not exist and fails the check
+  always_comb begin
+    ahat_ok = 1'b0;
+    for (int unsigned p = 0; p < Phases; p++) begin
+      if (prod_phase == phase_t'(p)) begin
+        ahat_ok = ahat_consistent(
+          walpha_prod,
+          wbeta_prod,
+          ahat_prod,
+          prod_work.wprod[p],
+          prod_ctx.item.gamma[p],
+          prod_ctx.item.tiles
+        );
+      end
+    end
+  end
 
   // Triangles in flight hold distinct contexts
   always_comb begin
-    ahat_ok = ahat_consistent(
-      walpha_prod,
-      wbeta_prod,
-      ahat_prod,
-      work_q[work_index(
-        prod_tag
-      )].wprod[prod_phase],
-      ctx_q[prod_tag].item.gamma[prod_phase],
-      ctx_q[prod_tag].item.tiles
-    );
     spacing_ok = 1'b1;
     tags_ok = 1'b1;
     for (int unsigned k = 0; k + 1 < Stages; k++) begin

@@ -35,3 +35,25 @@ tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \
 
 # Line and branch coverage of every regression test under Verilator
 coverage_cmd = tools/coverage.sh $(1) $(2)
+
+# LAYOUT
+# The stock flow's make on the router. $(1) work folder, $(2) module
+PNR_CORES ?= 4
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(1) UNIT=$(2) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr)
+pnr_results = $(CURDIR)/$(1)/results/asap7/$(2)/base
+
+# Synthesis under the flow's own variables (stages kept for the equivalence check), then every
+# layout stage from that netlist. make -o keeps the flow from running its own synthesis.
+pnr_cmd = rm -rf $(1) && mkdir -p $(call pnr_results,$(1),$(2)) $(1)/logs && \
+  /usr/bin/time -f '%e s, %M KB' -o $(1)/logs/synth_time.txt $(call pnr_flow,$(1),$(2)) run-yosys YOSYS_EXE=gatesyn RUN_YOSYS_ARGS=--orfs \
+    SYNTH_GATESYN_STAGES=$(CURDIR)/$(1)/stages > $(1)/logs/synth.log 2>&1 || \
+    { tail -20 $(1)/logs/synth.log; exit 1; } ; \
+  cp syn/car_layout.sdc $(call pnr_results,$(1),$(2))/1_2_yosys.sdc && \
+  /usr/bin/time -f '%e s, %M KB' -o $(1)/logs/time.txt \
+  $(call pnr_flow,$(1),$(2)) -o $(call pnr_results,$(1),$(2))/1_2_yosys.v \
+    -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc finish > $(1)/logs/flow.log 2>&1 || \
+    { tail -30 $(1)/logs/flow.log; exit 1; }
+
+# Equivalence of a routed unit with its RTL. $(1) work folder, $(2) module, $(3) layout work folder
+eq_cmd = tools/eqcheck.sh $(2) $(3) $(1)

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Equivalence of a routed unit with its RTL. Arguments: module, layout folder, work folder.
+# The register-file macros stay black boxes on both sides, so they are compared at their pins.
+set -u -o pipefail
+top=$1
+layout=$(realpath "$2")
+work=$3
+root=$(pwd)
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+macros="fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
+
+libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+for macro in $macros; do
+  libs="$libs
+$lib_dir/$macro.lib"
+done
+
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+netlist=$layout/results/asap7/$top/base/6_final.v
+if [ ! -f "$netlist" ]; then
+  echo "no routed netlist: $netlist" | tee "$work/result.txt"
+  exit 1
+fi
+cp "$netlist" "$work/in/net.v"
+
+# REFERENCE
+lib_args=$(for lib in $libs; do printf -- '--lib %s ' "$lib"; done)
+box_args=$(for macro in $macros; do printf -- '--blackbox %s ' "$macro"; done)
+if ! (cd "$root/rtl" && gatesyn ref --top "$top" $lib_args $box_args --findings "$work/in/ref.found" \
+      -o "$work/in/ref.v" -f car.f) > "$work/ref.log" 2>&1; then
+  echo "no reference (see ref.log)" > "$work/result.txt"
+  exit 1
+fi
+
+# JOB
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [$(for lib in $libs; do printf "'%s', " "$lib"; done | sed 's/, $//')]"
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: ['clk_i']"
+  echo "hints: ['$layout/stages']"
+  echo "budget_wall_s: ${EQ_WALL_S:-1800}"
+  echo "threads: ${EQ_THREADS:-2}"
+  echo "report_json: 'report.json'"
+} > "$work/job.yaml"
+
+# Only exit 0 is a proof; 2 is no answer, which can hide a real difference
+cd "$work"
+eqcheck --config job.yaml > eq.log 2>&1
+status=$?
+if [ $status -eq 0 ]; then
+  echo "equivalent" > result.txt
+else
+  echo "not proven (exit $status)" > result.txt
+fi
+grep -h "Verdict" eq.log
+exit $status

@@ -71,3 +71,25 @@ SYNTH_TOP ?= car_top
 
 synth:
 	$(call synth_cmd,$(BUILD)/synth_$(SYNTH_TOP),$(SYNTH_TOP))
+
+# Layout and equivalence of one unit (UNIT=car_regs or UNIT=regs) or of every unit in turn, then
+# the layout table. Not run in CI.
+PNR_UNITS ?= car_regs car_coarse car_fine car_issue car_setup car_order car_bary car_lod
+PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
+
+.PHONY: pnr eqcheck layout-table
+
+pnr: $(addprefix pnr-,$(PNR_LIST))
+	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
+
+pnr-%:
+	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)
+	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
+
+eqcheck: $(addprefix eqcheck-,$(PNR_LIST))
+
+eqcheck-%:
+	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
+
+layout-table:
+	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)

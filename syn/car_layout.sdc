@@ -1,0 +1,20 @@
+# Layout constraints of every unit and of car_top, in picoseconds
+set clock_period 2500
+set input_max  500
+set input_min  50
+set output_max 500
+set output_min 0
+
+create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+# PORTS
+set data_inputs [all_inputs -no_clocks]
+set_input_delay  -clock core_clk -max $input_max  $data_inputs
+set_input_delay  -clock core_clk -min $input_min  $data_inputs
+set_output_delay -clock core_clk -max $output_max [all_outputs]
+set_output_delay -clock core_clk -min $output_min [all_outputs]
+
+# The reset reaches the asynchronous pins through a buffer tree that is built only in placement,
+# so its recovery and removal are cut until then. The clock tree step takes this path off again.
+set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]

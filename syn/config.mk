@@ -1,0 +1,35 @@
+# UNIT picks the module to lay out (car_regs, car_coarse ..), so every unit shares these settings
+UNIT ?= car_regs
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
+
+# SOURCES
+CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
+export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/car.f)))
+export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
+export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
+
+# CORNERS
+# The register-file macros are read at both corners; a unit without them leaves them unused.
+CAR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(CAR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+export MACRO_PLACE_HALO = 2 2
+
+# Recovery and removal of the reset are timed from clock tree synthesis on, when its buffer tree exists.
+export PRE_CTS_TCL = $(CAR_SYN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(CAR_SYN_DIR)/corner_report.tcl
+
+# TIMING REPAIR
+export TNS_END_PERCENT = 100

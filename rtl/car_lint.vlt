@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'slot_rdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*/car_lod.sv" -match "*'item'*"
 // Carry-out bits of the three-input adder above the 92-bit sum are zero by range.
 lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"
+// The RAM wrapper's tile counts serve the macro build and the wrapper's testbench.
+lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Rows'"
+lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Cols'"

@@ -1,45 +1,204 @@
 // One-write, one-read synchronous RAM wrapper with one cycle of read latency.
 module car_ram_1r1w #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 32,
-  parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 32,
+    parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
 );
 
+  // MACRO CHOICE
+  // Arrays above the flow's memory limit go to the register-file macro whose tiling takes the
+  // least footprint. Footprints are the LEF sizes in units of 0.01 um2.
+  localparam int unsigned FlopLimit = 4096;
+  localparam int unsigned MacroCount = 3;
+
+  function automatic int unsigned macro_words(int unsigned macro);
+    case (macro)
+      0:       return 32;
+      1:       return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_bits(int unsigned macro);
+    case (macro)
+      0:       return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_footprint(int unsigned macro);
+    case (macro)
+      0:       return 10214;  // 6.08 x 16.80 um
+      1:       return 23408;  // 8.36 x 28.00 um
+      default: return 28090;  // 8.36 x 33.60 um
+    endcase
+  endfunction
+
+  function automatic int unsigned ceil_div(int unsigned value, int unsigned divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  function automatic longint unsigned tiling_footprint(int unsigned macro);
+    return longint'(ceil_div(Depth, macro_words(macro))) *
+        longint'(ceil_div(Width, macro_bits(macro))) * macro_footprint(macro);
+  endfunction
+
+  function automatic int unsigned best_macro();
+    int unsigned best = 0;
+    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
+      if (tiling_footprint(macro) < tiling_footprint(best)) begin
+        best = macro;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef CAR_RAM_MACROS
+  localparam bit MacroPath = 1'b1;
+`else
+  localparam bit MacroPath = 1'b0;
+`endif
+
+  localparam bit UseMacros = MacroPath && (longint'(Width) * Depth > longint'(FlopLimit));
+  localparam int unsigned Macro = best_macro();
+  localparam int unsigned TileWords = macro_words(Macro);
+  localparam int unsigned TileBits = macro_bits(Macro);
+  localparam int unsigned Rows = ceil_div(Depth, TileWords);
+  localparam int unsigned Cols = ceil_div(Width, TileBits);
+
   // ARRAY
-  // The layout flow swaps this array for register-file macros when it exceeds 4,096 bits.
+  // Used only where the array stays in flops. The proofs read mem_q and rdata_q by name.
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-  end
+  if (!UseMacros) begin : g_flops
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+
+`ifdef CAR_RAM_MACROS
+    localparam int unsigned TileAddrW = $clog2(TileWords);
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * TileBits;
+
+    // TILE ADDRESSING
+    // The macros read on the clock edge and hold their output while the read enable is low,
+    // which gives the wrapper's latency and hold without a register of our own.
+    logic [     RowW-1:0] write_row;
+    logic [     RowW-1:0] read_row;
+    logic [TileAddrW-1:0] write_word;
+    logic [TileAddrW-1:0] read_word;
+    logic [     PadW-1:0] wdata_pad;
+    logic [     PadW-1:0] row_rdata  [Rows];
+
+    // Padding bits above Width are never written.
+    localparam logic [PadW-1:0] WriteMask = PadW'({Width{1'b1}});
+
+    assign write_row  = (Rows > 1) ? RowW'(waddr_i >> TileAddrW) : '0;
+    assign read_row   = (Rows > 1) ? RowW'(raddr_i >> TileAddrW) : '0;
+    assign write_word = TileAddrW'(waddr_i);
+    assign read_word  = TileAddrW'(raddr_i);
+    assign wdata_pad  = PadW'(wdata_i);
+
+    // TILES
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we_i && (write_row == RowW'(row));
+      assign row_re = re_i && (read_row == RowW'(row));
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        if (Macro == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (read_word),
+              .rdata_out(row_rdata[row][col*TileBits+:TileBits]),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (write_word),
+              .wdata_in (wdata_pad[col*TileBits+:TileBits]),
+              .wmask_in (WriteMask[col*TileBits+:TileBits])
+          );
+        end else if (Macro == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (read_word),
+              .rdata_out(row_rdata[row][col*TileBits+:TileBits]),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (write_word),
+              .wdata_in (wdata_pad[col*TileBits+:TileBits]),
+              .wmask_in (WriteMask[col*TileBits+:TileBits])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (read_word),
+              .rdata_out(row_rdata[row][col*TileBits+:TileBits]),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (write_word),
+              .wdata_in (wdata_pad[col*TileBits+:TileBits]),
+              .wmask_in (WriteMask[col*TileBits+:TileBits])
+          );
+        end
+      end
+    end
+
+    // ROW SELECT
+    if (Rows > 1) begin : g_row_select
+      logic [RowW-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    end else begin : g_one_row
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end
+`endif
+
+  end
 
   // CHECKS
 `ifndef SYNTHESIS
-  same_address_a: assert property (@(posedge clk_i) !(we_i && re_i && waddr_i == raddr_i))
-    else $error("%m: read and write of one address in one cycle");
-  write_range_a: assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
-    else $error("%m: write address out of range");
-  read_range_a: assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
-    else $error("%m: read address out of range");
+  same_address_a :
+  assert property (@(posedge clk_i) !(we_i && re_i && waddr_i == raddr_i))
+  else $error("%m: read and write of one address in one cycle");
+  write_range_a :
+  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
+  else $error("%m: write address out of range");
+  read_range_a :
+  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
+  else $error("%m: read address out of range");
 `endif
 
 endmodule

@@ -30,10 +30,12 @@ fi
 cp "$netlist" "$work/in/net.v"
 
 # REFERENCE
+# A layout wrapper of several units (syn/car_order_group.sv) joins the RTL
+extra=$(ls "$root/syn/$top.sv" 2>/dev/null)
 lib_args=$(for lib in $libs; do printf -- '--lib %s ' "$lib"; done)
 box_args=$(for macro in $macros; do printf -- '--blackbox %s ' "$macro"; done)
-if ! (cd "$root/rtl" && gatesyn ref --top "$top" $lib_args $box_args --findings "$work/in/ref.found" \
-      -o "$work/in/ref.v" -f car.f) > "$work/ref.log" 2>&1; then
+if ! (cd "$root/rtl" && gatesyn ref --top "$top" -D CAR_RAM_MACROS $lib_args $box_args --findings "$work/in/ref.found" \
+      -o "$work/in/ref.v" -f car.f $extra) > "$work/ref.log" 2>&1; then
   echo "no reference (see ref.log)" > "$work/result.txt"
   exit 1
 fi

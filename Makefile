@@ -74,7 +74,7 @@ synth:
 
 # Layout and equivalence of one unit (UNIT=car_regs or UNIT=regs) or of every unit in turn, then
 # the layout table. Not run in CI.
-PNR_UNITS ?= car_regs car_coarse car_fine car_issue car_setup car_order car_bary car_lod
+PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
 .PHONY: pnr eqcheck layout-table

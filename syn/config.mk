@@ -7,9 +7,13 @@ export DESIGN_NAME = $(UNIT)
 # SOURCES
 CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
-export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/car.f)))
+export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/car.f))) \
+                              $(wildcard $(CAR_SYN_DIR)/$(UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
+
+# RAMs above 4,096 bits become register-file macros
+export VERILOG_DEFINES += -DCAR_RAM_MACROS
 
 # CORNERS
 # The register-file macros are read at both corners; a unit without them leaves them unused.

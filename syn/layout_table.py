@@ -4,7 +4,7 @@ import json
 import sys
 from pathlib import Path
 
-UNITS = ["car_regs", "car_coarse", "car_fine", "car_issue", "car_setup", "car_order", "car_bary",
+UNITS = ["car_regs", "car_coarse", "car_fine", "car_setup", "car_order_group", "car_bary",
          "car_lod"]
 COLUMNS = ["unit", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted", "area um2",
            "macros", "equivalence"]

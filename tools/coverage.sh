@@ -13,6 +13,7 @@ build_one() {
   case "$kind" in
     unit) flist="dv/unit/$target/files.f"; top="car_${target}_tb"; dir="$out/build_unit_$target" ;;
     top)  flist="dv/tb/files.f"; top="car_tb"; dir="$out/build_top"; opt=-O0 ;;
+    macro) flist="dv/tb/macros.f"; top="car_tb"; dir="$out/build_macro"; opt=-O0 ;;
     *)    return 0 ;;
   esac
   [ -x "$dir/V$top" ] && return 0
@@ -26,7 +27,7 @@ run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6 top dir args
   case "$kind" in
     unit) top="car_${target}_tb"; dir="$out/build_unit_$target"; args="" ;;
-    top)  top="car_tb"; dir="$out/build_top"; args="+TEST=$target"
+    top|macro) top="car_tb"; dir="$out/build_$kind"; args="+TEST=$target"
           case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac ;;
     *)    return 0 ;;
   esac
@@ -39,7 +40,7 @@ export out
 
 # Each distinct testbench is built once, several at a time
 grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $2, $3}' | sort -u |
-  awk '$1 == "top" {print $1, "all"; next} {print}' | sort -u |
+  awk '$1 == "top" || $1 == "macro" {print $1, "all"; next} {print}' | sort -u |
   xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
 
 grep -v '^[[:space:]]*\(#\|$\)' "$list" |

@@ -16,6 +16,8 @@ run_one() {
     ref)  flist="dv/ref/$target.f"; top="car_ref_${target}_tb"; args="" ;;
     top)  flist="dv/tb/files.f"; top="car_tb"
           args="+TEST=$target --two-state=random:$seed --two-state-module car_top" ;;
+    macro) flist="dv/tb/macros.f"; top="car_tb"
+          args="+TEST=$target --two-state=random:$seed --two-state-module car_top" ;;
     *)    echo "FAIL $name (unknown kind $kind)"; return ;;
   esac
   local start=$SECONDS

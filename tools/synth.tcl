@@ -2,6 +2,8 @@
 lassign $argv root out threads top
 if {$top eq ""} { set top car_top }
 set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "speed"}]
+set rams [expr {[info exists ::env(SYNTH_RAMS)] ? $::env(SYNTH_RAMS) : "mock"}]
+if {$rams ni {mock macros}} { error "SYNTH_RAMS is mock or macros, not $rams" }
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \
@@ -14,6 +16,15 @@ set libs [list \
 set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 
+# The macros' Liberty files come last: the first file read sets the time unit (ps), theirs is ns.
+if {$rams eq "macros"} {
+  set macro_libs {}
+  foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
+    lappend macro_libs $lib_dir/$macro.lib
+  }
+  read_liberty $macro_libs
+}
+
 set sources {}
 set list_file [open $root/rtl/car.f]
 foreach line [split [read $list_file] "\n"] {
@@ -24,9 +35,14 @@ foreach line [split [read $list_file] "\n"] {
 close $list_file
 
 set_design_rules -same_polarity
-# RAMs above 4,096 bits become register-file macros in layout; here they are cut to one word.
-set_memory_limit -mock 4096
-read_rtl -top $top -include $root/rtl {*}$sources
+if {$rams eq "macros"} {
+  # The RAM wrapper instantiates the register-file macros, which stay cells of the netlist.
+  read_rtl -top $top -include $root/rtl -define CAR_RAM_MACROS {*}$sources
+} else {
+  # RAMs above 4,096 bits become register-file macros in layout; here they are cut to one word.
+  set_memory_limit -mock 4096
+  read_rtl -top $top -include $root/rtl {*}$sources
+}
 link_design $top
 if {$top eq "car_top"} {
   read_sdc $root/syn/car_top.sdc

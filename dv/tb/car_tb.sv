@@ -432,6 +432,10 @@ module car_tb;
       if ($isunknown(m_axis_tvalid_o)) tb_fail("m_axis_tvalid_o unknown");
       if ($isunknown(s_axis_tready_o)) tb_fail("s_axis_tready_o unknown");
       if ($isunknown(irq_o)) tb_fail("irq_o unknown");
+      if ($isunknown({m_axis_tlast_o, pready_o, pslverr_o})) begin
+        tb_fail($sformatf("control output unknown: tlast %b, pready %b, pslverr %b", m_axis_tlast_o,
+                          pready_o, pslverr_o));
+      end
       if (psel_i && penable_i && $isunknown({pready_o, pslverr_o, prdata_o})) tb_fail("APB response unknown");
       if (m_axis_tvalid_o === 1'b1 && $isunknown({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})) begin
         tb_fail("output beat with unknown bits");

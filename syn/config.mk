@@ -37,3 +37,5 @@ export POST_FINAL_REPORT_TCL = $(CAR_SYN_DIR)/corner_report.tcl
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
+# Hold is repaired to 20 ps so that the detours of routing leave it positive at BC
+export HOLD_SLACK_MARGIN = 20

@@ -15,51 +15,15 @@ module car_ram_1r1w #(
 
   // MACRO CHOICE
   // Arrays above the flow's memory limit go to the register-file macro whose tiling takes the
-  // least footprint. Footprints are the LEF sizes in units of 0.01 um2.
+  // least footprint (LEF sizes in units of 0.01 um2). Macro 0 is 32x46, 1 is 64x64, 2 is 128x64.
   localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned MacroCount = 3;
 
-  function automatic int unsigned macro_words(int unsigned macro);
-    case (macro)
-      0:       return 32;
-      1:       return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned macro);
-    case (macro)
-      0:       return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_footprint(int unsigned macro);
-    case (macro)
-      0:       return 10214;  // 6.08 x 16.80 um
-      1:       return 23408;  // 8.36 x 28.00 um
-      default: return 28090;  // 8.36 x 33.60 um
-    endcase
-  endfunction
-
-  function automatic int unsigned ceil_div(int unsigned value, int unsigned divisor);
-    return (value + divisor - 1) / divisor;
-  endfunction
-
-  function automatic longint unsigned tiling_footprint(int unsigned macro);
-    return longint'(ceil_div(Depth, macro_words(macro))) *
-        longint'(ceil_div(Width, macro_bits(macro))) * macro_footprint(macro);
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best = 0;
-    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
-      if (tiling_footprint(macro) < tiling_footprint(best)) begin
-        best = macro;
-      end
-    end
-    return best;
-  endfunction
+  localparam int unsigned Tiles32x46 = ((Depth + 31) / 32) * ((Width + 45) / 46);
+  localparam int unsigned Tiles64x64 = ((Depth + 63) / 64) * ((Width + 63) / 64);
+  localparam int unsigned Tiles128x64 = ((Depth + 127) / 128) * ((Width + 63) / 64);
+  localparam longint unsigned Cost32x46 = longint'(Tiles32x46) * 10214;
+  localparam longint unsigned Cost64x64 = longint'(Tiles64x64) * 23408;
+  localparam longint unsigned Cost128x64 = longint'(Tiles128x64) * 28090;
 
 `ifdef CAR_RAM_MACROS
   localparam bit MacroPath = 1'b1;
@@ -68,11 +32,12 @@ module car_ram_1r1w #(
 `endif
 
   localparam bit UseMacros = MacroPath && (longint'(Width) * Depth > longint'(FlopLimit));
-  localparam int unsigned Macro = best_macro();
-  localparam int unsigned TileWords = macro_words(Macro);
-  localparam int unsigned TileBits = macro_bits(Macro);
-  localparam int unsigned Rows = ceil_div(Depth, TileWords);
-  localparam int unsigned Cols = ceil_div(Width, TileBits);
+  localparam int unsigned Macro = (Cost32x46 <= Cost64x64 && Cost32x46 <= Cost128x64) ? 0 :
+                                  (Cost64x64 <= Cost128x64) ? 1 : 2;
+  localparam int unsigned TileWords = (Macro == 0) ? 32 : (Macro == 1) ? 64 : 128;
+  localparam int unsigned TileBits = (Macro == 0) ? 46 : 64;
+  localparam int unsigned Rows = (Depth + TileWords - 1) / TileWords;
+  localparam int unsigned Cols = (Width + TileBits - 1) / TileBits;
 
   // ARRAY
   // Used only where the array stays in flops. The proofs read mem_q and rdata_q by name.

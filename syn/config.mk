@@ -33,6 +33,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Recovery and removal of the reset are timed from clock tree synthesis on, when its buffer tree exists.
 export PRE_CTS_TCL = $(CAR_SYN_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(CAR_SYN_DIR)/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(CAR_SYN_DIR)/corner_report.tcl
 
 # TIMING REPAIR

@@ -60,7 +60,7 @@ fi
 
 # Only exit 0 is a proof; 2 is no answer, which can hide a real difference
 cd "$work"
-eqcheck --config job.yaml > eq.log 2>&1
+/usr/bin/time -f '%e s, %M KB' -o time.txt eqcheck --config job.yaml > eq.log 2>&1
 status=$?
 if [ $status -eq 0 ]; then
   echo "equivalent" > result.txt

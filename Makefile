@@ -72,6 +72,17 @@ SYNTH_TOP ?= car_top
 synth:
 	$(call synth_cmd,$(BUILD)/synth_$(SYNTH_TOP),$(SYNTH_TOP))
 
+# Whole-design netlist with the register-file macros, and one top-level test on it from X
+NETLIST_DIR := $(BUILD)/netlist
+
+.PHONY: netlist-sim
+
+$(NETLIST_DIR)/car_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car.f tools/synth.tcl
+	$(call synth_macros_cmd,$(NETLIST_DIR))
+
+netlist-sim: $(NETLIST_DIR)/car_top.v
+	$(call netlist_sim_cmd,$(NETLIST_DIR),$(TEST))
+
 # Layout and equivalence of one unit (UNIT=car_regs or UNIT=regs) or of every unit in turn, then
 # the layout table. Not run in CI.
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod

@@ -195,7 +195,8 @@ Shared blocks
 
 - ``car_ram_1r1w``: one write port, one synchronous read port with one cycle of latency. A read
   and a write of the same address in one cycle is not allowed and is asserted against. Contents
-  are not reset. Arrays above 4,096 bits map to the PDK's register-file macros in the layout flow.
+  are not reset. With ``CAR_RAM_MACROS`` defined, arrays above 4,096 bits map to the PDK's
+  register-file macros (``memories.rst``).
 - ``car_fifo``: first-word-fall-through FIFO over ``car_ram_1r1w``.
 - ``car_fp_mul``, ``car_fp_add``, ``car_int2fp``: FP32 pipelines with round to nearest even,
   denormal inputs and results flushed to zero, and the latencies of ``car_pkg``.

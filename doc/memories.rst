@@ -1,0 +1,214 @@
+Memories
+========
+
+Every RAM of the block sits behind ``car_ram_1r1w``, one write port and one read port with one
+cycle of read latency. An array of 4,096 bits or less stays in flops. A larger array maps to the
+ASAP7 platform's 1R1W register files (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64``), tiled in width and depth, because the layout flow refuses memories above
+4,096 bits. The wrapper is the only place that knows about the macros.
+
+Macro choice
+------------
+
+For each macro the wrapper counts the tiles it needs (rows of ``ceil(Depth / words)`` by columns
+of ``ceil(Width / bits)``) and takes the macro whose tiles cover the least footprint, using the
+LEF sizes below. The choice is made from parameters at elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - words x bits
+     - LEF size
+     - footprint
+   * - ``fakeregfile_32x46``
+     - 32 x 46
+     - 6.08 x 16.80 um
+     - 102.1 um2
+   * - ``fakeregfile_64x64``
+     - 64 x 64
+     - 8.36 x 28.00 um
+     - 234.1 um2
+   * - ``fakeregfile_128x64``
+     - 128 x 64
+     - 8.36 x 33.60 um
+     - 280.9 um2
+
+With the default of 32 slots every RAM of the block is above the limit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RAM
+     - words x bits
+     - macro
+     - rows x columns
+     - macros
+   * - ``car_top``
+     - token FIFO (``u_token_fifo``)
+     - 128 x 256
+     - ``fakeregfile_128x64``
+     - 1 x 4
+     - 4
+   * - ``car_order``
+     - quad queue (``u_quad_queue``)
+     - 64 x 466
+     - ``fakeregfile_64x64``
+     - 1 x 8
+     - 8
+   * - ``car_order``
+     - uv queue (``u_uv_queue``)
+     - 64 x 464
+     - ``fakeregfile_64x64``
+     - 1 x 8
+     - 8
+   * - ``car_bary``
+     - slot RAM (``u_slot_ram``)
+     - 32 x 701
+     - ``fakeregfile_32x46``
+     - 1 x 16
+     - 16
+   * - ``car_lod``
+     - slot RAM (``u_slot_ram``)
+     - 32 x 733
+     - ``fakeregfile_32x46``
+     - 1 x 16
+     - 16
+
+That is 52 macros in all (4 of 128x64, 16 of 64x64, 32 of 32x46), about 8,140 um2 of footprint.
+``car_regs``, ``car_setup``, ``car_coarse``, ``car_fine`` and ``car_issue`` hold no macro. The
+instances are named ``g_macros.g_row[r].g_col[c].g_<macro>.u_macro`` inside each wrapper.
+
+None of these users needs more than one row. Rows are still supported and tested: the write
+enable goes to the row that the upper address bits select, the read enable likewise, and the row
+of the last read is registered to pick that row's output. With the footprints above,
+``fakeregfile_64x64`` is never chosen for more than one row, because two rows of it cost more than
+one of ``fakeregfile_128x64``.
+
+Pins and ties
+-------------
+
+The LEF and Liberty give every macro the same pins, with the widths of its shape.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pin
+     - direction
+     - wrapper connection
+   * - ``wclk``, ``rclk``
+     - in
+     - ``clk_i``
+   * - ``wen_in``
+     - in
+     - ``we_i`` and the row's address match
+   * - ``waddr_in``
+     - in
+     - low bits of ``waddr_i``
+   * - ``wdata_in``
+     - in
+     - the column's slice of ``wdata_i``, zero above ``Width``
+   * - ``wmask_in``
+     - in
+     - one for bits below ``Width``, zero above
+   * - ``ren_in``
+     - in
+     - ``re_i`` and the row's address match
+   * - ``raddr_in``
+     - in
+     - low bits of ``raddr_i``
+   * - ``rdata_out``
+     - out
+     - the column's slice of ``rdata_o``; bits above ``Width`` are left open
+
+Padding bits of the last column are never written and never read. We take ``wmask_in`` as active
+high (a one writes the bit), as in the register files of the fakeram generator. The Liberty names
+the pin as part of the write but does not give its polarity, so this is an assumption.
+
+Read latency and same-address rule
+----------------------------------
+
+In the Liberty, ``rdata_out`` has a rising-edge arc from ``rclk`` (218 ps) and every input has
+setup and hold to its clock (50 ps), so the read is synchronous. The macro output takes the place
+of the wrapper's read register: read data appears one cycle after ``re_i``, as in the flop
+version, and holds while ``re_i`` is low. ``car_lod`` relies on that hold in its gap cycle. With
+rows, the registered row select also loads only on a read, so the held data stays selected.
+
+A read of the address written in the same cycle is not allowed, because the macro does not say
+which value the read returns. The wrapper asserts against it in simulation, and the macro model
+returns X for such a read, so a violation also fails the data checks of a test on the macro path.
+For the users:
+
+- ``car_fifo`` (token FIFO, quad and uv queues) reads at ``rd_ptr_q`` only while the RAM holds an
+  entry and writes at ``wr_ptr_q`` only when the FIFO is not full. The write pointer leads the read
+  pointer by the RAM's entry count, which lies between 1 and Depth - 1 whenever both happen, so
+  the two addresses differ. This is an argument from the FIFO's own count assertions, not a
+  separate proof.
+- The slot RAMs are written by setup at allocation, and a slot is allocated only after ``car_lod``
+  frees it following its last read, with ``car_bary``'s reads of the slot ahead of ``car_lod``'s.
+  Here the rule rests on the slot protocol and on the simulation assertion, which every test of
+  ``make test`` runs with.
+
+Contents are not reset, in flops or in macros.
+
+Simulation models
+-----------------
+
+``dv/models`` holds our own model of each macro, written from the LEF pin list and the Liberty
+arcs: ``fakeregfile_32x46.sv``, ``fakeregfile_64x64.sv`` and ``fakeregfile_128x64.sv`` over a
+shared ``car_regfile_model.sv``. They have no delays. An unknown write enable or write address
+makes every word X, an unknown read enable or read address makes the output X, and a read of the
+word written on the same edge returns X. Nothing from the platform is copied. The platform's own
+Verilog files for the 64x64 and 128x64 register files have the pins of a one-port RAM
+(``addr_in``, ``ce_in``, ``clk``), which do not match their LEF and Liberty, so they could not be
+used in any case.
+
+The define ``CAR_RAM_MACROS`` selects the macro path. Without it every array stays in flops, and
+that remains the default for simulation, lint, ``make synth`` and coverage of the flop path. The
+macro path is selected by:
+
+- ``dv/tb/macros.f``, the top-level testbench with the macro models, used by the ``macro`` tests of
+  ``dv/regress.list`` (smoke, one random test and back-to-back tokens);
+- ``dv/unit/ram/files.f``, the wrapper's own testbench (``make unit UNIT=ram``);
+- the macro mode of synthesis used by ``make netlist-sim``.
+
+Tests
+-----
+
+``make unit UNIT=ram`` drives eight wrapper shapes with random writes and reads, a quarter of the
+reads aimed at the word written the cycle before, and checks every read of a written word against
+an array in the testbench. It also compares each shape's macro, rows and columns with the values
+worked out by hand from the footprints: 92 x 64 (32x46, 2 x 2), 70 x 200 (128x64, 2 x 2, last row
+partly used), 466 x 64 (64x64, 1 x 8), 701 x 32 (32x46, 1 x 16), 256 x 128 (128x64, 1 x 4), 32 x
+16 (flops), 300 x 16 (32x46, 1 x 7, fewer address bits than the macro) and 46 x 96 (128x64, 1 x
+1).
+
+The ``macro`` tests of ``dv/regress.list`` run the smoke, random and back-to-back token top-level
+tests with every RAM of the block on the macro models, from a random start state like the other
+top-level tests.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` synthesizes the whole design with the macros kept as cells and runs the smoke
+test on that netlist with the ASAP7 standard-cell models and our macro models, started from X with
+no random start state and without timing. The testbench checks every cycle after reset that
+``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and
+``irq_o`` are known, and during reset that the first four of them are low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - result
+   * - macros in the netlist
+     - 4 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 32 ``fakeregfile_32x46``
+   * - cells, registers, area (macros included) at the slow corner
+     - 888,271 cells, 212,792 registers, 155,050.8 um2, WNS 0
+   * - smoke test on the netlist
+     - passes: 566 cycles, 241 output beats, every control output known from the first cycle
+       after reset
+
+The timing of this run rests on estimated wires and ideal clocks. Only the smoke test has been run
+on the netlist.

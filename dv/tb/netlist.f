@@ -1,0 +1,7 @@
++incdir+../../rtl
+../../rtl/car_pkg.sv
+-F ../ref/files.f
+-F ../models/files.f
++incdir+.
+car_tb_pkg.sv
+car_tb.sv

@@ -42,7 +42,7 @@ viewport, scissor, sample pattern, error flags and counters.
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
 | `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
-| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, test plan, design review |
+| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, `memories.rst` (RAM macros), unit notes, test plan, design review |
 | `formal/` | proof harnesses |
 | `syn/` | timing constraints |
 | `sw/` | register header |
@@ -64,6 +64,8 @@ make lint test elab coverage formal mutants
   synthesis with timing at the slow corner.
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator.
+- `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
+  test (or `TEST=name`) on that netlist from X, with the project's macro models.
 
 Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
 about 18 minutes on 8 cores, most of it coverage.
@@ -84,13 +86,14 @@ Each figure names the make target that measured it. The requirement is given bes
 | LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
 | worst slack at 400 MHz, slow corner, whole design | WNS 0, TNS 0, worst endpoint +488 ps | 2,500 ps clock | `make synth` |
 | area after synthesis, whole design | 149,077 um2, 898,929 cells, 217,149 flops | none | `make synth` |
+| whole-design netlist with 52 register-file macros, smoke test from X | passes, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
 
-`make synth` cuts every RAM above 4,096 bits to one word (the register-file macros are placed only
-in layout), so its area leaves out the queue and slot storage. Layout (`make pnr`) has not been
-run.
+`make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
+slot storage. `make netlist-sim` synthesizes with the register-file macros instead
+(`doc/memories.rst`). Layout (`make pnr`) has not been run.
 
 ## Known issues
 
@@ -104,5 +107,5 @@ run.
 - The testbench does not place an ERR write-one-to-clear in the same cycle as a new error of that
   bit, nor a counter read in the same cycle as its event; both collisions are specified but
   only checked at idle points.
-- Layout, the post-synthesis netlist simulation and equivalence of the routed netlist have not
-  been run.
+- Layout and equivalence of the routed netlist have not been run. Of the top-level tests only
+  smoke has been run on the synthesized netlist.

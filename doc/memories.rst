@@ -143,8 +143,10 @@ For the users:
 - ``car_fifo`` (token FIFO, quad and uv queues) reads at ``rd_ptr_q`` only while the RAM holds an
   entry and writes at ``wr_ptr_q`` only when the FIFO is not full. The write pointer leads the read
   pointer by the RAM's entry count, which lies between 1 and Depth - 1 whenever both happen, so
-  the two addresses differ. This is an argument from the FIFO's own count assertions, not a
-  separate proof.
+  the two addresses differ. The wrapper's same-address assertion is also compiled into the
+  proofs, so ``make formal`` proves the rule unbounded for FIFOs of depth 4, 8 and 64 and within
+  ``car_order``'s credit proof. The 128-entry token FIFO is the same logic at another depth and
+  is covered by the simulation assertion.
 - The slot RAMs are written by setup at allocation, and a slot is allocated only after ``car_lod``
   frees it following its last read, with ``car_bary``'s reads of the slot ahead of ``car_lod``'s.
   Here the rule rests on the slot protocol and on the simulation assertion, which every test of

@@ -164,6 +164,10 @@ module car_ram_1r1w #(
   read_range_a :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
   else $error("%m: read address out of range");
+`elsif FORMAL
+  // The proofs of the FIFOs and of the output queues carry the same-address rule as a goal.
+  same_address_a :
+  assert property (@(posedge clk_i) !(we_i && re_i && waddr_i == raddr_i));
 `endif
 
 endmodule

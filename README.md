@@ -89,7 +89,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | whole-design netlist with 52 register-file macros, smoke test from X | passes, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived | every row killed, proved or waived (at most two) | `make mutants` |
-| proofs | FIFO order and flags unbounded (depth 4, 8, 64); credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
+| proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded; packet order, framing and progress bounded to 14 cycles | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
 slot storage. `make netlist-sim` synthesizes with the register-file macros instead

@@ -184,7 +184,10 @@ an array in the testbench. It also compares each shape's macro, rows and columns
 worked out by hand from the footprints: 92 x 64 (32x46, 2 x 2), 70 x 200 (128x64, 2 x 2, last row
 partly used), 466 x 64 (64x64, 1 x 8), 701 x 32 (32x46, 1 x 16), 256 x 128 (128x64, 1 x 4), 32 x
 16 (flops), 300 x 16 (32x46, 1 x 7, fewer address bits than the macro) and 46 x 96 (128x64, 1 x
-1).
+1). A directed sequence on one macro model checks the read latency, the hold while the read
+enable is low, the write mask, the X of a same-address read and the loss of every word after an
+unknown write enable. Under Verilator, which has two states, the checks that expect X are skipped
+and the run says so.
 
 The ``macro`` tests of ``dv/regress.list`` run the smoke, random and back-to-back token top-level
 tests with every RAM of the block on the macro models, from a random start state like the other

@@ -92,6 +92,16 @@ module car_ram_tb;
       .reads_o (reads[7])
   );
 
+  // MACRO MODEL
+  logic        model_done;
+  int unsigned model_errors;
+
+  car_ram_model_check u_model_check (
+      .clk_i   (clk_i),
+      .done_o  (model_done),
+      .errors_o(model_errors)
+  );
+
   // EXPECTED TILING
   // Worked out by hand from the LEF footprints (32x46 102.1 um2, 64x64 234.1 um2, 128x64
   // 280.9 um2): macro 0 is 32x46, 1 is 64x64, 2 is 128x64.
@@ -134,7 +144,8 @@ module car_ram_tb;
     for (int shape = 0; shape < Shapes; shape++) begin
       wait (done[shape]);
     end
-    total_errors = tiling_errors;
+    wait (model_done);
+    total_errors = tiling_errors + model_errors;
     for (int shape = 0; shape < Shapes; shape++) begin
       $display("ram: shape %0d, %0d checked reads, %0d errors", shape, reads[shape], errors[shape]);
       total_errors += errors[shape];

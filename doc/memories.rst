@@ -123,8 +123,8 @@ The LEF and Liberty give every macro the same pins, with the widths of its shape
      - the column's slice of ``rdata_o``; bits above ``Width`` are left open
 
 Padding bits of the last column are never written and never read. We take ``wmask_in`` as active
-high (a one writes the bit), as in the register files of the fakeram generator. The Liberty names
-the pin as part of the write but does not give its polarity, so this is an assumption.
+high (a one writes the bit). The Liberty makes the pin part of the write but gives no polarity,
+so this is an assumption.
 
 Read latency and same-address rule
 ----------------------------------
@@ -132,8 +132,10 @@ Read latency and same-address rule
 In the Liberty, ``rdata_out`` has a rising-edge arc from ``rclk`` (218 ps) and every input has
 setup and hold to its clock (50 ps), so the read is synchronous. The macro output takes the place
 of the wrapper's read register: read data appears one cycle after ``re_i``, as in the flop
-version, and holds while ``re_i`` is low. ``car_lod`` relies on that hold in its gap cycle. With
-rows, the registered row select also loads only on a read, so the held data stays selected.
+version. The Liberty says nothing of the output while ``ren_in`` is low. We take it to hold, as
+the platform's Verilog for the 32x46 register file (the one whose pins match) does, and
+``car_lod`` relies on that hold in its gap cycle. With rows, the registered row select also loads
+only on a read, so the held data stays selected.
 
 A read of the address written in the same cycle is not allowed, because the macro does not say
 which value the read returns. The wrapper asserts against it in simulation, and the macro model
@@ -167,8 +169,8 @@ Verilog files for the 64x64 and 128x64 register files have the pins of a one-por
 used in any case.
 
 The define ``CAR_RAM_MACROS`` selects the macro path. Without it every array stays in flops, and
-that remains the default for simulation, lint, ``make synth`` and coverage of the flop path. The
-macro path is selected by:
+that remains the default for lint, ``make synth`` and every test except these, which select the
+macro path:
 
 - ``dv/tb/macros.f``, the top-level testbench with the macro models, used by the ``macro`` tests of
   ``dv/regress.list`` (smoke, one random test and back-to-back tokens);
@@ -181,10 +183,10 @@ Tests
 ``make unit UNIT=ram`` drives eight wrapper shapes with random writes and reads, a quarter of the
 reads aimed at the word written the cycle before, and checks every read of a written word against
 an array in the testbench. It also compares each shape's macro, rows and columns with the values
-worked out by hand from the footprints: 92 x 64 (32x46, 2 x 2), 70 x 200 (128x64, 2 x 2, last row
-partly used), 466 x 64 (64x64, 1 x 8), 701 x 32 (32x46, 1 x 16), 256 x 128 (128x64, 1 x 4), 32 x
-16 (flops), 300 x 16 (32x46, 1 x 7, fewer address bits than the macro) and 46 x 96 (128x64, 1 x
-1). A directed sequence on one macro model checks the read latency, the hold while the read
+worked out by hand from the footprints. In words x bits, the shapes are 64 x 92 (32x46, 2 rows x
+2 columns), 200 x 70 (128x64, 2 x 2, last row partly used), 64 x 466 (64x64, 1 x 8), 32 x 701
+(32x46, 1 x 16), 128 x 256 (128x64, 1 x 4), 16 x 32 (flops), 16 x 300 (32x46, 1 x 7, fewer
+address bits than the macro) and 96 x 46 (128x64, 1 x 1). A directed sequence on one macro model checks the read latency, the hold while the read
 enable is low, the write mask, the X of a same-address read and the loss of every word after an
 unknown write enable. Under Verilator, which has two states, the checks that expect X are skipped
 and the run says so.

@@ -186,10 +186,12 @@ an array in the testbench. It also compares each shape's macro, rows and columns
 worked out by hand from the footprints. In words x bits, the shapes are 64 x 92 (32x46, 2 rows x
 2 columns), 200 x 70 (128x64, 2 x 2, last row partly used), 64 x 466 (64x64, 1 x 8), 32 x 701
 (32x46, 1 x 16), 128 x 256 (128x64, 1 x 4), 16 x 32 (flops), 16 x 300 (32x46, 1 x 7, fewer
-address bits than the macro) and 96 x 46 (128x64, 1 x 1). A directed sequence on one macro model checks the read latency, the hold while the read
-enable is low, the write mask, the X of a same-address read and the loss of every word after an
-unknown write enable. Under Verilator, which has two states, the checks that expect X are skipped
-and the run says so.
+address bits than the macro) and 96 x 46 (128x64, 1 x 1).
+
+A directed sequence on one macro model checks the read latency, the hold while the read enable is
+low, the write mask, the X of a same-address read and the loss of every word after an unknown
+write enable. Under Verilator, which has two states, the checks that expect X are skipped and the
+run says so.
 
 The ``macro`` tests of ``dv/regress.list`` run the smoke, random and back-to-back token top-level
 tests with every RAM of the block on the macro models, from a random start state like the other

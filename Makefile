@@ -93,9 +93,13 @@ PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PN
 pnr: $(addprefix pnr-,$(PNR_LIST))
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
 
-pnr-%:
-	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)
+.NOTINTERMEDIATE: layout-%
+
+pnr-%: layout-%
 	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
+
+layout-%:
+	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)
 
 eqcheck: $(addprefix eqcheck-,$(PNR_LIST))
 

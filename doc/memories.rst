@@ -218,6 +218,8 @@ no random start state and without timing. The testbench checks every cycle after
    * - smoke test on the netlist
      - passes: 566 cycles, 241 output beats, every control output known from the first cycle
        after reset
+   * - random test on the netlist (``make netlist-sim TEST=random``)
+     - passes: 151,158 cycles, 44,661 quads and 145 tokens against the reference model
 
-The timing of this run rests on estimated wires and ideal clocks. Only the smoke test has been run
-on the netlist.
+The timing of this run rests on estimated wires and ideal clocks. No other top-level test has
+been run on the netlist.

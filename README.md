@@ -108,4 +108,4 @@ slot storage. `make netlist-sim` synthesizes with the register-file macros inste
   bit, nor a counter read in the same cycle as its event; both collisions are specified but
   only checked at idle points.
 - Layout and equivalence of the routed netlist have not been run. Of the top-level tests only
-  smoke has been run on the synthesized netlist.
+  smoke and random have been run on the synthesized netlist.

@@ -13,7 +13,7 @@ run_one() {
   local log="$out/$name.log"
   local flist top args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  if [ "$kind" = top ]; then
+  if [ "$kind" = top ] || [ "$kind" = macro ]; then
     args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
   fi
   local start=$SECONDS

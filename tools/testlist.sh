@@ -3,7 +3,7 @@
 testlist_entries() {
   awk '
     /^[[:space:]]*(#|$)/ { next }
-    NF < 5 || $2 !~ /^(unit|ref|top)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    NF < 5 || $2 !~ /^(unit|ref|top|macro)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
     { print }
     END { exit bad }' "$1"
 }
@@ -14,6 +14,7 @@ testlist_bench() {
     unit) flist="dv/unit/$2/files.f"; top="car_$2_tb" ;;
     ref)  flist="dv/ref/$2.f"; top="car_ref_$2_tb" ;;
     top)  flist="dv/tb/files.f"; top="car_tb" ;;
+    macro) flist="dv/tb/macros.f"; top="car_tb" ;;
     *)    return 1 ;;
   esac
 }

@@ -2,10 +2,14 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had no part in it and
-worked concrete cases through it. A second review of the plan added cases C1 to C5. Each row
-gives the failing case, its severity, the fix now in the design or the reason for none, and the
-test or run that covers it. Test names are top-level tests (``make top TEST=name``) or unit
-testbenches (``make unit UNIT=name``), all run by ``make test``.
+worked concrete cases through it. A second review of the plan added cases C1 to C5. A review of
+four later changes to the architecture (the context store of the setup weighting stage, the
+derivative exponent offset with 1/S applied in the log of the level block, valid bits on the
+datapath pipelines and ready outputs driven from flops after reset) added cases D1 to D4. Each row gives the failing case, its severity, the fix now in the design, the reason for
+none or "open" where the fault stands, and the test or run that covers it. Test names are
+top-level tests (``make top TEST=name``) or unit testbenches (``make unit UNIT=name``), all run
+by ``make test``. A test of an open fault fails and is listed as a known failure, which
+``make test`` reports without failing.
 
 .. list-table::
    :header-rows: 1
@@ -110,3 +114,59 @@ testbenches (``make unit UNIT=name``), all run by ``make test``.
      - wrong IDs until the next token
      - a damaged packet of k vertex beats consumes ceil(k/3) IDs; the example gives n+2
      - ``malformed``, unit ``setup_front``
+   * - D1
+     - u = (0, 1.5 * 2^127, -1.5 * 2^127) with w = (2, 1, 2): u1 - u0 and u2 - u0 are finite, as
+       the interface asks, but setup anchors at vertex 1 and forms u2 - u1, which overflows to
+       -inf. Every covered pixel then gets u = -3.4e38 instead of about 1e37 and LOD 127.996
+       instead of about 123.3, in both derivative modes. With the smallest w at vertex 0 the
+       same triangle passes
+     - data corruption (uv and LOD)
+     - open. The interface condition should name all three differences, u2 - u1 included,
+       because the anchor can be any vertex
+     - ``uv_anchor_span`` (known failure)
+   * - D2
+     - quad-difference mode, u = (0, D, D) with D = 1.875 * 2^126, w = 1, a triangle 0.3 pixel
+       wide whose edge 0 runs along x: at the helper pixel right of the covered one b1 is about
+       2.9, so b1 du1 overflows although u there equals u at the covered pixel. The covered
+       pixel's x difference becomes infinite and its LOD 127.996 instead of 125.9. Analytic mode
+       passes, because a covered pixel uses only its own du
+     - LOD target missed
+     - open. The quad-difference path has no exponent offset. Lod needs one there, or must form
+       the neighbour differences in a wider format, or the interface must exclude such sets
+     - ``uv_helper_span`` (known failure)
+   * - D3
+     - u = (2^-125, 1.25 * 2^-125, 1.5 * 2^-125): u1 - u0 = 2^-127 is a finite FP32 value, so the
+       interface bounds apply, but the FP32 subtract in setup flushes it to zero. u misses its
+       2^-16 bound and LOD misses 1/32 at every covered pixel. The lod note lists loss near
+       2^-126 as a known limit, while the interface states no lower limit
+     - uv and LOD targets missed
+     - open. The interface should give the smallest coordinate and difference magnitudes for
+       which the bounds hold
+     - ``uv_tiny``, case 0 (known failure)
+   * - D4
+     - deriv_exp is one per triangle. Set 1 with u = (0, 2^127, -2^126) raises it to about 58 on
+       a 30 to 60 pixel triangle with w = (1, 2^16, 2^16). Set 0 with differences of 2^-106 then
+       has every lane product of its far edges below 2^-126 after scaling, so gx and gy flush to
+       zero. Half of its covered pixels (2,163 of 4,359) get LOD -128 against about -112. The
+       same set 0 beside an ordinary set 1 misses at 5 % of its pixels, by at most 0.1. The setup
+       weighting note compares the lost error with constants near 2^122, but the constants that
+       lose it are those of the small set
+     - LOD target missed
+     - open. An offset per set (or per coordinate) would keep a small set unscaled, otherwise
+       the interface must state the limit
+     - ``uv_tiny``, cases 1 and 2 (known failure)
+
+We worked these cases of the same changes and found them sound: a context reused while a result of
+its previous occupant is in flight (issue happens only when a stage advances, every result is
+written by stage 29, a new index is taken only after the triangle ten ahead has left stage 29, and
+no working value lives longer than 14 stages against the five-entry spacing of 15), an output stall
+with all ten contexts in use, a reset with results in the shared units (their valid bits and tag
+lines are reset), the overflow end of the deriv_exp rule (the bound on G - du Q has a factor of two
+in hand and the offset fits 8 bits even with an infinite difference), helper pixels in analytic
+mode (u is replaced by a finite value and the LOD saturates, which the interface allows there), a
+data register holding X while its valid bit is low (unit ``bary`` starts from unknown values), 1/S
+in the log at fallback pixels (the derivatives are forced to zero, so the LOD is CarLodMin), the
+log table budget (0.0015 + 0.0029 + 1/512 against 1/32), the latency of 31 cycles and the store
+sizes of 10, 5 and 2, and the first beat and APB access after reset, with ``reset_idle``,
+``reset_mid``, ``lod_range`` and units ``setup_weight``, ``lod``, ``bary`` and ``fp_extra`` run and
+passing.

@@ -231,6 +231,19 @@ simulator, but tests with parallel threads can interleave differently.
        triangles of 30 to 60 pixels each.
      - Scoreboard bounds; prints every LOD miss and one ``TB-LOD`` line per magnitude and
        mode, and fails when fewer than 99 % of that case's pixels are within 1/32.
+   * - ``uv_anchor_span``
+     - One set with u = (0, 1.5 * 2^127, -1.5 * 2^127) on a 40-pixel triangle, with the smallest
+       w at vertex 0 and then at vertex 1, in both derivative modes.
+     - Scoreboard bounds; prints one ``TB-SPAN`` line per case.
+   * - ``uv_helper_span``
+     - A triangle 0.3 pixel wide with edge 0 along x and u = (0, D, D), D = 1.875 and
+       1.875 * 2^126, in both derivative modes.
+     - Scoreboard bounds; prints one ``TB-HELPER`` line per case.
+   * - ``uv_tiny``
+     - Four triangles of 30 to 60 pixels per case: one set with a vertex difference of 2^-127;
+       set 0 differences of 2^-106 with w = (1, 2^16, 2^16) beside an ordinary set 1; the same
+       beside a set 1 that spans 2^127.
+     - Scoreboard bounds; prints one ``TB-TINY`` line per case.
    * - ``random``
      - 1500 items: tokens with every field random, small and medium triangles with random z, w
        (ratios up to 2^16), u and v, slivers, guard-band and invalid triangles, damaged packets
@@ -314,6 +327,9 @@ Known issues
   APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
   flops that are low in cycle 1.
 - ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
+- ``uv_anchor_span``, ``uv_helper_span`` and ``uv_tiny`` fail on the current design, at u and
+  LOD, LOD in quad-difference mode, and u and LOD of tiny sets. They are the failing cases of
+  design review rows D1 to D4 and stay in as known failures.
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
 

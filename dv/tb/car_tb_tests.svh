@@ -1330,6 +1330,153 @@ task automatic test_lod_range();
   end
 endtask
 
+// UV SPAN BETWEEN THE TWO NON-ZERO VERTICES
+// u1 - u0 and u2 - u0 are finite in FP32, u2 - u1 is not. With the smallest w at vertex 1 the
+// differences are taken from vertex 1, so u2 - u1 is one of them. The same triangle with the
+// smallest w at vertex 0 is the control.
+
+task automatic test_uv_anchor_span();
+  real big = 1.5 * (2.0 ** 127);
+  sink_mode = 0;
+  for (int anchor = 0; anchor < 2; anchor++) begin
+    for (int deriv = 0; deriv < 2; deriv++) begin
+      car_tb_draw_t draw = draw_default();
+      car_tb_vtx_t  vertex[3];
+      int unsigned  checked = sb.uv_checked;
+      int unsigned  uv_miss = sb.uv_miss;
+      int unsigned  lod_checked = sb.lod_checked;
+      int unsigned  lod_within = sb.lod_within;
+      draw.deriv_quad = deriv[0];
+      draw.uv_sets    = 2'd1;
+      draw.log2_w0    = 4'd0;
+      draw.log2_h0    = 4'd0;
+      send_token(draw);
+      vertex[0] = vtx_px(100.0, 100.0);
+      vertex[1] = vtx_px(140.0, 104.0);
+      vertex[2] = vtx_px(102.0, 140.0);
+      vertex[0].w  = anchor == 1 ? 2.0 : 1.0;
+      vertex[1].w  = anchor == 1 ? 1.0 : 2.0;
+      vertex[2].w  = 2.0;
+      vertex[0].u0 = 0.0;
+      vertex[1].u0 = big;
+      vertex[2].u0 = -big;
+      foreach (vertex[i]) vertex[i].v0 = real'(i);
+      front.triangle(vertex[0], vertex[1], vertex[2]);
+      drain();
+      checked     = sb.uv_checked - checked;
+      uv_miss     = sb.uv_miss - uv_miss;
+      lod_checked = sb.lod_checked - lod_checked;
+      lod_within  = sb.lod_within - lod_within;
+      $display("TB-SPAN smallest w at vertex %0d, %s: uv missed at %0d of %0d pixels, LOD within 1/32 at %0d of %0d",
+               anchor, deriv ? "quad" : "analytic", uv_miss, checked, lod_within, lod_checked);
+      if (checked == 0) tb_fail($sformatf("uv_anchor_span vertex %0d: no pixel checked", anchor));
+    end
+  end
+endtask
+
+// UV SPAN SEEN FROM A HELPER PIXEL
+// A narrow triangle whose edge 0 runs along x, so b0 and with it u are the same at the covered
+// pixel and at the helper pixel to its right. There b1 is about 2.9, so b1 du1 exceeds the FP32
+// range although u itself and every vertex difference are finite.
+
+task automatic test_uv_helper_span();
+  real big = 1.875 * (2.0 ** 126);
+  sink_mode = 0;
+  for (int scale = 0; scale < 2; scale++) begin
+    for (int deriv = 0; deriv < 2; deriv++) begin
+      car_tb_draw_t draw = draw_default();
+      car_tb_vtx_t  vertex[3];
+      int unsigned  checked = sb.uv_checked;
+      int unsigned  uv_miss = sb.uv_miss;
+      int unsigned  lod_checked = sb.lod_checked;
+      int unsigned  lod_within = sb.lod_within;
+      draw.deriv_quad = deriv[0];
+      draw.uv_sets    = 2'd1;
+      draw.log2_w0    = 4'd0;
+      draw.log2_h0    = 4'd0;
+      send_token(draw);
+      vertex[0] = vtx_px(100.5, 99.0);
+      vertex[1] = vtx_px(100.7, 101.0);
+      vertex[2] = vtx_px(100.3, 101.0);
+      foreach (vertex[i]) begin
+        vertex[i].w  = 1.0;
+        vertex[i].u0 = i == 0 ? 0.0 : (scale == 1 ? big : 1.875);
+        vertex[i].v0 = 0.0;
+      end
+      front.triangle(vertex[0], vertex[1], vertex[2]);
+      drain();
+      checked     = sb.uv_checked - checked;
+      uv_miss     = sb.uv_miss - uv_miss;
+      lod_checked = sb.lod_checked - lod_checked;
+      lod_within  = sb.lod_within - lod_within;
+      $display("TB-HELPER u difference %s, %s: uv missed at %0d of %0d pixels, LOD within 1/32 at %0d of %0d",
+               scale ? "1.875 * 2^126" : "1.875", deriv ? "quad" : "analytic", uv_miss, checked, lod_within,
+               lod_checked);
+      if (checked == 0) tb_fail("uv_helper_span: no pixel checked");
+    end
+  end
+endtask
+
+// TINY UV SETS
+// Case 0 has a vertex difference below the smallest normal. Cases 1 and 2 give set 0 differences
+// near 2^-106 with a w ratio of 2^16. In case 2 set 1 spans 2^127, which raises deriv_exp for
+// the whole triangle.
+
+task automatic test_uv_tiny();
+  real tiny = 2.0 ** -125;
+  real slight = 2.0 ** -106;
+  real big = 2.0 ** 127;
+  sink_mode = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    car_tb_draw_t draw = draw_default();
+    int unsigned  checked = sb.uv_checked;
+    int unsigned  uv_miss = sb.uv_miss;
+    int unsigned  lod_checked = sb.lod_checked;
+    int unsigned  lod_within = sb.lod_within;
+    draw.uv_sets = kind == 0 ? 2'd1 : 2'd2;
+    draw.log2_w0 = 4'd15;
+    draw.log2_h0 = 4'd15;
+    send_token(draw);
+    for (int n = 0; n < 4; n++) begin
+      car_tb_vtx_t vertex[3];
+      real         x = rng.uniform(40.0, 900.0);
+      real         y = rng.uniform(40.0, 600.0);
+      vertex[0] = vtx_px(x, y);
+      vertex[1] = vtx_px(x + rng.uniform(30.0, 60.0), y + rng.uniform(-8.0, 8.0));
+      vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
+      foreach (vertex[i]) begin
+        vertex[i].w  = kind == 0 ? 1.0 : (i == 0 ? 1.0 : 65536.0);
+        vertex[i].u1 = kind == 2 ? (i == 1 ? big : i == 2 ? -0.5 * big : 0.0) : real'(i);
+        vertex[i].v1 = real'(i);
+      end
+      if (kind == 0) begin
+        vertex[0].u0 = tiny;
+        vertex[1].u0 = 1.25 * tiny;
+        vertex[2].u0 = 1.5 * tiny;
+        vertex[0].v0 = tiny;
+        vertex[1].v0 = 1.5 * tiny;
+        vertex[2].v0 = 1.25 * tiny;
+      end else begin
+        vertex[0].u0 = 0.0;
+        vertex[1].u0 = slight;
+        vertex[2].u0 = -slight;
+        vertex[0].v0 = 0.0;
+        vertex[1].v0 = -0.5 * slight;
+        vertex[2].v0 = slight;
+      end
+      front.triangle(vertex[0], vertex[1], vertex[2]);
+    end
+    drain();
+    checked     = sb.uv_checked - checked;
+    uv_miss     = sb.uv_miss - uv_miss;
+    lod_checked = sb.lod_checked - lod_checked;
+    lod_within  = sb.lod_within - lod_within;
+    $display("TB-TINY case %0d: uv missed at %0d of %0d pixel and set pairs, LOD within 1/32 at %0d of %0d",
+             kind, uv_miss, checked, lod_within, lod_checked);
+    if (checked == 0) tb_fail($sformatf("uv_tiny case %0d: no pixel checked", kind));
+  end
+endtask
+
 // RANDOM MIX
 
 task automatic random_item();

@@ -110,6 +110,11 @@ run.
   reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.
 - Analytic LOD saturates when |u| or |v| exceeds about 2^63, because the FP32 derivative
   constants overflow in setup. Quad-difference LOD and uv are not affected.
+- The uv and LOD bounds of the interface fail for three kinds of finite input, each a known
+  failure in `make test` (`doc/design_review.rst`, rows D1 to D4): u2 - u1 overflowing while
+  the differences from vertex 0 are finite (`uv_anchor_span`), a helper pixel whose du
+  overflows in quad-difference mode (`uv_helper_span`), and differences near or below 2^-106,
+  alone or beside a second set that spans 2^127 (`uv_tiny`).
 - Packet order, framing and progress through the output queues are proved with queues of 2 and
   4 entries, not at the design's 64 (`formal/car_order.sby`). Credit conservation is proved at 64.
 - The testbench does not place an ERR write-one-to-clear in the same cycle as a new error of that

@@ -506,9 +506,16 @@ triangles whose largest w is at most 2^16 times their smallest.
    * - LOD
      - within 1/32 of the reference for at least 99% of such pixels
 
-The bounds on u, v and LOD hold for every set whose coordinates are finite and whose
-differences between vertices (u_1 - u_0, u_2 - u_0 and likewise for v) are finite in FP32. The
-analytic derivatives are not limited by the size of u or v.
+The bounds on u and v, and on LOD in analytic mode, hold for a set whose coordinates are finite
+FP32 values and whose three differences between vertices (u_1 - u_0, u_2 - u_0, u_2 - u_1 and
+likewise for v) are each finite in FP32 and either zero or at least 2^-126 in magnitude. Each set
+is judged on its own, so the size of one set never limits the other. Within this range the
+analytic derivatives are not limited by the size of u or v. In quad-difference mode the LOD bound
+also needs u and v, evaluated by the formula above at the evaluation position of each of the four
+pixels of the quad (helper pixels included), to be below 2^128 in magnitude.
+
+For a set outside this range, u, v and LOD are still sent as finite values (u and v within the
+FP32 range, LOD within its clamp), but they are not otherwise bounded.
 
 At other pixels every value is finite and is not otherwise bounded.
 

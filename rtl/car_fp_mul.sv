@@ -65,7 +65,10 @@ module car_fp_mul
   assign b_man = {1'b1, b_frac};
 
   // STAGE 1: UNPACK
-  // The operands are registered before the products, so an input drives one flop.
+  // The operands are registered before the products, so an input drives one flop. Each mantissa
+  // is cleared where the other operand is zero, whose product is never used. Instances that share
+  // an operand then hold different registers, which synthesis cannot merge into one heavily
+  // loaded flop.
   class_e class_d, class_q1;
   logic sign_q1;
   logic signed [ExpSumW-1:0] exp_d, exp_q1;
@@ -90,8 +93,8 @@ module car_fp_mul
       class_q1 <= class_d;
       sign_q1  <= a_sign ^ b_sign;
       exp_q1   <= exp_d;
-      a_man_q  <= a_man;
-      b_man_q  <= b_man;
+      a_man_q  <= b_zero ? {1'b1, FracW'(0)} : a_man;
+      b_man_q  <= a_zero ? {1'b1, FracW'(0)} : b_man;
     end
   end
 

@@ -21,6 +21,8 @@ module car_int2fp
   localparam int unsigned LzW = $clog2(InW + 1);
   localparam int unsigned Bias = 127;
   localparam int unsigned Stages = 4;
+  localparam int unsigned SegW = 16;  // span of the stage 1 negation
+  localparam int unsigned Segments = (InW + SegW - 1) / SegW;
 
   // VALID
   logic [Stages-1:0] valid_q;  // bit k: stage k + 1 holds an item
@@ -33,36 +35,73 @@ module car_int2fp
     end
   end
 
-  // STAGE 1: MAGNITUDE
+  // STAGE 1: SEGMENT NEGATION
   // A negative input is negated by inverting every bit above its lowest set bit. The OR of the
-  // bits below each position is built as a prefix tree, so the stage is log2(InW) gates deep.
+  // lower bits is formed here only inside each segment, so that no chain spans the whole input.
+  // Stage 2 inverts a whole segment where a lower segment holds a set bit.
   logic sign_q1, sign_q2, sign_q3;
-  logic [InW-1:0] below;  // bit i: a bit of a_i below i is set
-  logic [InW-1:0] mag_d, mag_q1, mag_q2;
+  logic [InW-1:0] below;  // bit i: a bit of its segment below i is set
+  logic [Segments-1:0] seg_set_d, seg_set_q1;
+  logic [InW-1:0] a_q1, neg_q1;
 
   always_comb begin
     below = a_i << 1;
-    for (int unsigned span = 1; span < InW; span = span * 2) begin
-      below = below | (below << span);
+    for (int i = 0; i < InW; i += SegW) begin
+      below[i] = 1'b0;
+    end
+    for (int unsigned span = 1; span < SegW; span = span * 2) begin
+      for (int i = InW - 1; i >= 0; i--) begin
+        if (i % SegW >= span) begin
+          below[i] = below[i] | below[i-span];
+        end
+      end
     end
   end
 
-  assign mag_d = a_i ^ ({InW{a_i[InW-1]}} & below);
+  always_comb begin
+    seg_set_d = '0;
+    for (int i = 0; i < InW; i++) begin
+      seg_set_d[i/SegW] = seg_set_d[i/SegW] | a_i[i];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      sign_q1 <= a_i[InW-1];
-      mag_q1  <= mag_d;
+      sign_q1    <= a_i[InW-1];
+      a_q1       <= a_i;
+      neg_q1     <= a_i ^ below;
+      seg_set_q1 <= seg_set_d;
     end
   end
 
-  // STAGE 2: LEADING ZEROS
+  // STAGE 2: MAGNITUDE AND LEADING ZEROS
+  logic [Segments-1:0] lower_set;  // bit j: a segment below j holds a set bit
+  logic [InW-1:0] mag, mag_q2;
   logic [LzW-1:0] lead_zeros_d, lead_zeros_q2, lead_zeros_q3;
+
+  always_comb begin
+    lower_set = '0;
+    for (int j = 1; j < Segments; j++) begin
+      lower_set[j] = lower_set[j-1] | seg_set_q1[j-1];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < InW; i++) begin
+      if (!sign_q1) begin
+        mag[i] = a_q1[i];
+      end else if (lower_set[i/SegW]) begin
+        mag[i] = !a_q1[i];
+      end else begin
+        mag[i] = neg_q1[i];
+      end
+    end
+  end
 
   always_comb begin
     lead_zeros_d = LzW'(InW);
     for (int i = 0; i < InW; i++) begin
-      if (mag_q1[i]) begin
+      if (mag[i]) begin
         lead_zeros_d = LzW'(InW - 1 - i);
       end
     end
@@ -71,7 +110,7 @@ module car_int2fp
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       sign_q2       <= sign_q1;
-      mag_q2        <= mag_q1;
+      mag_q2        <= mag;
       lead_zeros_q2 <= lead_zeros_d;
     end
   end

@@ -27,6 +27,7 @@ module car_recip
   localparam int unsigned FieldW = ExpW + 2;
   localparam int unsigned PieceW = 12;  // operand split of the M Y products
   localparam int unsigned PartW = 2 * PieceW;
+  localparam int unsigned SplitW = PieceW / 2;  // split of y1 in the low-low product
   localparam int unsigned ByteW = 8;  // operand split of the Y E products
   localparam int unsigned E0W = 16;  // bits 27:12 of M Y0
   localparam int unsigned Step1W = Y1hW + ErrTopW + 1 - ByteW;  // Y1 E1 at 2^-8
@@ -126,7 +127,9 @@ module car_recip
   assign y1 = (Y1W'(seed_q4) << HalfW) + (Y1W'(step0_high_q4) << 1) + Y1W'(step0_low_q4 >> 7);
 
   // STAGE 6: M TIMES Y1, LOW 32 BITS
-  logic [PartW-1:0] low_low_q6;
+  // The low-low product is kept as two halves, split on y1 and added in stage 7, which shortens
+  // the longest product of this stage.
+  logic [PieceW+SplitW-1:0] low_low_q6[2];  // M[11:0] Y1[5:0], M[11:0] Y1[11:6]
   logic [ErrW-PieceW-1:0] low_high_q6;
   logic [ErrW-PieceW-1:0] high_low_q6;
   logic [ErrW-2*PieceW-1:0] high_high_q6;
@@ -134,13 +137,15 @@ module car_recip
 
   // STAGE 7: E1 = 1 - M Y1
   // Bits 11:0 of M Y1 come from the low-low product alone.
+  logic [PartW-1:0] low_low;
   logic [ErrW-PieceW-1:0] error1_upper;
   logic signed [ErrTopW-1:0] error1_q7;
   logic [Y1tW-1:0] y1_q7;
 
-  assign error1_upper = (ErrW - PieceW)'(0) - (ErrW - PieceW)'(low_low_q6[PartW-1:PieceW])
+  assign low_low = PartW'(low_low_q6[0]) + (PartW'(low_low_q6[1]) << SplitW);
+  assign error1_upper = (ErrW - PieceW)'(0) - (ErrW - PieceW)'(low_low[PartW-1:PieceW])
                       - low_high_q6 - high_low_q6 - {high_high_q6, {PieceW{1'b0}}}
-                      - (ErrW - PieceW)'(low_low_q6[PieceW-1:0] != '0);
+                      - (ErrW - PieceW)'(low_low[PieceW-1:0] != '0);
 
   // STAGE 8: Y1 TIMES E1, BY BYTES OF E1
   logic [Y1hW+ByteW-1:0] step1_low_q8;
@@ -189,11 +194,12 @@ module car_recip
     end
 
     if (valid_q[4]) begin
-      low_low_q6   <= man_q5[PieceW-1:0] * y1_q5[PieceW-1:0];
-      low_high_q6  <= (ErrW - PieceW)'(man_q5[PieceW-1:0] * y1_q5[2*PieceW-1:PieceW]);
-      high_low_q6  <= (ErrW - PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[PieceW-1:0]);
-      high_high_q6 <= (ErrW - 2 * PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[2*PieceW-1:PieceW]);
-      y1_q6        <= y1_q5;
+      low_low_q6[0] <= man_q5[PieceW-1:0] * y1_q5[SplitW-1:0];
+      low_low_q6[1] <= man_q5[PieceW-1:0] * y1_q5[PieceW-1:SplitW];
+      low_high_q6   <= (ErrW - PieceW)'(man_q5[PieceW-1:0] * y1_q5[2*PieceW-1:PieceW]);
+      high_low_q6   <= (ErrW - PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[PieceW-1:0]);
+      high_high_q6  <= (ErrW - 2 * PieceW)'(man_q5[ManW-1:PieceW] * y1_q5[2*PieceW-1:PieceW]);
+      y1_q6         <= y1_q5;
     end
 
     if (valid_q[5]) begin

@@ -134,11 +134,26 @@ module car_fine_walk
     first = car_fine_qpos_t'(car_fine_first16(steps));
 
     for (int i = 0; i < 3; i++) begin
-      e_bias[i]      = car_fine_clamp(tile_i.e[i]) - car_fine_sum_t'(!tile_i.top_left[i]);
-      alpha3[i]      = (triple_t'(tile_i.alpha[i]) <<< 1) + triple_t'(tile_i.alpha[i]);
-      beta3[i]       = (triple_t'(tile_i.beta[i]) <<< 1) + triple_t'(tile_i.beta[i]);
-      alpha_first[i] = triple_t'(tile_i.alpha[i]) * triple_t'($signed({1'b0, first.x}));
-      beta_first[i]  = triple_t'(tile_i.beta[i]) * triple_t'($signed({1'b0, first.y}));
+      e_bias[i] = car_fine_clamp(tile_i.e[i]) - car_fine_sum_t'(!tile_i.top_left[i]);
+      alpha3[i] = (triple_t'(tile_i.alpha[i]) <<< 1) + triple_t'(tile_i.alpha[i]);
+      beta3[i]  = (triple_t'(tile_i.beta[i]) <<< 1) + triple_t'(tile_i.beta[i]);
+    end
+
+    // The first step only selects among 0, 1, 2 and 3 times alpha and beta. The triples are
+    // added in parallel with the search for the first step, which then drives no carry chain.
+    for (int i = 0; i < 3; i++) begin
+      unique case (first.x)
+        2'd0: alpha_first[i] = '0;
+        2'd1: alpha_first[i] = triple_t'(tile_i.alpha[i]);
+        2'd2: alpha_first[i] = triple_t'(tile_i.alpha[i]) <<< 1;
+        default: alpha_first[i] = alpha3[i];
+      endcase
+      unique case (first.y)
+        2'd0: beta_first[i] = '0;
+        2'd1: beta_first[i] = triple_t'(tile_i.beta[i]);
+        2'd2: beta_first[i] = triple_t'(tile_i.beta[i]) <<< 1;
+        default: beta_first[i] = beta3[i];
+      endcase
     end
   end
 

@@ -183,8 +183,10 @@ module car_fp_add
   logic guard_d, guard_q;
   logic sticky_d, sticky_q;
   logic zero_d, zero_q;
-  logic signed [ExpSumW-1:0] exp_norm;
-  logic signed [ExpSumW-1:0] exp_plus [2];
+  logic signed [ExpSumW-1:0] exp_base;
+  logic signed [ExpSumW-1:0] shift_wide;
+  logic signed [ExpSumW-1:0] exp_top[2];  // exponent after a carry out of the add
+  logic signed [ExpSumW-1:0] exp_left[2];  // exponent after the left shift
   logic [1:0] overflow_d, overflow_q;
   logic [1:0] underflow_d, underflow_q;
   logic [ExpW-1:0] field_d[2];
@@ -198,23 +200,34 @@ module car_fp_add
       man_d    = sum_q[SumW-1-:ManW];
       guard_d  = sum_q[SumW-1-ManW];
       sticky_d = |sum_q[SumW-2-ManW:0];
-      exp_norm = ExpSumW'(signed'({2'b00, exp_q3})) + 1;
     end else begin
       man_d    = norm[ExtW-1-:ManW];
       guard_d  = norm[ExtW-1-ManW];
       sticky_d = |norm[ExtW-2-ManW:0];
-      exp_norm = ExpSumW'(signed'({2'b00, exp_q3})) - ExpSumW'(shift);
     end
   end
 
   assign zero_d = (sum_q == '0);
 
+  // EXPONENT RANGE
+  // The range checks compare the shift with thresholds taken from the exponent alone, so that
+  // no subtraction lies between the leading-zero count and the flags.
+  assign exp_base = ExpSumW'(signed'({2'b00, exp_q3}));
+  assign shift_wide = ExpSumW'(shift);
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      exp_plus[k]    = exp_norm + ExpSumW'(k);
-      overflow_d[k]  = exp_plus[k] >= ExpInf;
-      underflow_d[k] = exp_plus[k] <= 0;
-      field_d[k]     = exp_plus[k][ExpW-1:0];
+      exp_top[k]  = exp_base + ExpSumW'(k + 1);
+      exp_left[k] = exp_base + ExpSumW'(k) - shift_wide;
+      if (sum_q[SumW-1]) begin
+        overflow_d[k]  = exp_top[k] >= ExpInf;
+        underflow_d[k] = exp_top[k] <= 0;
+        field_d[k]     = exp_top[k][ExpW-1:0];
+      end else begin
+        overflow_d[k]  = shift_wide <= exp_base + ExpSumW'(k) - ExpInf;
+        underflow_d[k] = shift_wide >= exp_base + ExpSumW'(k);
+        field_d[k]     = exp_left[k][ExpW-1:0];
+      end
     end
   end
 

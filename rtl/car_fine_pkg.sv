@@ -100,17 +100,6 @@ package car_fine_pkg;
     car_ahat_t [2:0]             ahat_carry;
   } car_fine_emit_t;
 
-  function automatic car_fine_sum_t car_fine_clamp(car_edge_t value);
-    logic in_range;
-    in_range = (value[CarEdgeW-1:CarFineClampW-1] == '0) || (value[CarEdgeW-1:CarFineClampW-1] == '1);
-    if (in_range) begin
-      return car_fine_sum_t'($signed(value[CarFineClampW-1:0]));
-    end
-    return car_fine_sum_t'($signed(
-        {value[CarEdgeW-1], {(CarFineClampW - 1) {!value[CarEdgeW-1]}}}
-    ));
-  endfunction
-
   // Index of the lowest set bit, zero when none is set
   function automatic logic [3:0] car_fine_first16(input logic [15:0] bits);
     logic [3:0] index;

@@ -20,6 +20,9 @@ module car_fine_walk
   localparam int unsigned TripleW = CarAbW + 2;  // three times alpha or beta
   localparam int unsigned QuadShift = 9;  // 512 subpixels a quad
 
+  localparam car_fine_sum_t ESatLow = -(car_fine_sum_t'(1) <<< (CarFineClampW - 1));  // clamp of E
+  localparam car_fine_sum_t ESatHigh = -ESatLow - car_fine_sum_t'(1);
+
   typedef logic signed [TripleW-1:0] triple_t;
 
   // PRODUCT REGISTER
@@ -133,8 +136,24 @@ module car_fine_walk
     end
     first = car_fine_qpos_t'(car_fine_first16(steps));
 
+    // The bias is taken from the clamped and the saturated E side by side, and the range check
+    // only selects, so that it does not lie in front of the carry chain.
     for (int i = 0; i < 3; i++) begin
-      e_bias[i] = car_fine_clamp(tile_i.e[i]) - car_fine_sum_t'(!tile_i.top_left[i]);
+      logic in_range;
+      logic negative;
+      car_fine_sum_t bias;
+      car_fine_sum_t e_low;
+      car_fine_sum_t e_sat;
+      in_range = (tile_i.e[i][CarEdgeW-1:CarFineClampW-1] == '0) ||
+                 (tile_i.e[i][CarEdgeW-1:CarFineClampW-1] == '1);
+      negative = tile_i.e[i][CarEdgeW-1];
+      bias = car_fine_sum_t'(!tile_i.top_left[i]);
+      e_low = car_fine_sum_t'($signed(tile_i.e[i][CarFineClampW-1:0])) - bias;
+      e_sat = (negative ? ESatLow : ESatHigh) - bias;
+      e_bias[i] = in_range ? e_low : e_sat;
+    end
+
+    for (int i = 0; i < 3; i++) begin
       alpha3[i] = (triple_t'(tile_i.alpha[i]) <<< 1) + triple_t'(tile_i.alpha[i]);
       beta3[i]  = (triple_t'(tile_i.beta[i]) <<< 1) + triple_t'(tile_i.beta[i]);
     end

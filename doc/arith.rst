@@ -243,7 +243,7 @@ Synthesis
 ---------
 
 Each block was synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps
-clock, ports at 500 ps). The synthesis script maps for speed by default, so each netlist is
+clock, ports at 500 ps). These runs mapped for speed (``SYNTH_GOAL=speed``), so each netlist is
 built for a period shorter than the clock. The report gives WNS and TNS as zero once every path
 meets the clock, so the table also gives the slack of the worst endpoint in the same report.
 
@@ -333,13 +333,57 @@ increment that synthesis had shared behind the normalize select. The conversion 
 bits above the lowest set bit, found by a prefix OR, and applies the sign last. The multiplier
 now normalizes in stage 4. Both changes keep every result bit and the latency.
 
-The worst path left runs from the depth multiplier's operand register. Synthesis merges that
-register across the four pixels, because dz2 is the same for all of them, so it drives some 60
-loads. The balanced goal on the blocks alone gives 205.4 um^2 for ``car_fp_add``, 352.3 for
-``car_fp_mul`` and 639.9 for ``car_recip``, all meeting the clock, and 227.3 um^2 for
-``car_int2fp``, which misses by 8.2 ps on a path from its input port. Synthesis turns the prefix
-OR into a chain to save area there, and the port's 500 ps input delay leaves less time than a
-register does inside ``car_bary``.
+The depth multiplier's operand register used to be the worst path left. Synthesis merged it
+across the four pixels, because dz2 is the same for all of them, so it drove some 60 loads. The
+balanced goal on the blocks alone gives 205.4 um^2 for ``car_fp_add``, 352.3 for ``car_fp_mul``
+and 639.9 for ``car_recip``, all meeting the clock, and 227.3 um^2 for ``car_int2fp``, which
+misses by 8.2 ps on a path from its input port. These four figures predate the changes below.
+
+Under the balanced goal the whole design (``make synth``) missed the clock by up to 29.1 ps in
+these blocks, and other endpoints were within 30 ps of it. We moved logic between stages so that
+each of them keeps a real margin, with every result bit and every latency unchanged:
+
+- ``car_recip`` forms the low-low product of stage 6 as two 12x6 products, M[11:0] Y1[5:0] and
+  M[11:0] Y1[11:6], and adds them in stage 7 ahead of E1.
+- ``car_int2fp`` negates within 16-bit segments in stage 1. Stage 2 inverts every segment above
+  the lowest set one and then counts leading zeros. Stage 1 now holds the input and its segment
+  negation, which adds one register of the input width to each instance.
+- ``car_fp_mul`` clears each mantissa register where the other operand is zero, whose product
+  is never used. Instances that share an operand then hold different registers, which synthesis
+  cannot merge, so each drives only its own partial products.
+- ``car_fp_add`` forms its overflow and underflow flags in stage 4 by comparing the leading-zero
+  count with thresholds taken from the exponent, with no subtraction in between.
+
+The table gives the slack of these stages with ``car_bary`` synthesized alone under the balanced
+goal, before and after. Only the 100 worst endpoints are reported, so a stage that is not among
+them is given as above the 100th.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - before (ps)
+     - after (ps)
+   * - ``car_fp_mul`` partial products, depth multiplier
+     - 22.5
+     - above 292.9
+   * - ``car_int2fp`` stage 1, A-hat conversion
+     - 46.2
+     - above 292.9
+   * - ``car_fp_mul`` partial products, perspective multiplier
+     - 61.3
+     - 205.3
+   * - ``car_fp_add`` stage 4 flags, depth adder
+     - 146.3
+     - above 292.9
+   * - ``car_recip`` stage 6
+     - above 161.6
+     - above 292.9
+
+The run after the changes (``make synth SYNTH_TOP=car_bary``) has WNS 0, worst endpoint 205.3 ps,
+42,249.9 um^2 and 57,326 registers, against 40,630.8 um^2 and 54,435 registers before. Most of
+the added area is the stage 1 register of ``car_int2fp`` and the operand registers that are no
+longer merged.
 
 Earlier, before the FP32 pipelines were deepened, runs with the balanced goal missed the clock
 on every block, by 25.8 ps (``car_fp_mul``) to 270.9 ps (``car_bary``).

@@ -238,8 +238,8 @@ ports at 500 ps) under the balanced goal, which trades slack beyond the clock in
    * - ``make synth SYNTH_TOP=car_fine``
      - 0
      - 0
-     - 50.1
-     - 10,060.6
+     - 143.8
+     - 10,019.4
 
 The balanced goal builds each path only as fast as its own layout estimate needs, and on long
 carry chains that estimate was 4 to 8% more optimistic than the timing report. We therefore keep
@@ -248,8 +248,20 @@ to 38 bits for the tests, the walk adds only the low 20 bits of each sample sum 
 the rest, and E and A-hat at the quad origin are resolved a stage after their carry-save
 reduction. The margin is small and moves with unrelated edits, because synthesis spends any
 extra slack on area. The worst endpoint is ``u_pack.next_valid_q``, from the step register of the
-test stage. In the whole design the unit meets the clock with its worst endpoint at +5.5 ps
-(``doc/synthesis.rst``).
+test stage.
+
+In the whole design the products stage of the walk missed the clock by 15.1 ps (first-step terms)
+and, after that was fixed, by 24.7 ps (E less its bias). Both start at the tile register. We
+changed the stage so that no carry chain waits for a decision made in it:
+
+- The first-step terms select among 0, 1, 2 and 3 times alpha and beta by the first-step column
+  and row, in place of a multiply. The triple is added in parallel with the first-step search.
+- E less its bias is formed for the clamped and for the saturated E side by side, and the range
+  check of the clamp only selects between them.
+
+Alone, the first-step terms went from 161.5 to 257.4 ps of slack and the biased E from 116.2 ps
+to above 334.4 ps (not among the 100 worst endpoints). In ``make synth`` of the whole design the
+unit's worst endpoint is then at +68.2 ps, in the sample-offset products (``u_walk.col_part_q``).
 
 Before the rework the unit missed the clock by 12.3 ps under the balanced goal (10,283.5 um^2),
 on the high half of the A-hat add into ``hold_q``. Unit runs of the same synthesis during the

@@ -203,6 +203,17 @@ own logic, so the remaining misses are left to the FP32 blocks. The synthesis sc
 not use the library's clock-gating cells, so each load enable is built as a multiplexer in front
 of its flop.
 
+Since then the FP32 blocks have changed and the balanced goal has become the default. On the
+tree before the latest change, ``make synth SYNTH_TOP=car_lod`` met the clock with a worst endpoint
+of 94.2 ps (32,550.4 um^2), and every endpoint under 130 ps was a partial product of a multiplier
+whose ``b`` operand is shared by the four pixels (the term and slope multipliers). Synthesis
+merged the four operand registers, so one flop drove the partial products of every pixel. In the
+whole design one of them missed by 0.5 ps. ``car_fp_mul`` now clears each mantissa register where
+the other operand is zero (``doc/arith.rst``), which keeps the registers of the pixels apart.
+After that change the unit alone meets the clock with a worst endpoint of 186.8 ps (the term
+products, 128.4 ps before) and 33,209.6 um^2, and none of its endpoints is among the 100 worst of
+``make synth`` on the whole design, the 100th of which is at 122.1 ps.
+
 The lod slot RAM is above 4,096 bits, so synthesis cuts it to one word and its read path is not
 in these figures. The place and route flow has not been run on this unit.
 

@@ -381,9 +381,9 @@ them is given as above the 100th.
      - above 292.9
 
 The run after the changes (``make synth SYNTH_TOP=car_bary``) has WNS 0, worst endpoint 205.3 ps,
-42,249.9 um^2 and 57,326 registers, against 40,630.8 um^2 and 54,435 registers before. Most of
-the added area is the stage 1 register of ``car_int2fp`` and the operand registers that are no
-longer merged.
+42,249.9 um^2 and 57,326 registers, against 40,630.8 um^2 and 54,435 registers before. Of the
+2,891 added registers, 2,020 are the stage 1 registers of ``car_int2fp`` and 759 are multiplier
+operand registers that are no longer merged, counted by name in the two netlists.
 
 Earlier, before the FP32 pipelines were deepened, runs with the balanced goal missed the clock
 on every block, by 25.8 ps (``car_fp_mul``) to 270.9 ps (``car_bary``).

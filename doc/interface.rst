@@ -506,10 +506,11 @@ triangles whose largest w is at most 2^16 times their smallest.
    * - LOD
      - within 1/32 of the reference for at least 99% of such pixels
 
-The bounds on u, v and LOD hold for a set whose coordinates are finite
-FP32 values and whose three differences between vertices (u_1 - u_0, u_2 - u_0, u_2 - u_1 and
-likewise for v) are each finite in FP32 and either zero or at least 2^-126 in magnitude. Each set
-is judged on its own, so the size of one set never limits the other. Within this range the
+The bounds on u, v and LOD hold for a set whose coordinates are finite FP32 values, whose
+largest coordinate magnitude (for u, and likewise for v) is zero or at least 2^-100, and whose
+three differences between vertices (u_1 - u_0, u_2 - u_0, u_2 - u_1 and likewise for v) are each
+finite in FP32 and either zero or at least 2^-100 in magnitude. Each set is judged on its own, so
+the size of one set never limits the other. Within this range the
 analytic derivatives are not limited by the size of u or v. In quad-difference mode the LOD bound
 also needs u and v, evaluated by the formula above at the evaluation position of each of the four
 pixels of the quad (helper pixels included), to be below 2^128 in magnitude.

@@ -26,13 +26,14 @@ pixel and coordinate (u shown) goes through these stages:
      - operation
      - blocks
    * - terms
-     - b_j du_j and b_k du_k
+     - b_j du_j and b_k du_k, with du_j and du_k lifted by 2^lift
      - 2 multipliers
    * - delta
-     - du = b_j du_j + b_k du_k
+     - du = b_j du_j + b_k du_k (times 2^lift)
      - adder
    * - coordinate
-     - u = u_n + du, then infinity and NaN replaced by finite values
+     - u = u_n + du, with du scaled back by 2^-lift, then infinity and NaN replaced by finite
+       values
      - adder
    * - slope
      - du qx and du qy (analytic mode)
@@ -109,6 +110,37 @@ mode the level block sees 1/S = 1.
 
 Because 1/S is applied as a log, the derivative never has to hold the product (G - du Q) / S in
 FP32, so a small 1/S cannot flush it to zero and a large one cannot make it infinite.
+
+Difference lift
+---------------
+
+The interface bounds hold down to vertex differences of 2^-126. A set with differences near
+2^-106 and a w ratio of 2^16 has terms b_j du_j near 2^-122 at most pixels, and some of them
+fall below 2^-126 and are flushed by the FP32 multipliers. du is then wrong by up to 2^-125, and
+in analytic mode G - du Q amplifies that. Without the lift, 184 of 7,138 pixels of case 1 of
+``make top TEST=uv_tiny`` (seed 28) missed the LOD, by up to 0.095.
+
+We therefore lift a set whose differences are all below one. With t the largest exponent field
+of du_j, du_k, dv_j and dv_k of the set, lift = 127 - t for 0 < t < 127 and a deriv_exp of zero,
+and lift = 0 otherwise. The operand registers take:
+
+- du_j, du_k, dv_j and dv_k times 2^lift, by adding lift to each nonzero exponent field, which
+  puts the largest difference in [1, 2),
+- Q times a further 2^-lift,
+- in quad mode, a common factor of 2^-lift (exponent field 127 - lift) in place of one.
+
+The terms and the delta are then at 2^lift scale, the slope products du Q come out at the same
+scale as before, and the quad differences are scaled back in the level block. The coordinate
+adder takes du times 2^-lift, by subtracting lift from the exponent field of the delta and
+flushing to zero below 2^-126. Infinity and NaN pass unchanged. lift travels beside the FP32
+pipeline in the delay line of the delta stage.
+
+lift is at most 126 and Q, an integer, is scaled by it only when deriv_exp is zero, so a nonzero
+Q is at least 2^-126 after scaling. A triangle with a nonzero deriv_exp is never lifted. Scaling
+by a power of two is exact in the FP32 blocks while every value stays in the normal range, so
+results change only where a term, delta or slope of the unlifted path would have fallen below
+2^-126. The lift is one per set, so a set whose u differences are one or more and whose v
+differences are near 2^-110 is not lifted, and its v terms can still flush. Its LOD is set by u.
 
 log2 table
 ----------
@@ -236,8 +268,11 @@ nonzero offset, the largest 107.
 Known limits
 ------------
 
-- Coordinates near 2^-126 lose terms to the denormal flush of the FP32 blocks, so u and v can
-  miss the 2^-16 bound there. The testbench does not go below 2^-100.
+- The coordinate adder takes du after the lift is taken off, so a du below 2^-126 is still
+  flushed. Coordinates of magnitude below about 2^-109 can therefore miss the 2^-16 bound on u
+  and v. Vertex differences below 2^-126 are flushed to zero by setup's subtract, which the
+  interface places outside its bounds.
+- The testbench does not go below 2^-100.
 - A wrongly rounded last LOD bit, a dropped fallback zeroing, or a lost log2 of the mantissa of
   1/S is not visible to the testbench, because each stays inside 1/32 for finite inputs. A wrong
   exponent of 1/S or a missing ``deriv_exp`` is caught.

@@ -53,6 +53,34 @@ module car_lod
     return value[CarFpW-2-:ExpW] != '1;
   endfunction
 
+  // Multiply by 2^-shift, flushing below the normal range. Infinity and NaN pass unchanged.
+  function automatic car_fp_t scale_down(car_fp_t value, logic [ExpW-1:0] shift);
+    car_fp_t result;
+    result = value;
+    if (is_finite(value)) begin
+      if (value[CarFpW-2-:ExpW] <= shift) begin
+        result[CarFpW-2:0] = '0;
+      end else begin
+        result[CarFpW-2-:ExpW] = value[CarFpW-2-:ExpW] - shift;
+      end
+    end
+    return result;
+  endfunction
+
+  // Multiply by 2^shift. The caller keeps the result below 2^128, and zero stays zero.
+  function automatic car_fp_t scale_up(car_fp_t value, logic [ExpW-1:0] shift);
+    car_fp_t result;
+    result = value;
+    if (value[CarFpW-2-:ExpW] != '0) begin
+      result[CarFpW-2-:ExpW] = value[CarFpW-2-:ExpW] + shift;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ExpW-1:0] exp_max(logic [ExpW-1:0] a, logic [ExpW-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Infinity becomes the largest finite value of its sign and NaN becomes zero.
   function automatic car_fp_t make_finite(car_fp_t value);
     if (is_finite(value)) begin
@@ -187,11 +215,26 @@ module car_lod
   logic    [CarPixels-1:0][Log2FracW-1:0] op_scale_log_q;
   logic    [   Coords-1:0][   ShiftW-1:0] op_shift_q;
   logic                                   op_set_q;
+  logic    [     ExpW-1:0]                op_lift_q;
   logic    [   ShiftW-1:0]                shift_extra;
+  logic    [     ExpW-1:0]                diff_top;
+  logic    [     ExpW-1:0]                lift;
+  logic    [     ExpW-1:0]                q_shift;
 
   // Analytic derivatives step per subpixel and carry the 2^-deriv_exp of the slot constants.
   assign shift_extra = slot_rdata.deriv_quad ? '0 :
                        ShiftW'(SubpixShift) + ShiftW'(slot_rdata.deriv_exp);
+
+  // DIFFERENCE LIFT
+  // A set whose differences are all below one is lifted by 2^lift, so that the terms b_j du_j
+  // and b_k du_k stay clear of the denormal flush. Q, the quad-mode common factor and the delta
+  // into the coordinate adder take the lift off again. Only a set with deriv_exp zero is lifted.
+  assign diff_top = exp_max(
+      exp_max(set_sel.du_j[CarFpW-2-:ExpW], set_sel.du_k[CarFpW-2-:ExpW]),
+      exp_max(set_sel.dv_j[CarFpW-2-:ExpW], set_sel.dv_k[CarFpW-2-:ExpW]));
+  assign lift     = (slot_rdata.deriv_exp == '0 && diff_top != '0 && diff_top < ExpOne) ?
+                    ExpOne - diff_top : '0;
+  assign q_shift  = lift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,18 +250,20 @@ module car_lod
         op_bary_j_q[p]    <= bary_j[p];
         op_bary_k_q[p]    <= bary_k[p];
         op_fallback_q[p]  <= item_q.inv_s[p][CarFpW-2 -: ExpW] == '0;
-        op_scale_exp_q[p] <= slot_rdata.deriv_quad ? ExpOne : item_q.inv_s[p][CarFpW-2 -: ExpW];
+        op_scale_exp_q[p] <= slot_rdata.deriv_quad ? ExpOne - lift :
+                             item_q.inv_s[p][CarFpW-2 -: ExpW];
         op_scale_log_q[p] <= slot_rdata.deriv_quad ? '0 : inv_s_log[p];
       end
-      op_delta_j_q  <= {set_sel.dv_j, set_sel.du_j};
-      op_delta_k_q  <= {set_sel.dv_k, set_sel.du_k};
+      op_delta_j_q  <= {scale_up(set_sel.dv_j, lift), scale_up(set_sel.du_j, lift)};
+      op_delta_k_q  <= {scale_up(set_sel.dv_k, lift), scale_up(set_sel.du_k, lift)};
       op_anchor_q   <= {set_sel.vn, set_sel.un};
-      op_qx_q       <= slot_rdata.qx;
-      op_qy_q       <= slot_rdata.qy;
+      op_qx_q       <= scale_down(slot_rdata.qx, q_shift);
+      op_qy_q       <= scale_down(slot_rdata.qy, q_shift);
       op_gx_q       <= {set_sel.gx_v, set_sel.gx_u};
       op_gy_q       <= {set_sel.gy_v, set_sel.gy_u};
       op_quad_q     <= slot_rdata.deriv_quad;
       op_set_q      <= issue_set;
+      op_lift_q     <= lift;
       op_shift_q[0] <= ShiftW'(set_sel.tex.w) + shift_extra;
       op_shift_q[1] <= ShiftW'(set_sel.tex.h) + shift_extra;
     end
@@ -240,9 +285,10 @@ module car_lod
   logic    [CarPixels-1:0][     ExpW-1:0] scale_exp_du;
   logic    [CarPixels-1:0][Log2FracW-1:0] scale_log_du;
   logic    [   Coords-1:0][   ShiftW-1:0] shift_du;
+  logic    [     ExpW-1:0]                lift_du;
 
   car_delay #(
-    .Width (SideW + Coords * CarFpW + 2 * CarFpW),
+    .Width (SideW + Coords * CarFpW + 2 * CarFpW + ExpW),
     .Cycles(TimeDu)
   ) u_delay_du (
     .clk_i  (clk_i),
@@ -258,7 +304,8 @@ module car_lod
       op_shift_q,
       op_anchor_q,
       op_qx_q,
-      op_qy_q
+      op_qy_q,
+      op_lift_q
     }),
     .valid_o(du_valid),
     .q_o    ({
@@ -271,7 +318,8 @@ module car_lod
       shift_du,
       anchor_du,
       qx_du,
-      qy_du
+      qy_du,
+      lift_du
     })
   );
 
@@ -385,7 +433,7 @@ module car_lod
         .rst_ni (rst_ni),
         .valid_i(delta_valid[c][p]),
         .a_i    (anchor_du[c]),
-        .b_i    (delta[c][p]),
+        .b_i    (scale_down(delta[c][p], lift_du)),
         .valid_o(coord_fp_valid[c][p]),
         .s_o    (coord[c][p])
       );

@@ -90,13 +90,19 @@ and 3 du(3) - du(1). Differences of du rather than of u keep the bits that u_n w
 Units and scaling
 -----------------
 
-Setup stores gx, gy, qx and qy multiplied by 2^-deriv_exp, with ``deriv_exp`` (8 bits, in the
-lod slot record) chosen per triangle so that nothing on the analytic path overflows FP32. The
-analytic difference therefore comes out scaled by 2^-deriv_exp, and du alone is not scaled.
+Setup stores gx and gy of each set multiplied by 2^-deriv_exp of that set (``deriv_exp``, 8 bits,
+in ``car_lod_set_t``), chosen so that nothing on the analytic path of the set overflows FP32.
+qx and qy are stored unscaled. When the operands of a set are registered, Q is multiplied by
+2^-deriv_exp of that set by subtracting the offset from its exponent field. The analytic
+difference of the set therefore comes out scaled by its own 2^-deriv_exp. A nonzero Q is an
+integer and setup's offset is at most 69, so the scaled Q is at least 2^-69. Q is still flushed
+to zero when its exponent field is not above the offset, as a guard against slot data that
+setup would not send.
+
 The weighted terms step per subpixel, so the analytic derivative is multiplied by 256 to get
 units per pixel. Both modes then multiply the u derivatives by 2^log2_w and the v derivatives by
 2^log2_h of the set. In analytic mode the shift of a coordinate is log2_w (or log2_h) + 8 +
-deriv_exp, up to 278, and in quad mode log2_w (or log2_h) alone. Quad mode ignores
+deriv_exp of the set, up to 278, and in quad mode log2_w (or log2_h) alone. Quad mode ignores
 ``deriv_exp``.
 
 The level block never forms the scaled derivatives in FP32. It adds the shift and the unbiased
@@ -126,7 +132,7 @@ and lift = 0 otherwise. The operand registers take:
 
 - du_j, du_k, dv_j and dv_k times 2^lift, by adding lift to each nonzero exponent field, which
   puts the largest difference in [1, 2),
-- Q times a further 2^-lift,
+- Q times 2^-deriv_exp of the set, or 2^-lift when the offset is zero,
 - in quad mode, a common factor of 2^-lift (exponent field 127 - lift) in place of one.
 
 The terms and the delta are then at 2^lift scale, the slope products du Q come out at the same
@@ -135,12 +141,12 @@ adder takes du times 2^-lift, by subtracting lift from the exponent field of the
 flushing to zero below 2^-126. Infinity and NaN pass unchanged. lift travels beside the FP32
 pipeline in the delay line of the delta stage.
 
-lift is at most 126 and Q, an integer, is scaled by it only when deriv_exp is zero, so a nonzero
-Q is at least 2^-126 after scaling. A triangle with a nonzero deriv_exp is never lifted. Scaling
-by a power of two is exact in the FP32 blocks while every value stays in the normal range, so
-results change only where a term, delta or slope of the unlifted path would have fallen below
-2^-126. The lift is one per set, so a set whose u differences are one or more and whose v
-differences are near 2^-110 is not lifted, and its v terms can still flush. Its LOD is set by u.
+lift is at most 126, so a nonzero Q is at least 2^-126 after scaling. A set with a nonzero
+deriv_exp has a difference of at least 2^59 and is never lifted. Scaling by a power of two is
+exact in the FP32 blocks while every value stays in the normal range, so results change only
+where a term, delta or slope of the unlifted path would have fallen below 2^-126. The lift is one
+per set, so a set whose u differences are one or more and whose v differences are near 2^-110 is
+not lifted, and its v terms can still flush. Its LOD is set by u.
 
 log2 table
 ----------
@@ -238,6 +244,13 @@ of its flop.
 The lod slot RAM is above 4,096 bits, so synthesis cuts it to one word and its read path is not
 in these figures. The place and route flow has not been run on this unit.
 
+With the offset per set and the difference lift, ``make synth SYNTH_TOP=car_lod`` under the
+balanced goal, which is now the script's default, meets the clock (WNS 0, TNS 0) with
+32,738.6 um^2 and 234,796 cells, 46,581 of them registers. The tree just before, synthesized the
+same way, gave WNS 0, 32,550.4 um^2 and 233,239 cells. A build with the offsets but not yet the
+lift missed by 31.8 ps inside a term multiplier, on a path that neither change touches, so the
+margin of this unit at the slow corner is small.
+
 Checks
 ------
 
@@ -254,14 +267,21 @@ triangles with w ratios up to 2^16, both modes, zero, one and two sets, 1x and 4
 positions, injected fallback pixels, tokens and end items through four slots, plus a
 perspective floor with the far vertex as vertex 0 at w ratios 2^8 and 2^16 in both modes.
 
-The testbench picks ``deriv_exp`` per triangle as the smallest offset that keeps G, Q and du Q at
-covered pixels below 2^120, and half the time adds a random extra that keeps every nonzero
-constant above 2^-90. It stores G and Q scaled to match, and sends a random offset in quad mode
-too. One triangle in 32, and 24 more in analytic mode, have u and v of magnitude 2^64 to 2^120;
-one quad-mode triangle with the largest texture saturates the LOD. It fails below 99% of covered
-pixels within 1/32 in either mode, in either floor or among the large coordinates, and prints
-every miss. With seed 1 every checked pixel is within 1/32, and about half the triangles carry a
-nonzero offset, the largest 107.
+The testbench picks ``deriv_exp`` per set as the smallest offset that keeps that set's G, Q and
+du Q at covered pixels below 2^120. Half the time it adds a random extra that keeps every nonzero
+constant of the set above 2^-90, but only to a set whose largest difference is at least one,
+because setup never gives a smaller set an offset and the lift applies only at offset zero. It
+stores G scaled to match, Q unscaled, and sends a random offset in quad mode too. One triangle in
+32, and 24 more in analytic mode, have u and v of magnitude 2^64 to 2^120. One quad-mode triangle
+with the largest texture saturates the LOD. Four directed triangles of 30 to 60 pixels with
+w = (1, 2^16, 2^16) put a set with differences near 2^-106 beside a set with u = (0, 2^127,
+-2^126), in both modes and with either set small. The testbench fails below 99% of covered pixels
+within 1/32 in either mode, in either floor, among the large coordinates, or in the small or the
+large set of the directed triangles, and prints every miss. It also fails unless some triangle
+gave its two sets different offsets. With seed 1 every checked pixel is within 1/32 (4,462 in
+each set of the directed triangles), 314 of 433 triangles carry a nonzero offset, 123 have
+different offsets in their two sets, and the largest is 107. With the lift taken out of a copy of
+the RTL, 3,740 of the 4,462 pixels of the small sets were within 1/32 and the run failed.
 
 ``make unit UNIT=lod_extra`` checks that ``busy_o`` stays high while any item owes a uv beat.
 
@@ -272,9 +292,10 @@ Known limits
   flushed. Coordinates of magnitude below about 2^-109 can therefore miss the 2^-16 bound on u
   and v. Vertex differences below 2^-126 are flushed to zero by setup's subtract, which the
   interface places outside its bounds.
-- The testbench does not go below 2^-100.
+- Random triangles in the testbench do not go below 2^-100. Only the directed triangles reach
+  2^-106.
 - A wrongly rounded last LOD bit, a dropped fallback zeroing, or a lost log2 of the mantissa of
   1/S is not visible to the testbench, because each stays inside 1/32 for finite inputs. A wrong
   exponent of 1/S or a missing ``deriv_exp`` is caught.
 - The testbench's choice of ``deriv_exp`` is its own and does not follow setup's rule. Lod runs
-  with the offset that setup actually sends only in the top-level tests.
+  with the offsets that setup actually sends only in the top-level tests.

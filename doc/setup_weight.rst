@@ -67,10 +67,10 @@ add 5, int2fp 4 and reciprocal 11.
    * - 11
      - sums of W alpha and W beta compressed, then added and converted to FP32 (qx, qy)
    * - 13 to 15
-     - largest exponent of the W terms built up, deriv_exp set with the last edge
+     - largest exponent of the W terms built up, deriv_exp of each set written with the last edge
    * - 15 to 17
-     - operands of the derivative lanes, W terms scaled by 2^-deriv_exp, three lanes of two
-       FP32 multiplies and an add
+     - operands of the derivative lanes, W terms scaled by 2^-deriv_exp of the lane's set, three
+       lanes of two FP32 multiplies and an add
    * - 29
      - last stage, which loads ``tri_o`` and the slot write registers
 
@@ -84,7 +84,8 @@ gy_u, gx_v, gy_v of set 0, then of set 1. The last slot of phase 2 is idle.
 
 The subtracts work by phase: set 0 (du_j, du_k, dv_j, dv_k), then set 1, then dz1 and dz2 on
 two of the four units. Differences of a disabled set are computed from whatever the edge record
-holds, take no part in deriv_exp and are replaced by zero when the slot record is assembled.
+holds, give that set a deriv_exp of zero and are replaced by zero when the slot record is
+assembled.
 Phase 0 also writes u and v at the anchor of both sets into the context.
 
 Context store
@@ -101,7 +102,7 @@ We keep three stores, sized by how long their values are needed:
      - index
    * - ``ctx_q``
      - 10
-     - edge record, anchor and anchor uv, W alpha, W beta, A-hat, deriv_exp, qx, qy,
+     - edge record, anchor and anchor uv, W alpha, W beta, A-hat, deriv_exp per set, qx, qy,
        1/(2A), dz, du and dv
      - context index
    * - ``work_q``
@@ -230,6 +231,11 @@ third of its RTL bits. The store keeps 18,110 flops in ``ctx_q``, 2,920 in ``wor
 ``vertex_q`` and 116 context indexes. The read multiplexers of the store add cells. The worst
 endpoint is a slot-record bit, reached from the ``tri_ready_i`` port through the global enable.
 
+These figures predate the offset per uv set. With it, ``make synth SYNTH_TOP=car_setup`` under
+the balanced goal meets the clock (WNS 0, TNS 0) with 191,966 cells and 28,251.9 um^2, against
+191,672 cells and 28,147.1 um^2 for the tree just before, synthesized the same way. The stage
+alone has not been synthesized again.
+
 Number formats
 --------------
 
@@ -247,7 +253,7 @@ Number formats
    * - A-hat at the tile origin
      - 90 bits signed, W times E, exact
    * - sums for qx and qy
-     - 67 bits signed, exact, then FP32
+     - 67 bits signed, exact, then FP32, sent without scaling
    * - 1/(2A), dz, du, dv, gx, gy
      - FP32 from the shared FP32 units (round to nearest even, denormals flushed)
 
@@ -256,35 +262,48 @@ Derivative exponent offset
 
 The derivative constants gx and gy are products of W alpha or W beta (up to 2^64) and uv
 differences (up to the FP32 range), so for |u| or |v| above about 2^63 they overflow in FP32.
-We therefore scale gx_u, gy_u, gx_v, gy_v, qx and qy by 2^-deriv_exp, and ``car_lod`` adds
-deriv_exp back in its level block in analytic mode.
+We therefore scale gx_u, gy_u, gx_v and gy_v of each uv set by 2^-deriv_exp of that set
+(``car_lod_set_t.deriv_exp``). qx and qy are shared by the sets and are sent unscaled.
+``car_lod`` scales them by the offset of the set it is working on when it forms that set's
+operands, and adds the offset back in its level block in analytic mode.
 
-deriv_exp is chosen per triangle from biased FP32 exponent fields, with zero read as field 0:
+Each set's offset comes from biased FP32 exponent fields, with zero read as field 0:
 
 - a is the largest field of FP32(W alpha_i) and FP32(W beta_i) over the three vertices,
-- d is the largest field of du_j, du_k, dv_j and dv_k over the enabled uv sets,
-- deriv_exp = max(0, a + d - 376).
+- d is the largest field of du_j, du_k, dv_j and dv_k of this set alone,
+- deriv_exp = max(0, a + d - 376), and zero for a disabled set.
 
-The rule follows from these bounds. With A = a - 127 and D = d - 127, every W term is below
-2^(A+1), every difference below 2^(D+1), and qx and qy are at most 3 times the largest term, so
-at most 2^(A+3). A product of a term and a difference is below 2^(A+D+2) and gx or gy below
-2^(A+D+3). In ``car_lod`` du is at most the largest difference between two vertices, below
-2^(D+2), so du * Q is below 2^(A+D+5) and G - du * Q below 2^(A+D+6). Keeping that last bound at
-2^128 gives A + D - deriv_exp <= 122, which is the rule. The offset is at most 69 and fits the
-8-bit field. It is zero whenever A + D <= 122, so triangles that did not need it keep their
-earlier results bit for bit.
+A set is therefore scaled only by its own size, and a small set beside a huge one keeps an
+offset of zero.
 
-The W terms are scaled before the lane multipliers by subtracting deriv_exp from their exponent
-field, and qx and qy as they are written into the context. Every W term is an integer, so its
-scaled value is at least 2^-69 and never reaches the denormal range, and the scaling is exact. A
-lane product flushes to zero only if its scaled value is below 2^-126, which needs a nonzero
-deriv_exp and a difference below 2^-57. The error it adds to a scaled constant is then below
-2^-126, far below the rounding of any constant near the 2^122 that made the offset necessary.
+The rule follows from these bounds, which hold per set. With A = a - 127 and D = d - 127, every W
+term is below 2^(A+1), every difference of the set below 2^(D+1), and qx and qy are at most 3
+times the largest term, so below 2^(A+3). A product of a term and a difference is below
+2^(A+D+2) and gx or gy below 2^(A+D+3). In ``car_lod`` du is at most the largest difference
+between two vertices, below 2^(D+2), so du * Q is below 2^(A+D+5) and G - du * Q below
+2^(A+D+6). Keeping that last bound at 2^128 after scaling gives A + D - deriv_exp <= 122, which is
+the rule. With d at most 254, deriv_exp <= a - 122. a is at most 191 because the W terms are
+below 2^65, so the offset is at most 69 and fits the 8-bit field. It is zero whenever A + D <= 122,
+so sets that did not need it keep their earlier results bit for bit.
 
-The largest term exponent is built up as the three edges' FP32 terms arrive, and the largest
-difference exponent as the two uv sets' differences arrive. Both sets arrive before the last
-edge, so deriv_exp is written with the last edge's terms, in time for the first lane phase and
-for qx and qy.
+The W terms are scaled in front of the lane multipliers by subtracting the offset of the lane's
+set from their exponent field, so each lane sees the terms at its own set's scale. Every W term
+is an integer, so its scaled value is at least 2^-69, never reaches the denormal range, and the
+scaling is exact. qx and qy are integers too, so a nonzero Q is at least 1 and ``car_lod``'s
+Q * 2^-deriv_exp is at least 2^-69. ``car_lod`` flushes Q to zero if its exponent field is not
+above the offset, as a guard, which the rule never triggers.
+
+A lane product flushes to zero only if its scaled value is below 2^-126. That needs a nonzero
+offset and a difference below 2^-57 in the same set. A nonzero offset needs a difference of at
+least 2^(250 - a), which is 2^59 or more, so the lost product belongs to a coordinate or edge at
+least 2^116 smaller than the largest of its own set. The LOD of the set is then set by the larger
+coordinate. The smaller set of a triangle is never affected, because its offset does not depend
+on the other set.
+
+The largest term exponent is built up as the three edges' FP32 terms arrive. Each set's largest
+difference exponent is written into the working store as that set's differences arrive. Both
+sets arrive before the last edge, so both offsets are written with the last edge's terms, in
+time for the first lane phase.
 
 Stall behaviour
 ---------------
@@ -343,11 +362,12 @@ Unit test
 ``dv/unit/setup_weight``. The testbench builds random oriented triangles from snapped positions
 with consistent alpha, beta, gamma and E, and checks against its own model: W products and the
 nine terms exactly, A-hat exactly, the anchor, inv_area2, dz, du, dv, gx, gy, qx and qy within the
-tolerances in the table, deriv_exp exactly, the zeroed disabled sets, every pass-through field,
-order, and a slot write no later than the first valid cycle of its triangle. The model forms
-deriv_exp from the exact FP32 rounding of each W term and each uv difference. gx, gy, qx and qy
-are compared after multiplying by 2^deriv_exp, and for every gx and gy the testbench checks that
-du * Q and |G| + du * Q stay below the largest FP32 value, with du the largest difference
+tolerances in the table, deriv_exp of each set exactly, the zeroed disabled sets, every
+pass-through field, order, and a slot write no later than the first valid cycle of its triangle.
+The model forms each set's deriv_exp from the exact FP32 rounding of each W term and of that
+set's uv differences. qx and qy are compared unscaled, and gx and gy after multiplying by
+2^deriv_exp of their set. For every gx and gy the testbench checks that du * Q * 2^-deriv_exp and
+|G| + du * Q * 2^-deriv_exp stay below the largest FP32 value, with du the largest difference
 between two vertices. The w spreads cover ties, ratios up to
 2^16, ratios of 2^38 to 2^100 (flushed products), the normal range's extremes and eight directed
 cases. Phases run back-to-back triangles and back-to-back tokens with the sink always ready,
@@ -355,7 +375,12 @@ where the exact intervals and a latency of 31 cycles from acceptance to output a
 triangle every three cycles, one token every cycle),
 then random mixes with random backpressure. A last phase draws half of the enabled uv
 coordinates with magnitudes up to 2^120 under backpressure, and the run fails unless some
-triangle needed a nonzero deriv_exp. The plusarg ``+seed=N`` picks another stimulus.
+triangle needed a nonzero deriv_exp and some triangle gave its two sets different offsets.
+A directed phase sends eight 30 to 60 pixel triangles with w = (1, 2^16, 2^16), one set with
+differences near 2^-106 and the other with u = (0, 2^127, -2^126), in either order and in both
+derivative modes. A single offset for the triangle would be about 58 there and would flush the
+small set's constants, which the gx and gy bounds catch. The plusarg ``+seed=N`` picks another
+stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +410,6 @@ Known issues
   between two vertices. That holds inside the triangle, but a helper pixel of a quad outside it
   extrapolates u and can exceed it. The unit testbench checks the bound under that assumption and
   does not model ``car_lod``.
-- When deriv_exp is nonzero, a constant whose two products both flush comes out as zero rather
-  than its tiny value (below 2^-126 scaled). The testbench tolerance has an absolute floor of
-  2^-120 in the scaled constants, which accepts this.
+- When a set's deriv_exp is nonzero, a constant of that set whose two products both flush comes
+  out as zero rather than its tiny value (below 2^-126 scaled). The testbench tolerance has an
+  absolute floor of 2^-120 in the scaled constants, which accepts this.

@@ -221,9 +221,9 @@ module car_lod
   logic    [     ExpW-1:0]                lift;
   logic    [     ExpW-1:0]                q_shift;
 
-  // Analytic derivatives step per subpixel and carry the 2^-deriv_exp of the slot constants.
+  // Analytic derivatives step per subpixel and carry the 2^-deriv_exp of the set's constants.
   assign shift_extra = slot_rdata.deriv_quad ? '0 :
-                       ShiftW'(SubpixShift) + ShiftW'(slot_rdata.deriv_exp);
+                       ShiftW'(SubpixShift) + ShiftW'(set_sel.deriv_exp);
 
   // DIFFERENCE LIFT
   // A set whose differences are all below one is lifted by 2^lift, so that the terms b_j du_j
@@ -232,9 +232,9 @@ module car_lod
   assign diff_top = exp_max(
       exp_max(set_sel.du_j[CarFpW-2-:ExpW], set_sel.du_k[CarFpW-2-:ExpW]),
       exp_max(set_sel.dv_j[CarFpW-2-:ExpW], set_sel.dv_k[CarFpW-2-:ExpW]));
-  assign lift     = (slot_rdata.deriv_exp == '0 && diff_top != '0 && diff_top < ExpOne) ?
+  assign lift     = (set_sel.deriv_exp == '0 && diff_top != '0 && diff_top < ExpOne) ?
                     ExpOne - diff_top : '0;
-  assign q_shift  = lift;
+  assign q_shift  = (set_sel.deriv_exp != '0) ? ExpW'(set_sel.deriv_exp) : lift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

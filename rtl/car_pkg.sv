@@ -335,18 +335,18 @@ package car_pkg;
     car_fp_t       du_k;   // u[k] - u[n], k = n+2 mod 3
     car_fp_t       dv_j;
     car_fp_t       dv_k;
-    car_fp_t       gx_u;   // sum over i of W*alpha[i] * (u[i] - u[n])
+    car_fp_t       gx_u;   // sum over i of W*alpha[i] * (u[i] - u[n]), times 2^-deriv_exp
     car_fp_t       gy_u;
     car_fp_t       gx_v;
     car_fp_t       gy_v;
     car_tex_size_t tex;
+    logic [CarDerivExpW-1:0] deriv_exp;  // scales gx, gy and this set's use of qx, qy
   } car_lod_set_t;
 
   typedef struct packed {
     car_lod_set_t [CarUvSets-1:0] set;
-    car_fp_t                      qx;     // sum of W*alpha
-    car_fp_t                      qy;     // sum of W*beta
-    logic [CarDerivExpW-1:0]      deriv_exp;  // gx, gy, qx and qy are scaled by 2^-deriv_exp
+    car_fp_t                      qx;     // sum of W*alpha, not scaled
+    car_fp_t                      qy;     // sum of W*beta, not scaled
     logic [1:0]                   near;   // n
     logic                         deriv_quad;
     logic [1:0]                   nuv;

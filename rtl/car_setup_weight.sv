@@ -81,8 +81,8 @@ module car_setup_weight
     return (a > b) ? a : b;
   endfunction
 
-  // Multiply by 2^-shift. W alpha, W beta and their sums are integers of at most 67 bits, so
-  // nothing reaches the denormal range for any shift the rule can give.
+  // Multiply by 2^-shift. W alpha and W beta are integers of at most 65 bits, so nothing reaches
+  // the denormal range for any shift the rule can give.
   function automatic car_fp_t scale_down(car_fp_t value, logic [CarDerivExpW-1:0] shift);
     car_fp_t result;
     result = value;
@@ -179,10 +179,8 @@ module car_setup_weight
   csw_ctx_t                    sub_ctx;
   csw_ctx_t                    lane_ctx;
   csw_ctx_t                    sum_ctx;
-  csw_ctx_t                    q_ctx;
   csw_work_t                   term_work;
   csw_work_t                   conv_work;
-  csw_work_t                   diff_work;
   csw_work_t                   lane_work;
   csw_work_t                   last_work;
   // verilator lint_on UNUSEDSIGNAL
@@ -493,17 +491,19 @@ module car_setup_weight
   );
 
   // FP32 OF W*ALPHA AND W*BETA
-  logic                        conv_valid;
-  logic                        conv_tag_valid;
-  logic                        walpha_fp_valid;
-  logic                        wbeta_fp_valid;
-  ctx_t                        conv_tag;
-  phase_t                      conv_phase;
-  car_fp_t                     walpha_fp;
-  car_fp_t                     wbeta_fp;
-  csw_exp_t                    term_exp;
-  logic     [  CswExpAddW-1:0] exp_total;
-  logic     [CarDerivExpW-1:0] deriv_exp;
+  logic                                       conv_valid;
+  logic                                       conv_tag_valid;
+  logic                                       walpha_fp_valid;
+  logic                                       wbeta_fp_valid;
+  ctx_t                                       conv_tag;
+  phase_t                                     conv_phase;
+  car_fp_t                                    walpha_fp;
+  car_fp_t                                    wbeta_fp;
+  csw_exp_t                                   term_exp;
+  logic     [CarUvSets-1:0][  CswExpAddW-1:0] exp_total;
+  logic     [CarUvSets-1:0][CarDerivExpW-1:0] deriv_exp;
+  logic                                       deriv_last;
+  logic     [CarUvSets-1:0]                   set_used;
 
   car_int2fp #(
       .InW(CarWabW)
@@ -540,10 +540,11 @@ module car_setup_weight
   );
 
   assign conv_valid = walpha_fp_valid;
+  assign deriv_last = conv_valid && (conv_phase == phase_t'(Phases - 1));
 
-  // DERIVATIVE EXPONENT OFFSET
+  // DERIVATIVE EXPONENT OFFSETS
   // The largest term exponent builds up over the three phases. The differences of both sets are
-  // in the context before the last phase arrives, so deriv_exp is set with it.
+  // in the context before the last phase arrives, so each set's deriv_exp is set with it.
   assign conv_work  = work_at(work_q, conv_tag);
 
   always_comb begin
@@ -551,11 +552,14 @@ module car_setup_weight
     if (conv_phase != '0) begin
       term_exp = exp_max(term_exp, conv_work.term_exp);
     end
-    exp_total = CswExpAddW'(term_exp) + CswExpAddW'(conv_work.diff_exp);
-    if (exp_total > CswExpAddW'(CswDerivBias)) begin
-      deriv_exp = CarDerivExpW'(exp_total - CswExpAddW'(CswDerivBias));
-    end else begin
-      deriv_exp = '0;
+    for (int unsigned s = 0; s < CarUvSets; s++) begin
+      exp_total[s] = CswExpAddW'(term_exp) + CswExpAddW'(conv_work.diff_exp[s]);
+      if (exp_total[s] > CswExpAddW'(CswDerivBias)) begin
+        deriv_exp[s] = CarDerivExpW'(exp_total[s] - CswExpAddW'(CswDerivBias));
+      end else begin
+        deriv_exp[s] = '0;
+      end
+      set_used[s] = conv_work.diff_exp[s] != '0;
     end
   end
 
@@ -688,8 +692,6 @@ module car_setup_weight
   );
 
   assign q_valid = qx_fp_valid;
-
-  assign q_ctx   = ctx_at(ctx_q, q_tag);
 
   // RECIPROCAL OF 2A
   logic    recip_issue;
@@ -849,9 +851,7 @@ module car_setup_weight
 
   assign diff_valid = sub_diff_valid[0];
 
-  // Largest difference exponent of the enabled sets
-  assign diff_work  = work_at(work_q, diff_tag);
-
+  // Largest difference exponent of the set, zero for a disabled set
   always_comb begin
     diff_exp = exp_max(
       exp_max(
@@ -863,42 +863,41 @@ module car_setup_weight
     if (!diff_on) begin
       diff_exp = '0;
     end
-    if (diff_phase != '0) begin
-      diff_exp = exp_max(diff_exp, diff_work.diff_exp);
-    end
   end
 
   // DERIVATIVE CONSTANTS
   // Lane l of phase p forms value 3p + l of [set][gx_u, gy_u, gx_v, gy_v] as
   // FP32(W*alpha_j or W*beta_j) * d_j + FP32(W*alpha_k or W*beta_k) * d_k, with the W terms
-  // scaled by 2^-deriv_exp.
-  car_fp_t [CswLodLanes-1:0] lane_aj_d;
-  car_fp_t [CswLodLanes-1:0] lane_dj_d;
-  car_fp_t [CswLodLanes-1:0] lane_ak_d;
-  car_fp_t [CswLodLanes-1:0] lane_dk_d;
-  logic                      lane_valid_q;
-  ctx_t                      lane_tag_q;
-  phase_t                    lane_phase_q;
-  car_fp_t [CswLodLanes-1:0] lane_aj_q;
-  car_fp_t [CswLodLanes-1:0] lane_dj_q;
-  car_fp_t [CswLodLanes-1:0] lane_ak_q;
-  car_fp_t [CswLodLanes-1:0] lane_dk_q;
-  car_fp_t [CswLodLanes-1:0] lane_pj;
-  car_fp_t [CswLodLanes-1:0] lane_pk;
-  car_fp_t [CswLodLanes-1:0] lane_grad;
-  car_fp_t [            2:0] lane_walpha;
-  car_fp_t [            2:0] lane_wbeta;
-  logic                      grad_valid;
-  logic                      grad_tag_valid;
-  logic    [CswLodLanes-1:0] lane_pj_valid;
-  logic    [CswLodLanes-1:0] lane_pk_valid;
-  logic    [CswLodLanes-1:0] lane_grad_valid;
-  ctx_t                      grad_tag;
-  phase_t                    grad_phase;
+  // scaled by 2^-deriv_exp of that set.
+  car_fp_t [CswLodLanes-1:0]      lane_aj_d;
+  car_fp_t [CswLodLanes-1:0]      lane_dj_d;
+  car_fp_t [CswLodLanes-1:0]      lane_ak_d;
+  car_fp_t [CswLodLanes-1:0]      lane_dk_d;
+  logic                           lane_valid_q;
+  ctx_t                           lane_tag_q;
+  phase_t                         lane_phase_q;
+  car_fp_t [CswLodLanes-1:0]      lane_aj_q;
+  car_fp_t [CswLodLanes-1:0]      lane_dj_q;
+  car_fp_t [CswLodLanes-1:0]      lane_ak_q;
+  car_fp_t [CswLodLanes-1:0]      lane_dk_q;
+  car_fp_t [CswLodLanes-1:0]      lane_pj;
+  car_fp_t [CswLodLanes-1:0]      lane_pk;
+  car_fp_t [CswLodLanes-1:0]      lane_grad;
+  car_fp_t [  CarUvSets-1:0][2:0] lane_walpha;
+  car_fp_t [  CarUvSets-1:0][2:0] lane_wbeta;
+  logic                           grad_valid;
+  logic                           grad_tag_valid;
+  logic    [CswLodLanes-1:0]      lane_pj_valid;
+  logic    [CswLodLanes-1:0]      lane_pk_valid;
+  logic    [CswLodLanes-1:0]      lane_grad_valid;
+  ctx_t                           grad_tag;
+  phase_t                         grad_phase;
 
-  for (genvar i = 0; i < 3; i++) begin : g_lane_scale
-    assign lane_walpha[i] = scale_down(lane_work.walpha_fp[i], lane_ctx.deriv_exp);
-    assign lane_wbeta[i]  = scale_down(lane_work.wbeta_fp[i], lane_ctx.deriv_exp);
+  for (genvar s = 0; s < CarUvSets; s++) begin : g_lane_set
+    for (genvar i = 0; i < 3; i++) begin : g_lane_scale
+      assign lane_walpha[s][i] = scale_down(lane_work.walpha_fp[i], lane_ctx.deriv_exp[s]);
+      assign lane_wbeta[s][i]  = scale_down(lane_work.wbeta_fp[i], lane_ctx.deriv_exp[s]);
+    end
   end
 
   always_comb begin
@@ -917,11 +916,11 @@ module car_setup_weight
         for (int unsigned l = 0; l < CswLodLanes; l++) begin
           if (p * CswLodLanes + l < CarUvSets * CswGrads) begin
             if (grad_is_y(p * CswLodLanes + l)) begin
-              lane_aj_d[l] = pick(lane_wbeta, j);
-              lane_ak_d[l] = pick(lane_wbeta, k);
+              lane_aj_d[l] = pick(lane_wbeta[grad_set(p*CswLodLanes+l)], j);
+              lane_ak_d[l] = pick(lane_wbeta[grad_set(p*CswLodLanes+l)], k);
             end else begin
-              lane_aj_d[l] = pick(lane_walpha, j);
-              lane_ak_d[l] = pick(lane_walpha, k);
+              lane_aj_d[l] = pick(lane_walpha[grad_set(p*CswLodLanes+l)], j);
+              lane_ak_d[l] = pick(lane_walpha[grad_set(p*CswLodLanes+l)], k);
             end
             if (grad_is_v(p * CswLodLanes + l)) begin
               lane_dj_d[l] = lane_ctx.dv[grad_set(p*CswLodLanes+l)][0];
@@ -1023,12 +1022,12 @@ module car_setup_weight
           ctx_q[c].ahat[p]   <= ahat_prod;
         end
       end
-      if (conv_valid && (conv_tag == ctx_t'(c)) && (conv_phase == phase_t'(Phases - 1))) begin
+      if (deriv_last && (conv_tag == ctx_t'(c))) begin
         ctx_q[c].deriv_exp <= deriv_exp;
       end
       if (q_valid && (q_tag == ctx_t'(c))) begin
-        ctx_q[c].qx <= scale_down(qx_fp, q_ctx.deriv_exp);
-        ctx_q[c].qy <= scale_down(qy_fp, q_ctx.deriv_exp);
+        ctx_q[c].qx <= qx_fp;
+        ctx_q[c].qy <= qy_fp;
       end
       if (recip_valid && (recip_tag == ctx_t'(c))) begin
         ctx_q[c].inv_area2 <= inv_area2;
@@ -1052,13 +1051,11 @@ module car_setup_weight
   work_t conv_slot;
   work_t diff_slot;
   work_t grad_slot;
-  logic  diff_exp_we;
 
-  assign wprod_slot  = work_index(wprod_tag);
-  assign conv_slot   = work_index(conv_tag);
-  assign diff_slot   = work_index(diff_tag);
-  assign grad_slot   = work_index(grad_tag);
-  assign diff_exp_we = diff_valid && (diff_phase < phase_t'(CarUvSets));
+  assign wprod_slot = work_index(wprod_tag);
+  assign conv_slot  = work_index(conv_tag);
+  assign diff_slot  = work_index(diff_tag);
+  assign grad_slot  = work_index(grad_tag);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < WorkEntries; c++) begin
@@ -1074,8 +1071,10 @@ module car_setup_weight
         end
         work_q[c].term_exp <= term_exp;
       end
-      if (diff_exp_we && (diff_slot == work_t'(c))) begin
-        work_q[c].diff_exp <= diff_exp;
+      for (int unsigned s = 0; s < CarUvSets; s++) begin
+        if (diff_valid && (diff_phase == phase_t'(s)) && (diff_slot == work_t'(c))) begin
+          work_q[c].diff_exp[s] <= diff_exp;
+        end
       end
       if (grad_valid && (grad_slot == work_t'(c))) begin
         for (int unsigned p = 0; p < Phases; p++) begin
@@ -1131,14 +1130,13 @@ module car_setup_weight
     lod_d            = '0;
     lod_d.qx         = last.qx;
     lod_d.qy         = last.qy;
-    lod_d.deriv_exp  = last.deriv_exp;
     lod_d.near       = last.anchor;
     lod_d.deriv_quad = last.item.draw.deriv_quad;
     lod_d.nuv        = last.item.draw.nuv;
     for (int unsigned s = 0; s < CarUvSets; s++) begin
       if (s < 32'(last.item.draw.nuv)) begin
-        lod_d.set[s].un   = last.un[s];
-        lod_d.set[s].vn   = last.vn[s];
+        lod_d.set[s].un = last.un[s];
+        lod_d.set[s].vn = last.vn[s];
         lod_d.set[s].du_j = last.du[s][0];
         lod_d.set[s].du_k = last.du[s][1];
         lod_d.set[s].dv_j = last.dv[s][0];
@@ -1147,7 +1145,9 @@ module car_setup_weight
         lod_d.set[s].gy_u = last_work.grad[s][1];
         lod_d.set[s].gx_v = last_work.grad[s][2];
         lod_d.set[s].gy_v = last_work.grad[s][3];
-        lod_d.set[s].tex  = last.item.draw.tex[s];
+        lod_d.set[s].tex = last.item.draw.tex[s];
+
+        lod_d.set[s].deriv_exp = last.deriv_exp[s];
       end
     end
   end
@@ -1284,5 +1284,6 @@ module car_setup_weight
   `CAR_COVER(out_stall_c, tri_valid_o && !tri_ready_i)
   `CAR_COVER(entry_blocked_c, en && head_valid && head_blocked)
   `CAR_COVER(deriv_scaled_c, conv_valid && (deriv_exp != '0))
+  `CAR_COVER(deriv_split_c, deriv_last && (deriv_exp[0] != deriv_exp[1]) && (&set_used))
 
 endmodule

@@ -27,8 +27,8 @@ package car_setup_weight_pkg;
   localparam int unsigned CswGrads = 4;  // gx_u, gy_u, gx_v, gy_v
 
   // DERIVATIVE SCALING
-  // deriv_exp = max(0, a + d - CswDerivBias) on biased FP32 exponent fields, a the largest of
-  // W alpha and W beta, d the largest difference of an enabled uv set.
+  // deriv_exp of a uv set = max(0, a + d - CswDerivBias) on biased FP32 exponent fields, a the
+  // largest of W alpha and W beta, d the largest difference of that set.
   localparam int unsigned CswDerivBias = 376;
   localparam int unsigned CswExpAddW = CswExpW + 2;
 
@@ -45,21 +45,21 @@ package car_setup_weight_pkg;
 
   // Context of one triangle in flight, written as its results arrive
   typedef struct packed {
-    car_edge_rec_t                item;
-    csw_vertex_t                  anchor;     // vertex with the smallest w
-    car_fp_t [CarUvSets-1:0]      un;         // u and v at the anchor
-    car_fp_t [CarUvSets-1:0]      vn;
-    car_wab_t [2:0]               walpha;
-    car_wab_t [2:0]               wbeta;
-    car_ahat_t [2:0]              ahat;
-    logic [CarDerivExpW-1:0]      deriv_exp;
-    car_fp_t                      qx;
-    car_fp_t                      qy;
-    car_fp_t                      inv_area2;
-    car_fp_t                      dz1;
-    car_fp_t                      dz2;
-    car_fp_t [CarUvSets-1:0][1:0] du;         // [set][0 for j, 1 for k]
-    car_fp_t [CarUvSets-1:0][1:0] dv;
+    car_edge_rec_t                          item;
+    csw_vertex_t                            anchor;     // vertex with the smallest w
+    car_fp_t [CarUvSets-1:0]                un;         // u and v at the anchor
+    car_fp_t [CarUvSets-1:0]                vn;
+    car_wab_t [2:0]                         walpha;
+    car_wab_t [2:0]                         wbeta;
+    car_ahat_t [2:0]                        ahat;
+    logic [CarUvSets-1:0][CarDerivExpW-1:0] deriv_exp;  // per uv set
+    car_fp_t                                qx;
+    car_fp_t                                qy;
+    car_fp_t                                inv_area2;
+    car_fp_t                                dz1;
+    car_fp_t                                dz2;
+    car_fp_t [CarUvSets-1:0][1:0]           du;         // [set][0 for j, 1 for k]
+    car_fp_t [CarUvSets-1:0][1:0]           dv;
   } csw_ctx_t;
 
   // Values of one triangle that are read within fifteen stages of their first write
@@ -68,7 +68,7 @@ package car_setup_weight_pkg;
     car_fp_t [2:0]                         walpha_fp;
     car_fp_t [2:0]                         wbeta_fp;
     csw_exp_t                              term_exp;   // largest exponent of W alpha and W beta
-    csw_exp_t                              diff_exp;   // largest exponent of du and dv
+    csw_exp_t [CarUvSets-1:0]              diff_exp;   // largest exponent of du and dv, per set
     car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
   } csw_work_t;
 

@@ -118,9 +118,10 @@ module car_lod_tb;
     int         nuv;
     bit         quad_mode;
     bit         msaa4x;
-    int         tag;           // 0 random, 1 floor 2^8, 2 floor 2^16
+    int         tag;           // 0 random, 1 floor 2^8, 2 floor 2^16, 3 tiny set beside a huge one
     int         range;
-    int         deriv_exp;
+    int         tiny_set;      // tag 3: the set with differences near 2^-106
+    int         deriv_exp[2];  // per set
     // derived
     longint     alpha[3];
     longint     beta[3];
@@ -135,6 +136,7 @@ module car_lod_tb;
     int   set;
     int   tag;
     bit   huge;
+    bit   tiny;                // the tiny set of a tag 3 triangle
     bit   quad_mode;
     int   tri_id;
     int   item_cycle;
@@ -175,6 +177,9 @@ module car_lod_tb;
   int huge_within;
   int deriv_exp_max;
   int deriv_exp_nonzero;
+  int deriv_exp_split;           // two sets with different offsets
+  int pair_checked[2];           // tag 3, index 0 the tiny set and 1 the huge set
+  int pair_within[2];
 
   function automatic void derive(ref tri_t t);
     real prods[3];
@@ -227,7 +232,7 @@ module car_lod_tb;
   endfunction
 
   // Slot constants as setup computes them, in double and rounded once to FP32
-  // G and Q are stored times 2^-deriv_exp, which the triangle carries.
+  // G is stored times 2^-deriv_exp of its set, and Q is not scaled.
   function automatic car_lod_slot_t make_slot(tri_t t);
     car_lod_slot_t slot;
     int  n;
@@ -235,21 +240,18 @@ module car_lod_tb;
     int  k;
     real qx;
     real qy;
-    real scale;
     n = t.near;
     j = (n + 1) % 3;
     k = (n + 2) % 3;
     slot = '0;
-    scale = pow2(-t.deriv_exp);
     qx = 0.0;
     qy = 0.0;
     for (int i = 0; i < 3; i++) begin
       qx += t.wprod[i] * real'(t.alpha[i]);
       qy += t.wprod[i] * real'(t.beta[i]);
     end
-    slot.qx = to_f32(qx * scale);
-    slot.qy = to_f32(qy * scale);
-    slot.deriv_exp = CarDerivExpW'(t.deriv_exp);
+    slot.qx = to_f32(qx);
+    slot.qy = to_f32(qy);
     slot.near = 2'(n);
     slot.deriv_quad = t.quad_mode;
     slot.nuv = 2'(t.nuv);
@@ -258,6 +260,8 @@ module car_lod_tb;
       real gyu;
       real gxv;
       real gyv;
+      real scale;
+      scale = pow2(-t.deriv_exp[s]);
       gxu = 0.0;
       gyu = 0.0;
       gxv = 0.0;
@@ -280,6 +284,7 @@ module car_lod_tb;
       slot.set[s].gy_v = to_f32(gyv * scale);
       slot.set[s].tex.w = 4'(t.tex_w[s]);
       slot.set[s].tex.h = 4'(t.tex_h[s]);
+      slot.set[s].deriv_exp = CarDerivExpW'(t.deriv_exp[s]);
     end
     return slot;
   endfunction
@@ -522,6 +527,7 @@ module car_lod_tb;
       x.set = s;
       x.tag = t.tag;
       x.huge = t.range == 3 && !t.quad_mode;
+      x.tiny = t.tag == 3 && s == t.tiny_set;
       x.quad_mode = t.quad_mode;
       x.tri_id = tri_index;
       x.item_cycle = cycle_count;
@@ -694,9 +700,13 @@ module car_lod_tb;
       end
       lod_checked[x.quad_mode]++;
       if (inside_tol) lod_within[x.quad_mode]++;
-      if (x.tag != 0) begin
+      if (x.tag == 1 || x.tag == 2) begin
         floor_checked[x.tag]++;
         if (inside_tol) floor_within[x.tag]++;
+      end
+      if (x.tag == 3) begin
+        pair_checked[!x.tiny]++;
+        if (inside_tol) pair_within[!x.tiny]++;
       end
       if (!inside_tol) begin
         $display("LOD miss: tri %0d tag %0d %s set %0d pixel %0d: %0.5f, reference %0.5f",
@@ -718,15 +728,19 @@ module car_lod_tb;
     return (pow2(log2_ceil(x)) > x) ? log2_ceil(x) - 1 : log2_ceil(x);
   endfunction
 
-  // The smallest offset that keeps G, Q and delta Q at covered pixels below 2^DerivTopLog2, plus a
-  // random extra half the time that leaves every nonzero constant above 2^DerivLowLog2.
-  function automatic int choose_deriv_exp(tri_t t);
+  // The smallest offset of set s that keeps its G, Q and delta Q at covered pixels below
+  // 2^DerivTopLog2, plus a random extra half the time that leaves every nonzero constant of the set
+  // above 2^DerivLowLog2. The extra goes only to a set whose largest difference is at least one,
+  // because setup never gives a smaller set an offset and lod lifts such a set only at offset zero.
+  function automatic int choose_deriv_exp(tri_t t, int s);
     real q_abs;
     real top;
     real low;
+    real set_spread;
     int  base;
     int  room;
     q_abs = 0.0;
+    set_spread = 0.0;
     top   = 0.0;
     low   = -1.0;
     for (int axis = 0; axis < 2; axis++) begin
@@ -744,7 +758,7 @@ module car_lod_tb;
       if (q_signed != 0.0 && (low < 0.0 || abs_r(q_signed) < low)) low = abs_r(q_signed);
     end
     top = q_abs;
-    for (int s = 0; s < 2; s++) begin
+    begin
       for (int coord = 0; coord < 2; coord++) begin
         real c[3];
         real spread;
@@ -753,6 +767,7 @@ module car_lod_tb;
         for (int i = 0; i < 3; i++) begin
           if (abs_r(c[i] - c[t.near]) > spread) spread = abs_r(c[i] - c[t.near]);
         end
+        if (spread > set_spread) set_spread = spread;
         if (2.0 * spread * q_abs > top) top = 2.0 * spread * q_abs;
         for (int axis = 0; axis < 2; axis++) begin
           real g_sum;
@@ -774,8 +789,13 @@ module car_lod_tb;
     if (base < 0) base = 0;
     room = (low > 0.0) ? log2_floor(low) - DerivLowLog2 - base : 0;
     if (room > 60) room = 60;
+    if (set_spread < 1.0) room = 0;
     if (room > 0 && ($urandom % 2) == 0) base += urange(1, room);
     return base;
+  endfunction
+
+  function automatic void choose_offsets(ref tri_t t);
+    for (int s = 0; s < 2; s++) t.deriv_exp[s] = choose_deriv_exp(t, s);
   endfunction
 
   // TRIANGLE GENERATION
@@ -843,7 +863,42 @@ module car_lod_tb;
     t.msaa4x = 1'($urandom);
     t.tag = 0;
     derive(t);
-    t.deriv_exp = choose_deriv_exp(t);
+    choose_offsets(t);
+    tris.push_back(t);
+  endtask
+
+  // One set with differences near 2^-106 beside one with u = (0, 2^127, -2^126), on a 30 to 60
+  // pixel triangle with w = (1, 2^16, 2^16)
+  task automatic make_tiny_beside_huge(bit quad_mode, int tiny_set);
+    tri_t   t;
+    longint x_base;
+    longint y_base;
+    x_base = longint'(urange(40, 200)) * 256;
+    y_base = longint'(urange(40, 200)) * 256;
+    t.x = '{x_base, x_base + urange(30 * 256, 60 * 256), x_base + urange(-8 * 256, 8 * 256)};
+    t.y = '{y_base, y_base + urange(-8 * 256, 8 * 256), y_base + urange(30 * 256, 60 * 256)};
+    t.w = '{1.0, 65536.0, 65536.0};
+    for (int s = 0; s < 2; s++) begin
+      if (s == tiny_set) begin
+        t.u[s] = '{0.0, 1.375 * pow2(-106), -1.375 * pow2(-106)};
+        t.v[s] = '{0.0, -1.375 * pow2(-107), 1.375 * pow2(-106)};
+        t.tex_w[s] = 15;
+        t.tex_h[s] = 15;
+      end else begin
+        t.u[s] = '{0.0, pow2(127), -pow2(126)};
+        t.v[s] = '{0.0, 1.0, 2.0};
+        t.tex_w[s] = urange(0, 15);
+        t.tex_h[s] = urange(0, 15);
+      end
+    end
+    t.nuv = 2;
+    t.quad_mode = quad_mode;
+    t.msaa4x = 1'($urandom);
+    t.tag = 3;
+    t.range = 0;
+    t.tiny_set = tiny_set;
+    derive(t);
+    choose_offsets(t);
     tris.push_back(t);
   endtask
 
@@ -875,7 +930,7 @@ module car_lod_tb;
     t.tag = (ratio_log2 == 8) ? 1 : 2;
     t.range = 0;
     derive(t);
-    t.deriv_exp = choose_deriv_exp(t);
+    choose_offsets(t);
     tris.push_back(t);
   endtask
 
@@ -929,11 +984,16 @@ module car_lod_tb;
     end
     tris[$].nuv = 2;
     derive(tris[$]);
-    tris[$].deriv_exp = choose_deriv_exp(tris[$]);
+    choose_offsets(tris[$]);
+    // Review case: one set near 2^-106 beside one spanning 2^127, both modes, either set tiny
+    for (int i = 0; i < 4; i++) make_tiny_beside_huge(1'(i / 2), i % 2);
     for (int i = 0; i < random_tris; i++) make_random_triangle(-1, -1);
     foreach (tris[i]) begin
-      if (tris[i].deriv_exp > deriv_exp_max) deriv_exp_max = tris[i].deriv_exp;
-      if (tris[i].deriv_exp != 0) deriv_exp_nonzero++;
+      for (int s = 0; s < 2; s++) begin
+        if (tris[i].deriv_exp[s] > deriv_exp_max) deriv_exp_max = tris[i].deriv_exp[s];
+      end
+      if (tris[i].deriv_exp[0] != 0 || tris[i].deriv_exp[1] != 0) deriv_exp_nonzero++;
+      if (tris[i].nuv == 2 && tris[i].deriv_exp[0] != tris[i].deriv_exp[1]) deriv_exp_split++;
     end
 
     for (int i = 0; i < tris.size(); i++) begin
@@ -983,10 +1043,18 @@ module car_lod_tb;
     $display("analytic LOD with |u| or |v| from 2^64 to 2^120 within 1/32: %0d of %0d (%0.4f)",
              huge_within, huge_checked, rate);
     if (huge_checked == 0 || rate < LodPassRate) failed = 1'b1;
-    $display("deriv_exp nonzero in %0d of %0d triangles, largest %0d", deriv_exp_nonzero,
-             tris.size(), deriv_exp_max);
+    for (int m = 0; m < 2; m++) begin
+      rate = (pair_checked[m] == 0) ? 0.0 : real'(pair_within[m]) / real'(pair_checked[m]);
+      $display("%s set beside a %s one, LOD within 1/32: %0d of %0d (%0.4f)",
+               (m == 0) ? "tiny" : "huge", (m == 0) ? "huge" : "tiny", pair_within[m],
+               pair_checked[m], rate);
+      if (pair_checked[m] == 0 || rate < LodPassRate) failed = 1'b1;
+    end
+    $display("deriv_exp nonzero in %0d of %0d triangles, different between sets in %0d, largest %0d",
+             deriv_exp_nonzero, tris.size(), deriv_exp_split, deriv_exp_max);
     if (nuv_seen[0] == 0 || nuv_seen[1] == 0 || nuv_seen[2] == 0 || ends_sent == 0 ||
-        tokens_sent == 0 || min_checked == 0 || lod_max_seen == 0 || deriv_exp_nonzero == 0) begin
+        tokens_sent == 0 || min_checked == 0 || lod_max_seen == 0 || deriv_exp_nonzero == 0 ||
+        deriv_exp_split == 0) begin
       $error("a stimulus class was never sent");
       errors++;
     end

@@ -73,6 +73,8 @@ module car_setup_weight_tb;
   int     far_zero_seen;
   int     recip_over_one_ulp;  // known issue, reported without failing
   int     deriv_scaled;        // triangles with a nonzero deriv_exp
+  int     deriv_split;         // two sets with different offsets
+  int     tiny_beside_huge;    // directed triangles with one set near 2^-106 and one near 2^127
   int     huge_uv_pct;         // chance of a uv coordinate up to 2^120
 
   // FP32 AND WIDE INTEGER HELPERS
@@ -308,8 +310,8 @@ module car_setup_weight_tb;
     real         tol;
     string       tag;
     int          term_exp;
-    int          diff_exp;
-    int          deriv_exp;
+    int          diff_exp [CarUvSets];
+    int          deriv_exp [CarUvSets];
     int          j_k [2];
     real         scale;
 
@@ -372,36 +374,41 @@ module car_setup_weight_tb;
     check(int'(l.near) == n, "near");
     check(l.deriv_quad == r.draw.deriv_quad && l.nuv == r.draw.nuv, "lod draw");
 
-    // Derivative exponent offset from the largest term and difference exponents
+    // Derivative exponent offset of each set, from the largest term exponent and the largest
+    // difference exponent of that set alone
     term_exp = 0;
-    diff_exp = 0;
     for (int i = 0; i < 3; i++) begin
       if (fp32_exp_of_wide(walpha[i]) > term_exp) term_exp = fp32_exp_of_wide(walpha[i]);
       if (fp32_exp_of_wide(wbeta[i]) > term_exp) term_exp = fp32_exp_of_wide(wbeta[i]);
     end
-    for (int s = 0; s < int'(r.draw.nuv); s++) begin
-      foreach (j_k[m]) begin
-        for (int uv = 0; uv < 2; uv++) begin
-          int e;
-          e = fp32_sub_exp(uv_of(r, s, uv[0], (m == 0) ? j : k), uv_of(r, s, uv[0], n));
-          if (e > diff_exp) diff_exp = e;
+    for (int s = 0; s < CarUvSets; s++) begin
+      diff_exp[s] = 0;
+      if (s < int'(r.draw.nuv)) begin
+        foreach (j_k[m]) begin
+          for (int uv = 0; uv < 2; uv++) begin
+            int e;
+            e = fp32_sub_exp(uv_of(r, s, uv[0], (m == 0) ? j : k), uv_of(r, s, uv[0], n));
+            if (e > diff_exp[s]) diff_exp[s] = e;
+          end
         end
       end
+      deriv_exp[s] = term_exp + diff_exp[s] - 376;
+      if (deriv_exp[s] < 0) deriv_exp[s] = 0;
     end
-    deriv_exp = term_exp + diff_exp - 376;
-    if (deriv_exp < 0) deriv_exp = 0;
-    check(int'(l.deriv_exp) == deriv_exp, $sformatf("deriv_exp %0d, want %0d", l.deriv_exp,
-                                                     deriv_exp));
-    if (deriv_exp != 0) deriv_scaled++;
-    scale = pow2(int'(l.deriv_exp));
+    if (deriv_exp[0] != 0 || deriv_exp[1] != 0) deriv_scaled++;
+    if (r.draw.nuv == 2'd2 && deriv_exp[0] != deriv_exp[1]) deriv_split++;
 
-    want = wide_to_real(qx_int) / scale;
+    // Q is sent unscaled, each set's use of it is scaled in lod
+    want = wide_to_real(qx_int);
     check_close(l.qx, want, pow2(-23) * abs_real(want), "qx");
-    want = wide_to_real(qy_int) / scale;
+    want = wide_to_real(qy_int);
     check_close(l.qy, want, pow2(-23) * abs_real(want), "qy");
     for (int s = 0; s < CarUvSets; s++) begin
       car_lod_set_t set;
       set = l.set[s];
+      check(int'(set.deriv_exp) == deriv_exp[s], $sformatf("set %0d deriv_exp %0d, want %0d", s,
+                                                            set.deriv_exp, deriv_exp[s]));
+      scale = pow2(int'(set.deriv_exp));
       if (s >= int'(r.draw.nuv)) begin
         check(set == '0, $sformatf("set %0d disabled is zero", s));
       end else begin
@@ -444,7 +451,7 @@ module car_setup_weight_tb;
               if (abs_real(d[uv][a] - d[uv][b]) > spread) spread = abs_real(d[uv][a] - d[uv][b]);
             end
           end
-          q = abs_real(fp_to_real((g % 2 == 1) ? l.qy : l.qx));
+          q = abs_real(fp_to_real((g % 2 == 1) ? l.qy : l.qx)) / scale;
           check(spread * q < LodLimit && abs_real(fp_to_real(got[g])) + spread * q < LodLimit,
                 $sformatf("%sgrad %0d leaves room for du * Q", tag, g));
         end
@@ -516,17 +523,57 @@ module car_setup_weight_tb;
     endcase
   endfunction
 
+  // Edge coefficients, 2A and E at the tile origin of a triangle with nonzero area
+  function automatic car_edge_rec_t place(car_edge_rec_t r, longint x[3], longint y[3]);
+    longint area;
+    wide_t  gamma [3];
+    wide_t  x0;
+    wide_t  y0;
+    bit     neg;
+
+    area = 0;
+    for (int i = 0; i < 3; i++) begin
+      int j;
+      int k;
+      j        = (i + 1) % 3;
+      k        = (i + 2) % 3;
+      gamma[i] = wide_t'(x[j]) * wide_t'(y[k]) - wide_t'(x[k]) * wide_t'(y[j]);
+      area     = area + longint'(gamma[i]);
+    end
+
+    neg = area < 0;
+    for (int i = 0; i < 3; i++) begin
+      int j;
+      int k;
+      j          = (i + 1) % 3;
+      k          = (i + 2) % 3;
+      r.alpha[i] = car_ab_t'(neg ? y[k] - y[j] : y[j] - y[k]);
+      r.beta[i]  = car_ab_t'(neg ? x[j] - x[k] : x[k] - x[j]);
+      r.gamma[i] = car_gamma_t'(neg ? -gamma[i] : gamma[i]);
+    end
+    r.area2 = car_edge_t'(neg ? -area : area);
+
+    r.tiles.x0 = car_tile_coord_t'($urandom);
+    r.tiles.y0 = car_tile_coord_t'($urandom);
+    r.tiles.x1 = car_tile_coord_t'($urandom);
+    r.tiles.y1 = car_tile_coord_t'($urandom);
+    x0         = wide_t'(r.tiles.x0) * 2048;
+    y0         = wide_t'(r.tiles.y0) * 2048;
+    for (int i = 0; i < 3; i++) begin
+      r.e[i] = car_edge_t'(wide_t'(r.alpha[i]) * x0 + wide_t'(r.beta[i]) * y0 +
+                           wide_t'(r.gamma[i]));
+    end
+    return r;
+  endfunction
+
   function automatic car_edge_rec_t make_prim(int w_mode);
     car_edge_rec_t r;
     longint        x [3];
     longint        y [3];
     longint        area;
     wide_t         gamma [3];
-    wide_t         x0;
-    wide_t         y0;
     int            span;
     car_fp_t       w [3];
-    bit            neg;
 
     r = '0;
     do begin
@@ -559,29 +606,7 @@ module car_setup_weight_tb;
         area     = area + longint'(gamma[i]);
       end
     end while (area == 0);
-
-    neg = area < 0;
-    for (int i = 0; i < 3; i++) begin
-      int j;
-      int k;
-      j          = (i + 1) % 3;
-      k          = (i + 2) % 3;
-      r.alpha[i] = car_ab_t'(neg ? y[k] - y[j] : y[j] - y[k]);
-      r.beta[i]  = car_ab_t'(neg ? x[j] - x[k] : x[k] - x[j]);
-      r.gamma[i] = car_gamma_t'(neg ? -gamma[i] : gamma[i]);
-    end
-    r.area2 = car_edge_t'(neg ? -area : area);
-
-    r.tiles.x0 = car_tile_coord_t'($urandom);
-    r.tiles.y0 = car_tile_coord_t'($urandom);
-    r.tiles.x1 = car_tile_coord_t'($urandom);
-    r.tiles.y1 = car_tile_coord_t'($urandom);
-    x0         = wide_t'(r.tiles.x0) * 2048;
-    y0         = wide_t'(r.tiles.y0) * 2048;
-    for (int i = 0; i < 3; i++) begin
-      r.e[i] = car_edge_t'(wide_t'(r.alpha[i]) * x0 + wide_t'(r.beta[i]) * y0 +
-                           wide_t'(r.gamma[i]));
-    end
+    r = place(r, x, y);
 
     r.kind     = CarItemPrim;
     r.slot     = car_slot_t'($urandom);
@@ -759,6 +784,45 @@ module car_setup_weight_tb;
     end
   endtask
 
+  // One set with differences near 2^-106 beside one spanning 2^127, on a 30 to 60 pixel triangle
+  // with w = (1, 2^16, 2^16). A shared offset would be about 58 and flush the small set's lanes.
+  task automatic directed_tiny_beside_huge();
+    car_edge_rec_t r;
+    longint        x [3];
+    longint        y [3];
+    logic [31:0]   tiny [3][2];  // [vertex][u or v]
+    logic [31:0]   huge [3][2];
+    tiny = '{'{32'h0, 32'h0}, '{32'h0ab0_0000, 32'h8a30_0000}, '{32'h8ab0_0000, 32'h0ab0_0000}};
+    huge = '{'{32'h0, 32'h0}, '{32'h7f00_0000, 32'h3f80_0000}, '{32'hfe80_0000, 32'h4000_0000}};
+    for (int c = 0; c < 8; c++) begin
+      longint x_base;
+      longint y_base;
+      r      = make_prim(1);
+      x_base = longint'($urandom_range(40, 900)) * 256;
+      y_base = longint'($urandom_range(40, 600)) * 256;
+      x      = '{x_base, x_base + longint'($urandom_range(30 * 256, 60 * 256)),
+                 x_base + longint'($urandom_range(16 * 256)) - 8 * 256};
+      y      = '{y_base, y_base + longint'($urandom_range(16 * 256)) - 8 * 256,
+                 y_base + longint'($urandom_range(30 * 256, 60 * 256))};
+      r      = place(r, x, y);
+      r.w[0] = 32'h3f80_0000;
+      r.w[1] = 32'h4780_0000;
+      r.w[2] = 32'h4780_0000;
+      r.draw.nuv        = 2'd2;
+      r.draw.deriv_quad = 1'(c / 4);
+      for (int i = 0; i < 3; i++) begin
+        bit swap;
+        swap    = c[0];
+        r.u0[i] = swap ? huge[i][0] : tiny[i][0];
+        r.v0[i] = swap ? huge[i][1] : tiny[i][1];
+        r.u1[i] = swap ? tiny[i][0] : huge[i][0];
+        r.v1[i] = swap ? tiny[i][1] : huge[i][1];
+      end
+      stim_q.push_back(r);
+      tiny_beside_huge++;
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     seed = Seed;
@@ -778,6 +842,8 @@ module car_setup_weight_tb;
     far_zero_seen     = 0;
     recip_over_one_ulp = 0;
     deriv_scaled      = 0;
+    deriv_split       = 0;
+    tiny_beside_huge  = 0;
     huge_uv_pct       = 0;
     stream_check      = 1'b0;
     valid_pct         = 100;
@@ -791,6 +857,10 @@ module car_setup_weight_tb;
 
     // Directed w cases
     directed_w();
+    wait_drain();
+
+    // Directed offsets: a tiny set beside a huge one
+    directed_tiny_beside_huge();
     wait_drain();
 
     // Back-to-back triangles, then back-to-back tokens, sink always ready
@@ -827,9 +897,10 @@ module car_setup_weight_tb;
 
     check(slot_idx_q.size() == 0, "no extra slot writes");
     check(deriv_scaled > 0, "a triangle needed a derivative exponent offset");
+    check(deriv_split > 0, "two sets of a triangle took different offsets");
     check(far_zero_seen > 0, "a product was flushed to zero");
-    $display("%0d items out, %0d triangles, %0d flushed, %0d scaled, %0d checks, %0d errors",
-             items_out, prims_out, far_zero_seen, deriv_scaled, checks, errors);
+    $display("%0d items out, %0d triangles, %0d flushed, %0d scaled, %0d with offsets per set differing, %0d checks, %0d errors",
+             items_out, prims_out, far_zero_seen, deriv_scaled, deriv_split, checks, errors);
     $display("known issue: inv_area2 more than 1 ulp from the exact 1/(2A) in %0d of %0d triangles",
              recip_over_one_ulp, prims_out);
     $display("%0d passed, %0d failed", checks - errors, errors);

@@ -152,9 +152,14 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
        weighting note compares the lost error with constants near 2^122, but the constants that
        lose it are those of the small set
      - LOD target missed
-     - open. An offset per set (or per coordinate) would keep a small set unscaled, otherwise
-       the interface must state the limit
-     - ``uv_tiny``, cases 1 and 2 (known failure)
+     - deriv_exp is one per uv set, in ``car_lod_set_t``, from that set's differences alone.
+       qx and qy are sent unscaled and lod scales them by the set's offset at its operand
+       registers. The 5 % case came from terms b_j du_j flushed near 2^-126 in lod, so lod also
+       lifts a set whose differences are all below one into [1, 2) at the term multipliers and
+       scales Q and the coordinate back (setup weighting note and lod note)
+     - ``uv_tiny``, cases 1 and 2 (7,138 of 7,138 and 8,718 of 8,718 pixels within 1/32 with
+       seed 28; the test stays a known failure through case 0, row D3), units ``setup_weight``
+       and ``lod`` (directed triangles)
 
 We worked these cases of the same changes and found them sound: a context reused while a result of
 its previous occupant is in flight (issue happens only when a stage advances, every result is

@@ -283,8 +283,8 @@ times the largest term, so below 2^(A+3). A product of a term and a difference i
 between two vertices, below 2^(D+2), so du * Q is below 2^(A+D+5) and G - du * Q below
 2^(A+D+6). Keeping that last bound at 2^128 after scaling gives A + D - deriv_exp <= 122, which is
 the rule. With d at most 254, deriv_exp <= a - 122. a is at most 191 because the W terms are
-below 2^65, so the offset is at most 69 and fits the 8-bit field. It is zero whenever A + D <= 122,
-so sets that did not need it keep their earlier results bit for bit.
+below 2^65, so the offset is at most 69 and fits the 8-bit field. It is zero whenever
+A + D <= 122, and the constants of such a set are the same bit for bit as without the offset.
 
 The W terms are scaled in front of the lane multipliers by subtracting the offset of the lane's
 set from their exponent field, so each lane sees the terms at its own set's scale. Every W term

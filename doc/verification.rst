@@ -92,6 +92,22 @@ triangle is checked as well.
      - 1/32, counted, with at least 99% of checked pixels within (``set_lod_min_pct`` can
        raise the percentage for a directed test, and refuses a value below 99)
 
+The u, v and LOD bounds also depend on the uv range, which the model decides in double
+precision from the snapped positions and the flushed input values:
+
+- A set is inside the range when each of its six vertex differences (u_1 - u_0, u_2 - u_0,
+  u_2 - u_1 and the same for v) rounds to a finite FP32 value and is zero or at least 2^-126 in
+  magnitude. Each set is judged alone, once per triangle.
+- In quad-difference mode the LOD bound of a quad also needs u and v of that set, as the model
+  evaluates them at the evaluation positions of all four pixels, to be below 2^128 in magnitude.
+  This is decided per quad and set. Analytic mode has no such condition.
+
+At a checked pixel of a set outside the range, u and v must be finite and the LOD is not
+compared. The specification's clamp of the LOD is the whole range of its 16-bit field, so a sent
+LOD can only break it with unknown bits, which the beat check reports. These pixels are counted
+as unbounded, separately for uv and LOD, so a directed test can tell which side of the range it
+reached.
+
 At every other pixel b1, b2, depth, u and v must be finite. A miss of a bary, depth or uv bound
 and a value that is not finite are mismatches. A LOD outside 1/32 is not a mismatch on its own:
 it is printed as an ``SB-LOD-MISS`` line with the primitive, quad, pixel, set, received and
@@ -120,7 +136,7 @@ Report
 ------
 
 Every mismatch prints one line starting with ``SB-ERROR`` and increments ``errors``.
-``final_report()`` then prints four machine-readable lines followed by a two-line summary:
+``final_report()`` then prints five machine-readable lines followed by a two-line summary:
 
 .. code-block:: text
 
@@ -128,6 +144,7 @@ Every mismatch prints one line starting with ``SB-ERROR`` and increments ``error
    SB-STAT depth checked=<n> miss=<n>
    SB-STAT uv checked=<n> miss=<n>
    SB-STAT lod checked=<n> within=<n> pct=<x.xx>
+   SB-STAT unbounded uv=<n> lod=<n>
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +162,9 @@ Every mismatch prints one line starting with ``SB-ERROR`` and increments ``error
    * - lod
      - checked pixel and set pairs, pairs within 1/32, and the percentage (100.00 when nothing
        was checked, so a test that must check LOD also needs ``checked`` above zero)
+   * - unbounded
+     - pixel and set pairs at checked pixels where the uv bound, or the LOD bound, did not
+       apply because of the uv range
 
 ``final_report()`` raises ``$error`` when any mismatch was counted, when a bound was missed,
 when the LOD percentage is below 99.00 with at least one pixel checked, or when anything is
@@ -174,6 +194,13 @@ in ``$error``. It covers:
 - u and v scaled by 2^k for k from 60 to 126 in both derivative modes, where every derivative
   must scale by exactly 2^k and the LOD rise by k, and a common offset of 2^k on every vertex,
   which must leave the LOD of the differences unchanged,
+- the uv range: u_2 - u_1 of -3 * 2^127 and -2^128 outside and -(2^128 - 2^104) inside, a v
+  difference counting like a u difference, differences of 2^-127 outside and of 2^-126, zero
+  and 2^-106 inside, and in quad-difference mode the review's helper-pixel case and a helper u
+  0.06 % below 2^128 inside and 0.06 % above outside for the LOD only,
+- the scoreboard on a set outside the range beside an ordinary set, in both derivative modes:
+  a far but finite u and a LOD off by 10 in the outside set pass, an infinite u or NaN v in it
+  and a u error in the ordinary set fail,
 - the span rasterizer against a per-sample test on random triangles,
 - the scoreboard on a clean run in reverse quad order, and on 20 runs that each carry one
   deliberate output fault (mask, ``prim_last``, lost, duplicated and reordered packets, value

@@ -279,6 +279,7 @@ class car_ref_model;
       if (prim.w[i] > w_max) w_max = prim.w[i];
     end
     prim.ratio_ok = w_max <= w_min * CarRefWRatio;
+    prim.judge_sets();
 
     // Coverage
     prim.rasterize();

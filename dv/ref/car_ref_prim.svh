@@ -2,6 +2,8 @@
 class car_ref_quad_values;
   // verilog_format: off
   bit     checked[4];     // P covered and w ratio within bounds
+  bit     uv_bounded[4][2];   // checked and the set inside the uv range
+  bit     lod_bounded[4][2];  // uv_bounded, and in quad mode every u and v of the quad below 2^128
   bit     fallback[4];    // S <= 0, screen-space barycentrics
   longint eval_x[4];      // P in subpixels
   longint eval_y[4];
@@ -42,6 +44,7 @@ class car_ref_prim;
   real u[2][3];
   real v[2][3];
   bit ratio_ok;  // max w / min w <= 2^16
+  bit set_in_range[2];  // coordinates and vertex differences inside the uv range
 
   longint box_x0;  // pixel box clipped to the clip rectangle
   longint box_x1;
@@ -145,6 +148,29 @@ class car_ref_prim;
     end
   endfunction
 
+  // UV RANGE OF THE BOUNDS
+  // A vertex difference, formed in double, must round to a finite FP32 value and be zero or at
+  // least 2^-126 in magnitude.
+  static function bit diff_in_range(real a, real b);
+    real diff = b - a;
+    if (diff == 0.0) return 1'b1;
+    if (car_ref_abs(diff) < CarRefUvDiffMin) return 1'b0;
+    return !car_ref_fp_special(car_ref_real_to_fp(diff));
+  endfunction
+
+  static function bit coords_in_range(real c[3]);
+    for (int i = 0; i < 3; i++) begin
+      if (car_ref_fp_special(car_ref_real_to_fp(c[i]))) return 1'b0;
+    end
+    return diff_in_range(c[0], c[1]) && diff_in_range(c[0], c[2]) && diff_in_range(c[1], c[2]);
+  endfunction
+
+  function void judge_sets();
+    for (int set = 0; set < 2; set++) begin
+      set_in_range[set] = set < nuv && coords_in_range(u[set]) && coords_in_range(v[set]);
+    end
+  endfunction
+
   function car_ref_quad_values evaluate(int qx, int qy, bit [15:0] mask);
     car_ref_quad_values vals;
     longint px;
@@ -224,6 +250,21 @@ class car_ref_prim;
           vals.dudy[p][set] = vals.u[col+2][set] - vals.u[col][set];
           vals.dvdy[p][set] = vals.v[col+2][set] - vals.v[col][set];
         end
+      end
+    end
+
+    // Which bounds apply
+    for (int set = 0; set < nuv; set++) begin
+      bit quad_ok = 1'b1;
+      if (deriv_quad) begin
+        for (int p = 0; p < 4; p++) begin
+          if (!(car_ref_abs(vals.u[p][set]) < CarRefUvQuadMax)) quad_ok = 1'b0;
+          if (!(car_ref_abs(vals.v[p][set]) < CarRefUvQuadMax)) quad_ok = 1'b0;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        vals.uv_bounded[p][set]  = vals.checked[p] && set_in_range[set];
+        vals.lod_bounded[p][set] = vals.uv_bounded[p][set] && quad_ok;
       end
     end
 

@@ -30,6 +30,8 @@ class car_ref_scoreboard;
   int unsigned   lod_within;
   int unsigned   finite_checked;
   int unsigned   finite_miss;
+  int unsigned   uv_unbounded;     // pixel and set pairs outside the uv range, finite only
+  int unsigned   lod_unbounded;    // pixel and set pairs whose LOD has no bound there
 
   protected real           lod_min_pct;
   protected car_ref_model  model;
@@ -60,6 +62,8 @@ class car_ref_scoreboard;
     lod_within      = 0;
     finite_checked  = 0;
     finite_miss     = 0;
+    uv_unbounded    = 0;
+    lod_unbounded   = 0;
     printed         = 0;
     lod_printed     = 0;
   endfunction
@@ -353,13 +357,23 @@ class car_ref_scoreboard;
       v_bits   = packet_q[set+1].data[64*p+32+:32];
       lod_bits = packet_q[set+1].user[3+16*p+:16];
       miss     = 1'b0;
-      check_value(checked, u_bits, vals.u[p][set], CarRefUvTol * prim.max_abs_u(set), miss, scratch,
-                  $sformatf("set %0d u", set), where);
-      check_value(checked, v_bits, vals.v[p][set], CarRefUvTol * prim.max_abs_v(set), miss, scratch,
-                  $sformatf("set %0d v", set), where);
-      if (!checked) continue;
-      uv_checked++;
-      if (miss) uv_miss++;
+      check_value(vals.uv_bounded[p][set], u_bits, vals.u[p][set], CarRefUvTol * prim.max_abs_u(set),
+                  miss, scratch, $sformatf("set %0d u", set), where);
+      check_value(vals.uv_bounded[p][set], v_bits, vals.v[p][set], CarRefUvTol * prim.max_abs_v(set),
+                  miss, scratch, $sformatf("set %0d v", set), where);
+      if (vals.uv_bounded[p][set]) begin
+        uv_checked++;
+        if (miss) uv_miss++;
+      end else if (checked) begin
+        uv_unbounded++;
+      end
+
+      // Every 16-bit code lies inside the LOD clamp and unknown bits fail the beat check, so an
+      // unbounded LOD has nothing further to check.
+      if (!vals.lod_bounded[p][set]) begin
+        if (checked) lod_unbounded++;
+        continue;
+      end
       lod_checked++;
       lod_got = $isunknown(lod_bits) ? 1.0e9 : real'(lod_bits) / 256.0;
       if (car_ref_abs(lod_got - vals.lod[p][set]) <= CarRefLodTol) begin
@@ -423,6 +437,7 @@ class car_ref_scoreboard;
     $display("SB-STAT depth checked=%0d miss=%0d", depth_checked, depth_miss);
     $display("SB-STAT uv checked=%0d miss=%0d", uv_checked, uv_miss);
     $display("SB-STAT lod checked=%0d within=%0d pct=%0.2f", lod_checked, lod_within, lod_pct());
+    $display("SB-STAT unbounded uv=%0d lod=%0d", uv_unbounded, lod_unbounded);
     $display("Scoreboard: %0d beats, %0d quad packets, %0d token packets, %0d pixels checked",
              beats_seen, quads_seen, tokens_seen, bary_checked);
     $display("Scoreboard: %0d finite-only values, %0d not finite, %0d outstanding, %0d errors",

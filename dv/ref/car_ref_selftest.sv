@@ -746,6 +746,119 @@ module car_ref_selftest_tb;
     end
   endtask
 
+  // UV RANGE OF THE BOUNDS
+  function automatic bit set_judged(real u0, real u1, real u2, real v0 = 0.0, real v1 = 1.0,
+                                    real v2 = 2.0);
+    car_ref_model model = new();
+    model.push_beat(token(.uv_sets(2)), 1'b1, 1'b0);
+    tri3(model, vtx(0, 0, 0.5, 1.0, 0.0, 0.0, u0, v0), vtx(8, 0, 0.5, 1.0, 0.0, 0.0, u1, v1),
+         vtx(0, 8, 0.5, 1.0, 0.0, 0.0, u2, v2));
+    if (!model.last_prim.set_in_range[0]) return 1'b0;  // set 0 is always inside
+    return model.last_prim.set_in_range[1];
+  endfunction
+
+  // Narrow triangle with edge 0 along y = 101 and u(x, y) = (1 - b0) d + k (x - 100.5), so the
+  // helper pixels right of the covered column carry u = 1.25 d + k.
+  function automatic car_ref_quad_values helper_quad(bit deriv_quad, real d, real a);
+    car_ref_model model = new();
+    real          h = 52.0 / 256.0;
+    model.push_beat(token(.uv_sets(1), .deriv_quad(deriv_quad)), 1'b1, 1'b0);
+    tri3(model, vtx(100.5, 99.0, 0.5, 1.0, 0.0, 0.0), vtx(100.5 + h, 101.0, 0.5, 1.0, d + a, 0.0),
+         vtx(100.5 - h, 101.0, 0.5, 1.0, d - a, 0.0));
+    return model.last_prim.evaluate(50, 50, 16'h0001);
+  endfunction
+
+  task automatic test_uv_range();
+    real                big = 2.0 ** 127;
+    real                tiny = 2.0 ** -125;
+    real                d = 1.875 * (2.0 ** 126);
+    real                a_step = 2.0 ** 115;
+    car_ref_quad_values vals;
+
+    // Vertex differences
+    check(set_judged(0.0, 1.5 * big, -1.5 * big) == 1'b0, "u2 - u1 of -3 * 2^127 is outside");
+    check(set_judged(0.0, big - 2.0 ** 103, -(big - 2.0 ** 103)) == 1'b1,
+          "u2 - u1 of -(2^128 - 2^104) is inside");
+    check(set_judged(0.0, big, -big) == 1'b0, "u2 - u1 of -2^128 is outside");
+    check(set_judged(0.0, 0.0, 0.0, 0.0, 1.5 * big, -1.5 * big) == 1'b0, "a v difference counts");
+    check(set_judged(tiny, 1.25 * tiny, 1.5 * tiny) == 1'b0, "a difference of 2^-127 is outside");
+    check(set_judged(tiny, 1.5 * tiny, 2.0 * tiny) == 1'b1, "differences of 2^-126 are inside");
+    check(set_judged(tiny, tiny, 2.0 * tiny) == 1'b1, "a zero difference is inside");
+    check(set_judged(2.0 ** -106, 0.0, -(2.0 ** -106)) == 1'b1, "differences of 2^-106 are inside");
+
+    // Quad condition on u at the helper pixels
+    vals = helper_quad(1'b1, d, 0.0);
+    check(vals.checked[0] && !vals.checked[1] && !vals.checked[3], "helper quad has one covered pixel");
+    check(vals.lod_bounded[0][0] && vals.uv_bounded[0][0],
+          "review case of D2 is inside: u at every pixel of the quad is below 2^128");
+    vals = helper_quad(1'b1, d, 688.0 * a_step);
+    check(car_ref_abs(vals.u[3][0]) < 2.0 ** 128 && car_ref_abs(vals.u[3][0]) > 0.999 * (2.0 ** 128),
+          "helper u just below 2^128");
+    check(vals.lod_bounded[0][0], "helper u just below 2^128 keeps the LOD bound");
+    vals = helper_quad(1'b1, d, 690.0 * a_step);
+    check(car_ref_abs(vals.u[3][0]) >= 2.0 ** 128, "helper u above 2^128");
+    check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
+          "helper u above 2^128 drops the LOD bound only");
+    vals = helper_quad(1'b0, d, 690.0 * a_step);
+    check(vals.lod_bounded[0][0], "analytic mode ignores u at the helper pixels");
+  endtask
+
+  // An out-of-range set 1 beside an ordinary set 0. Faults in set 1 that keep u and v finite must
+  // pass, an infinite or NaN value must fail, and set 0 keeps its bounds.
+  function automatic int unsigned range_run(int fault);
+    car_ref_model      model = new();
+    car_ref_scoreboard sb = new(model);
+    car_ref_beat_t     beats[$];
+    real               big = 1.5 * (2.0 ** 127);
+    bit                done = 1'b0;
+    sb.silent = 1'b1;
+    model.push_beat(token(.uv_sets(2), .deriv_quad(fault[0]), .log2_w0(3), .log2_h0(3)), 1'b1,
+                    1'b0);
+    tri3(model, vtx(0, 0, 0.5, 2.0, 0.25, 0.5, 0.0, 0.0), vtx(12, 1, 0.5, 1.0, 1.0, 0.75, big, 1.0),
+         vtx(1, 11, 0.5, 2.0, -1.0, 1.0, -big, 2.0));
+    encode_items(model, 1'b0, beats);
+
+    // Helper pixels of set 1 can lie beyond the FP32 range, where a block sends the largest value
+    foreach (beats[i]) begin
+      if (beats[i].user[1:0] != CarBeatUv) continue;
+      for (int f = 0; f < 8; f++) begin
+        if (car_ref_fp_special(beats[i].data[32*f+:32])) begin
+          beats[i].data[32*f+:32] = {beats[i].data[32*f+31], 31'h7f7f_ffff};
+        end
+      end
+    end
+
+    foreach (beats[i]) begin
+      if (done || beats[i].user[1:0] != CarBeatQuad || !beats[i].user[30]) continue;
+      done = 1'b1;
+      case (fault >> 1)
+        1: beats[i+2].data[31:0] = 32'h7f80_0000;  // set 1 u infinite
+        2: beats[i+2].data[63:32] = 32'h7fc0_0000;  // set 1 v NaN
+        3: beats[i+2].data[31:0] = fp(-0.5 * big);  // set 1 u finite, far off
+        4: beats[i+2].user[3+:16] += 16'd2560;  // set 1 LOD off by 10
+        5: beats[i+1].data[31:0] ^= 32'h0000_4000;  // set 0 u off
+        default: ;
+      endcase
+    end
+    feed(sb, beats);
+    check(done && sb.uv_unbounded > 0 && sb.lod_unbounded > 0 && sb.uv_checked > 0,
+          $sformatf("range run %0d has bounded and unbounded pixels", fault));
+    return sb.final_check();
+  endfunction
+
+  task automatic test_range_scoreboard();
+    string names[6] = '{"clean", "set 1 u infinite", "set 1 v NaN", "set 1 u finite and far off",
+                        "set 1 LOD off by 10", "set 0 u off"};
+    bit    fails[6] = '{0, 1, 1, 0, 0, 1};
+    for (int kind = 0; kind < 6; kind++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        check((range_run(2 * kind + mode) > 0) == fails[kind],
+              $sformatf("out-of-range set, %s, mode %0d: scoreboard %s", names[kind], mode,
+                        fails[kind] ? "fails" : "passes"));
+      end
+    end
+  endtask
+
   // Span rasterizer against a per-sample test on random triangles
   task automatic test_random_coverage();
     car_ref_model           model = new();
@@ -888,6 +1001,8 @@ module car_ref_selftest_tb;
     test_malformed();
     test_bary();
     test_large_uv();
+    test_uv_range();
+    test_range_scoreboard();
     test_random_coverage();
     test_scoreboard();
     $display("Self-test: %0d checks, %0d failed", checks, failures);

@@ -123,7 +123,7 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
      - data corruption (uv and LOD)
      - open. The interface condition should name all three differences, u2 - u1 included,
        because the anchor can be any vertex
-     - ``uv_anchor_span`` (known failure)
+     - ``uv_anchor_span``
    * - D2
      - quad-difference mode, u = (0, D, D) with D = 1.875 * 2^126, w = 1, a triangle 0.3 pixel
        wide whose edge 0 runs along x: at the helper pixel right of the covered one b1 is about
@@ -142,7 +142,7 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
      - uv and LOD targets missed
      - open. The interface should give the smallest coordinate and difference magnitudes for
        which the bounds hold
-     - ``uv_tiny``, case 0 (known failure)
+     - ``uv_tiny`` (known failure at differences of 2^-126)
    * - D4
      - deriv_exp is one per triangle. Set 1 with u = (0, 2^127, -2^126) raises it to about 58 on
        a 30 to 60 pixel triangle with w = (1, 2^16, 2^16). Set 0 with differences of 2^-106 then

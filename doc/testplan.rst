@@ -227,23 +227,36 @@ simulator, but tests with parallel threads can interleave differently.
        every other read returns one of the two. Prints the last offset with the old count.
    * - ``lod_range``
      - Two uv sets with u and v of magnitude 2^60, 2^62, 2^64, 2^70, 2^80, 2^90, 2^100 and
-       2^126 (differences finite in FP32), w from 1 to 4, in both derivative modes, four
-       triangles of 30 to 60 pixels each.
+       2^126, w from 1 to 4, in both derivative modes, four triangles of 30 to 60 pixels each.
+       Every vertex difference stays below 2^127, so the model judges every case inside the uv
+       range.
      - Scoreboard bounds; prints every LOD miss and one ``TB-LOD`` line per magnitude and
-       mode, and fails when fewer than 99 % of that case's pixels are within 1/32.
+       mode with the pixels outside the range, and fails when fewer than 99 % of that case's
+       bounded pixels are within 1/32.
    * - ``uv_anchor_span``
-     - One set with u = (0, 1.5 * 2^127, -1.5 * 2^127) on a 40-pixel triangle, with the smallest
-       w at vertex 0 and then at vertex 1, in both derivative modes.
-     - Scoreboard bounds; prints one ``TB-SPAN`` line per case.
+     - One set with u = (0, s, -s) on a 40-pixel triangle, so that u2 - u1 = -2s decides the
+       side of the limit: s = 1.5 * 2^127 and 2^127 (outside) and 2^127 - 2^103, where u2 - u1
+       is the largest finite FP32 value (inside). Each with the smallest w at vertex 0 and at
+       vertex 1, in both derivative modes.
+     - Scoreboard bounds inside the range and finite u and v outside it; one ``TB-SPAN`` line
+       per case. A case that the model places on the other side fails the test.
    * - ``uv_helper_span``
-     - A triangle 0.3 pixel wide with edge 0 along x and u = (0, D, D), D = 1.875 and
-       1.875 * 2^126, in both derivative modes.
-     - Scoreboard bounds; prints one ``TB-HELPER`` line per case.
+     - Narrow triangles with edge 0 along y = 101 and u = (0, d + a, d - a), d = 1.875 * 2^126,
+       in both derivative modes: the review's case (a = 0, 0.4 pixel wide), its control
+       (d = 1.875), and with a half-width of 52/256 pixel a = 688 * 2^115 and 690 * 2^115, which
+       put u at the helper pixel (101, 101) 0.06 % below and above 2^128.
+     - Scoreboard bounds; one ``TB-HELPER`` line per case. In quad-difference mode the last
+       case must fall outside the range for its lower quad and every other case inside.
    * - ``uv_tiny``
-     - Four triangles of 30 to 60 pixels per case: one set with a vertex difference of 2^-127;
-       set 0 differences of 2^-106 with w = (1, 2^16, 2^16) beside an ordinary set 1; the same
-       beside a set 1 that spans 2^127.
-     - Scoreboard bounds; prints one ``TB-TINY`` line per case.
+     - One set, four triangles of 30 to 60 pixels per case, u and v from 2^-125: a vertex
+       difference of 2^-127 (outside), and differences of exactly 2^-126 and 2^-125 (inside).
+     - Scoreboard bounds inside the range and finite u and v outside it; one ``TB-TINY`` line
+       per case.
+   * - ``uv_mixed_sets``
+     - Two sets, four triangles of 30 to 60 pixels per case: set 0 with differences of 2^-106
+       and w = (1, 2^16, 2^16), beside an ordinary set 1 and beside a set 1 that spans 2^127.
+       Both sets are inside the range.
+     - Scoreboard bounds on both sets; one ``TB-MIXED`` line per case.
    * - ``random``
      - 1500 items: tokens with every field random, small and medium triangles with random z, w
        (ratios up to 2^16), u and v, slivers, guard-band and invalid triangles, damaged packets
@@ -327,9 +340,15 @@ Known issues
   APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
   flops that are low in cycle 1.
 - ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
-- ``uv_anchor_span``, ``uv_helper_span`` and ``uv_tiny`` fail on the current design, at u and
-  LOD, LOD in quad-difference mode, and u and LOD of tiny sets. They are the failing cases of
-  design review rows D1 to D4 and stay in as known failures.
+- ``uv_helper_span`` fails in quad-difference mode. The review's case (D2), the case with u just
+  below 2^128 at the helper pixel and the upper quad of the case just above it are inside the
+  specification's range, because u itself stays below 2^128 at every pixel of those quads. At
+  their covered pixels the block sends LOD 127.996 against 125.9 to 126.7.
+- ``uv_tiny`` fails inside the range: with vertex differences of exactly 2^-126 and 2^-125,
+  u and v miss the bound of 2^-140 at every covered pixel, by up to 2^-125.4. At most of them
+  the block sends u_0 = 2^-125 itself. The case of design review row D3 (a difference of
+  2^-127) is outside the range and passes.
+- ``uv_mixed_sets`` fails the LOD percentage of the small set 0 (design review row D4).
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
 
@@ -361,6 +380,11 @@ These are counted by the testbench, and the test fails when one is never hit.
    * - ``reset_mid``, ``reset_idle``
      - ``reset_cycle_checked``
      - cycles 1 and 2 were checked after every reset of the test, the first included
+   * - ``uv_anchor_span``, ``uv_helper_span``, ``uv_tiny``
+     - both sides of the uv range
+     - at least one case has every covered pixel and set inside the range, and at least one has
+       covered pixels outside it (for ``uv_helper_span``, the LOD bound in quad-difference
+       mode)
 
 RTL cover points
 ----------------

@@ -679,6 +679,7 @@ module car_tb;
       "uv_anchor_span":    test_uv_anchor_span();
       "uv_helper_span":    test_uv_helper_span();
       "uv_tiny":           test_uv_tiny();
+      "uv_mixed_sets":     test_uv_mixed_sets();
       "random":            test_random();
       "perf_single":       test_perf_single();
       "perf_large":        test_perf_large();

@@ -1293,6 +1293,7 @@ task automatic test_lod_range();
       int unsigned  checked = sb.lod_checked;
       int unsigned  close = sb.lod_within;
       int unsigned  errors = sb.errors;
+      int unsigned  unbounded = sb.lod_unbounded;
       draw.deriv_quad = deriv[0];
       draw.uv_sets    = 2'd2;
       draw.log2_w0    = exponents[e] >= 100 ? 4'd0 : 4'(rng.range(0, 10));
@@ -1319,8 +1320,9 @@ task automatic test_lod_range();
       drain();
       checked = sb.lod_checked - checked;
       close  = sb.lod_within - close;
-      $display("TB-LOD uv 2^%0d %s: %0d of %0d pixel and set pairs within 1/32, %0d scoreboard errors",
-               exponents[e], deriv ? "quad" : "analytic", close, checked, sb.errors - errors);
+      unbounded = sb.lod_unbounded - unbounded;
+      $display("TB-LOD uv 2^%0d %s: %0d of %0d pixel and set pairs within 1/32, %0d outside the uv range, %0d scoreboard errors",
+               exponents[e], deriv ? "quad" : "analytic", close, checked, unbounded, sb.errors - errors);
       if (checked == 0) tb_fail($sformatf("lod_range 2^%0d: no LOD checked", exponents[e]));
       else if (100 * close < 99 * checked) begin
         tb_fail($sformatf("lod_range uv 2^%0d %s derivatives: LOD within 1/32 at %0d of %0d pixels, below 99%%",
@@ -1330,110 +1332,230 @@ task automatic test_lod_range();
   end
 endtask
 
+// UV RANGE OF THE ACCURACY BOUNDS
+// Each case is judged by the model. A case meant for one side of the limit fails the test when the
+// model puts it on the other, and every test needs both sides.
+
+typedef struct {
+  int unsigned uv_checked;
+  int unsigned uv_miss;
+  int unsigned uv_unbounded;
+  int unsigned lod_checked;
+  int unsigned lod_within;
+  int unsigned lod_unbounded;
+  int unsigned finite_miss;
+} range_count_t;
+
+function automatic range_count_t range_count();
+  range_count_t count;
+  count.uv_checked    = sb.uv_checked;
+  count.uv_miss       = sb.uv_miss;
+  count.uv_unbounded  = sb.uv_unbounded;
+  count.lod_checked   = sb.lod_checked;
+  count.lod_within    = sb.lod_within;
+  count.lod_unbounded = sb.lod_unbounded;
+  count.finite_miss   = sb.finite_miss;
+  return count;
+endfunction
+
+function automatic range_count_t range_delta(range_count_t start);
+  range_count_t count = range_count();
+  count.uv_checked    -= start.uv_checked;
+  count.uv_miss       -= start.uv_miss;
+  count.uv_unbounded  -= start.uv_unbounded;
+  count.lod_checked   -= start.lod_checked;
+  count.lod_within    -= start.lod_within;
+  count.lod_unbounded -= start.lod_unbounded;
+  count.finite_miss   -= start.finite_miss;
+  return count;
+endfunction
+
+typedef enum int {
+  RangeInside,
+  RangeOutside
+} range_side_e;
+
+// Prints one line for a case and checks the side the model gave it. With lod_only the side is
+// that of the LOD bound, otherwise that of the uv bound.
+function automatic void range_report(string tag, string name, range_count_t count, range_side_e meant,
+                                     bit lod_only, ref int unsigned in_range, ref int unsigned out_range);
+  int unsigned bounded = lod_only ? count.lod_checked : count.uv_checked;
+  int unsigned unbounded = lod_only ? count.lod_unbounded : count.uv_unbounded;
+  $display("%s %s: uv bounded %0d (missed %0d), unbounded %0d (not finite %0d); LOD bounded %0d (within 1/32 %0d), unbounded %0d",
+           tag, name, count.uv_checked, count.uv_miss, count.uv_unbounded, count.finite_miss, count.lod_checked,
+           count.lod_within, count.lod_unbounded);
+  if (bounded + unbounded == 0) tb_fail($sformatf("%s %s: no covered pixel", tag, name));
+  if (meant == RangeInside && unbounded != 0) tb_fail($sformatf("%s %s: the model puts it outside the range", tag, name));
+  if (meant == RangeOutside && unbounded == 0) tb_fail($sformatf("%s %s: the model puts it inside the range", tag, name));
+  if (bounded != 0 && unbounded == 0) in_range++;
+  if (unbounded != 0) out_range++;
+endfunction
+
+function automatic void range_cover(string test, int unsigned in_range, int unsigned out_range);
+  if (in_range == 0 || out_range == 0) begin
+    tb_fail($sformatf("cover: %s reached %0d cases inside the uv range and %0d outside, needs both", test,
+                      in_range, out_range));
+  end
+endfunction
+
 // UV SPAN BETWEEN THE TWO NON-ZERO VERTICES
-// u1 - u0 and u2 - u0 are finite in FP32, u2 - u1 is not. With the smallest w at vertex 1 the
-// differences are taken from vertex 1, so u2 - u1 is one of them. The same triangle with the
-// smallest w at vertex 0 is the control.
+// u = (0, s, -s), so u1 - u0 and u2 - u0 are finite while u2 - u1 = -2s decides the side. With
+// the smallest w at vertex 1 the block forms its differences from vertex 1, so u2 - u1 is one of
+// them.
 
 task automatic test_uv_anchor_span();
-  real big = 1.5 * (2.0 ** 127);
+  real         spans[3] = '{1.5 * (2.0 ** 127), 2.0 ** 127, (2.0 ** 127) - (2.0 ** 103)};
+  string       names[3] = '{"s = 1.5 * 2^127", "s = 2^127", "s = 2^127 - 2^103"};
+  int unsigned in_range = 0;
+  int unsigned out_range = 0;
   sink_mode = 0;
-  for (int anchor = 0; anchor < 2; anchor++) begin
-    for (int deriv = 0; deriv < 2; deriv++) begin
-      car_tb_draw_t draw = draw_default();
-      car_tb_vtx_t  vertex[3];
-      int unsigned  checked = sb.uv_checked;
-      int unsigned  uv_miss = sb.uv_miss;
-      int unsigned  lod_checked = sb.lod_checked;
-      int unsigned  lod_within = sb.lod_within;
-      draw.deriv_quad = deriv[0];
-      draw.uv_sets    = 2'd1;
-      draw.log2_w0    = 4'd0;
-      draw.log2_h0    = 4'd0;
-      send_token(draw);
-      vertex[0] = vtx_px(100.0, 100.0);
-      vertex[1] = vtx_px(140.0, 104.0);
-      vertex[2] = vtx_px(102.0, 140.0);
-      vertex[0].w  = anchor == 1 ? 2.0 : 1.0;
-      vertex[1].w  = anchor == 1 ? 1.0 : 2.0;
-      vertex[2].w  = 2.0;
-      vertex[0].u0 = 0.0;
-      vertex[1].u0 = big;
-      vertex[2].u0 = -big;
-      foreach (vertex[i]) vertex[i].v0 = real'(i);
-      front.triangle(vertex[0], vertex[1], vertex[2]);
-      drain();
-      checked     = sb.uv_checked - checked;
-      uv_miss     = sb.uv_miss - uv_miss;
-      lod_checked = sb.lod_checked - lod_checked;
-      lod_within  = sb.lod_within - lod_within;
-      $display("TB-SPAN smallest w at vertex %0d, %s: uv missed at %0d of %0d pixels, LOD within 1/32 at %0d of %0d",
-               anchor, deriv ? "quad" : "analytic", uv_miss, checked, lod_within, lod_checked);
-      if (checked == 0) tb_fail($sformatf("uv_anchor_span vertex %0d: no pixel checked", anchor));
+  foreach (spans[k]) begin
+    for (int anchor = 0; anchor < 2; anchor++) begin
+      for (int deriv = 0; deriv < 2; deriv++) begin
+        car_tb_draw_t draw = draw_default();
+        car_tb_vtx_t  vertex[3];
+        range_count_t start = range_count();
+        draw.deriv_quad = deriv[0];
+        draw.uv_sets    = 2'd1;
+        draw.log2_w0    = 4'd0;
+        draw.log2_h0    = 4'd0;
+        send_token(draw);
+        vertex[0] = vtx_px(100.0, 100.0);
+        vertex[1] = vtx_px(140.0, 104.0);
+        vertex[2] = vtx_px(102.0, 140.0);
+        vertex[0].w  = anchor == 1 ? 2.0 : 1.0;
+        vertex[1].w  = anchor == 1 ? 1.0 : 2.0;
+        vertex[2].w  = 2.0;
+        vertex[0].u0 = 0.0;
+        vertex[1].u0 = spans[k];
+        vertex[2].u0 = -spans[k];
+        foreach (vertex[i]) vertex[i].v0 = real'(i);
+        front.triangle(vertex[0], vertex[1], vertex[2]);
+        drain();
+        range_report("TB-SPAN", $sformatf("%s, smallest w at vertex %0d, %s", names[k], anchor,
+                     deriv ? "quad" : "analytic"), range_delta(start), k == 2 ? RangeInside : RangeOutside,
+                     1'b0, in_range, out_range);
+      end
     end
   end
+  range_cover("uv_anchor_span", in_range, out_range);
 endtask
 
 // UV SPAN SEEN FROM A HELPER PIXEL
-// A narrow triangle whose edge 0 runs along x, so b0 and with it u are the same at the covered
-// pixel and at the helper pixel to its right. There b1 is about 2.9, so b1 du1 exceeds the FP32
-// range although u itself and every vertex difference are finite.
+// Narrow triangles whose edge 0 runs along y = 101, so b0 depends on y alone and the covered
+// pixel (100, 100) has b0 = 0.25. With u = (0, d + a, d - a) and a half-width h at the base,
+// u = (1 - b0) d + (a / h) (x - 100.5), so the helper pixels of column 101 carry a / h more than
+// their neighbour and the largest u of the quad is 1.25 d + a / h, at pixel (101, 101). With
+// h = 52/256 and d = 1.875 * 2^126, a = 689 * 2^115 puts it exactly at 2^128, so 688 and 690
+// give the nearest cases on either side. The review's case (a = 0, h about 0.2) keeps u at every
+// pixel below 2^128 although b1 du1 exceeds the FP32 range at the helper pixel.
 
 task automatic test_uv_helper_span();
-  real big = 1.875 * (2.0 ** 126);
+  real         d = 1.875 * (2.0 ** 126);
+  real         step = 2.0 ** 115;
+  string       names[4] = '{"d = 1.875", "d = 1.875 * 2^126", "helper u 2^128 - 2^115 * 4.92",
+                            "helper u 2^128 + 2^115 * 4.92"};
+  int unsigned in_range = 0;
+  int unsigned out_range = 0;
   sink_mode = 0;
-  for (int scale = 0; scale < 2; scale++) begin
+  for (int k = 0; k < 4; k++) begin
     for (int deriv = 0; deriv < 2; deriv++) begin
       car_tb_draw_t draw = draw_default();
       car_tb_vtx_t  vertex[3];
-      int unsigned  checked = sb.uv_checked;
-      int unsigned  uv_miss = sb.uv_miss;
-      int unsigned  lod_checked = sb.lod_checked;
-      int unsigned  lod_within = sb.lod_within;
+      range_count_t start = range_count();
+      real          h = 52.0 / 256.0;
       draw.deriv_quad = deriv[0];
       draw.uv_sets    = 2'd1;
       draw.log2_w0    = 4'd0;
       draw.log2_h0    = 4'd0;
       send_token(draw);
-      vertex[0] = vtx_px(100.5, 99.0);
-      vertex[1] = vtx_px(100.7, 101.0);
-      vertex[2] = vtx_px(100.3, 101.0);
+      if (k < 2) begin
+        vertex[0] = vtx_px(100.5, 99.0);
+        vertex[1] = vtx_px(100.7, 101.0);
+        vertex[2] = vtx_px(100.3, 101.0);
+        foreach (vertex[i]) vertex[i].u0 = i == 0 ? 0.0 : (k == 1 ? d : 1.875);
+      end else begin
+        real a = (k == 2 ? 688.0 : 690.0) * step;
+        vertex[0] = vtx_px(100.5, 99.0);
+        vertex[1] = vtx_px(100.5 + h, 101.0);
+        vertex[2] = vtx_px(100.5 - h, 101.0);
+        vertex[0].u0 = 0.0;
+        vertex[1].u0 = d + a;
+        vertex[2].u0 = d - a;
+      end
       foreach (vertex[i]) begin
         vertex[i].w  = 1.0;
-        vertex[i].u0 = i == 0 ? 0.0 : (scale == 1 ? big : 1.875);
         vertex[i].v0 = 0.0;
       end
       front.triangle(vertex[0], vertex[1], vertex[2]);
       drain();
-      checked     = sb.uv_checked - checked;
-      uv_miss     = sb.uv_miss - uv_miss;
-      lod_checked = sb.lod_checked - lod_checked;
-      lod_within  = sb.lod_within - lod_within;
-      $display("TB-HELPER u difference %s, %s: uv missed at %0d of %0d pixels, LOD within 1/32 at %0d of %0d",
-               scale ? "1.875 * 2^126" : "1.875", deriv ? "quad" : "analytic", uv_miss, checked, lod_within,
-               lod_checked);
-      if (checked == 0) tb_fail("uv_helper_span: no pixel checked");
+      range_report("TB-HELPER", $sformatf("%s, %s", names[k], deriv ? "quad" : "analytic"), range_delta(start),
+                   (k == 3 && deriv == 1) ? RangeOutside : RangeInside, 1'b1, in_range, out_range);
     end
   end
+  range_cover("uv_helper_span", in_range, out_range);
 endtask
 
-// TINY UV SETS
-// Case 0 has a vertex difference below the smallest normal. Cases 1 and 2 give set 0 differences
-// near 2^-106 with a w ratio of 2^16. In case 2 set 1 spans 2^127, which raises deriv_exp for
-// the whole triangle.
+// TINY UV DIFFERENCES
+// Case 0 has a vertex difference of 2^-127, below the normal range. Case 1 moves the same set to
+// differences of exactly 2^-126, the smallest inside the range.
 
 task automatic test_uv_tiny();
-  real tiny = 2.0 ** -125;
-  real slight = 2.0 ** -106;
-  real big = 2.0 ** 127;
+  real         tiny = 2.0 ** -125;
+  int unsigned in_range = 0;
+  int unsigned out_range = 0;
   sink_mode = 0;
-  for (int kind = 0; kind < 3; kind++) begin
+  for (int kind = 0; kind < 2; kind++) begin
     car_tb_draw_t draw = draw_default();
-    int unsigned  checked = sb.uv_checked;
-    int unsigned  uv_miss = sb.uv_miss;
-    int unsigned  lod_checked = sb.lod_checked;
-    int unsigned  lod_within = sb.lod_within;
-    draw.uv_sets = kind == 0 ? 2'd1 : 2'd2;
+    range_count_t start = range_count();
+    draw.uv_sets = 2'd1;
+    draw.log2_w0 = 4'd15;
+    draw.log2_h0 = 4'd15;
+    send_token(draw);
+    for (int n = 0; n < 4; n++) begin
+      car_tb_vtx_t vertex[3];
+      real         x = rng.uniform(40.0, 900.0);
+      real         y = rng.uniform(40.0, 600.0);
+      vertex[0] = vtx_px(x, y);
+      vertex[1] = vtx_px(x + rng.uniform(30.0, 60.0), y + rng.uniform(-8.0, 8.0));
+      vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
+      foreach (vertex[i]) vertex[i].w = 1.0;
+      vertex[0].u0 = tiny;
+      vertex[0].v0 = tiny;
+      if (kind == 0) begin
+        vertex[1].u0 = 1.25 * tiny;
+        vertex[2].u0 = 1.5 * tiny;
+        vertex[1].v0 = 1.5 * tiny;
+        vertex[2].v0 = 1.25 * tiny;
+      end else begin
+        vertex[1].u0 = 1.5 * tiny;
+        vertex[2].u0 = 2.0 * tiny;
+        vertex[1].v0 = 2.0 * tiny;
+        vertex[2].v0 = 1.5 * tiny;
+      end
+      front.triangle(vertex[0], vertex[1], vertex[2]);
+    end
+    drain();
+    range_report("TB-TINY", kind == 0 ? "difference 2^-127" : "differences 2^-126 and 2^-125", range_delta(start),
+                 kind == 0 ? RangeOutside : RangeInside, 1'b0, in_range, out_range);
+  end
+  range_cover("uv_tiny", in_range, out_range);
+endtask
+
+// SMALL SET BESIDE ANOTHER
+// Set 0 has differences near 2^-106 and w = (1, 2^16, 2^16). Beside it, set 1 is ordinary in case
+// 0 and spans 2^127 in case 1. Both sets are inside the range in both cases.
+
+task automatic test_uv_mixed_sets();
+  real         slight = 2.0 ** -106;
+  real         big = 2.0 ** 127;
+  int unsigned in_range = 0;
+  int unsigned out_range = 0;
+  sink_mode = 0;
+  for (int kind = 0; kind < 2; kind++) begin
+    car_tb_draw_t draw = draw_default();
+    range_count_t start = range_count();
+    draw.uv_sets = 2'd2;
     draw.log2_w0 = 4'd15;
     draw.log2_h0 = 4'd15;
     send_token(draw);
@@ -1445,35 +1567,21 @@ task automatic test_uv_tiny();
       vertex[1] = vtx_px(x + rng.uniform(30.0, 60.0), y + rng.uniform(-8.0, 8.0));
       vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
       foreach (vertex[i]) begin
-        vertex[i].w  = kind == 0 ? 1.0 : (i == 0 ? 1.0 : 65536.0);
-        vertex[i].u1 = kind == 2 ? (i == 1 ? big : i == 2 ? -0.5 * big : 0.0) : real'(i);
+        vertex[i].w  = i == 0 ? 1.0 : 65536.0;
+        vertex[i].u1 = kind == 1 ? (i == 1 ? big : i == 2 ? -0.5 * big : 0.0) : real'(i);
         vertex[i].v1 = real'(i);
       end
-      if (kind == 0) begin
-        vertex[0].u0 = tiny;
-        vertex[1].u0 = 1.25 * tiny;
-        vertex[2].u0 = 1.5 * tiny;
-        vertex[0].v0 = tiny;
-        vertex[1].v0 = 1.5 * tiny;
-        vertex[2].v0 = 1.25 * tiny;
-      end else begin
-        vertex[0].u0 = 0.0;
-        vertex[1].u0 = slight;
-        vertex[2].u0 = -slight;
-        vertex[0].v0 = 0.0;
-        vertex[1].v0 = -0.5 * slight;
-        vertex[2].v0 = slight;
-      end
+      vertex[0].u0 = 0.0;
+      vertex[1].u0 = slight;
+      vertex[2].u0 = -slight;
+      vertex[0].v0 = 0.0;
+      vertex[1].v0 = -0.5 * slight;
+      vertex[2].v0 = slight;
       front.triangle(vertex[0], vertex[1], vertex[2]);
     end
     drain();
-    checked     = sb.uv_checked - checked;
-    uv_miss     = sb.uv_miss - uv_miss;
-    lod_checked = sb.lod_checked - lod_checked;
-    lod_within  = sb.lod_within - lod_within;
-    $display("TB-TINY case %0d: uv missed at %0d of %0d pixel and set pairs, LOD within 1/32 at %0d of %0d",
-             kind, uv_miss, checked, lod_within, lod_checked);
-    if (checked == 0) tb_fail($sformatf("uv_tiny case %0d: no pixel checked", kind));
+    range_report("TB-MIXED", kind == 0 ? "set 1 ordinary" : "set 1 spans 2^127", range_delta(start),
+                 RangeInside, 1'b0, in_range, out_range);
   end
 endtask
 

@@ -9,6 +9,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 
 # Unit, its files, and the test that must catch a fault in it
 UNITS = {
@@ -19,12 +20,13 @@ UNITS = {
                 "car_coarse_test.sv"], "unit:coarse"),
     "fine": (["car_fine.sv", "car_fine_pkg.sv", "car_fine_walk.sv", "car_fine_test.sv",
               "car_fine_pack.sv"], "unit:fine"),
-    "order": (["car_order.sv", "car_issue.sv", "car_fifo.sv"], "unit:order"),
+    "order": (["car_order.sv", "car_issue.sv"], "unit:order"),
     "recip": (["car_recip.sv", "car_fp_mul.sv", "car_fp_add.sv", "car_int2fp.sv"], "unit:recip"),
-    "bary": (["car_bary.sv", "car_bary_pixel.sv", "car_bary_eval.sv", "car_bary_add3.sv",
-              "car_bary_delay.sv"], "unit:bary"),
-    "lod": (["car_lod.sv", "car_lod_level.sv", "car_lod_delay.sv"], "unit:lod"),
+    "bary": (["car_bary.sv", "car_bary_pixel.sv", "car_bary_eval.sv", "car_bary_add3.sv"],
+             "unit:bary"),
+    "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
     "regs": (["car_regs.sv"], "top:regs"),
+    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
 }
 
 # Files whose faults another testbench catches
@@ -41,7 +43,10 @@ FILE_TESTS = {
     "car_fp_mul.sv": "unit:fp",
     "car_fp_add.sv": "unit:fp",
     "car_int2fp.sv": "unit:fp",
+    "car_issue.sv": "top:random",
+    "car_delay.sv": "unit:bary",
     "car_fifo.sv": "unit:fifo",
+    "car_ram_1r1w.sv": "unit:ram",
 }
 
 CONTROL_WORDS = re.compile(
@@ -115,23 +120,34 @@ def shuf(items, count, seed):
     return [line for line in result.stdout.split("\n") if line]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--units", default=",".join(UNITS))
-    args = parser.parse_args()
-
-    existing = set()
+def read_rows(path):
     rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
+    if os.path.exists(path):
+        with open(path) as handle:
             for line in handle:
                 if line.startswith("#") or not line.strip():
                     continue
-                fields = line.rstrip("\n").split("\t")
-                rows.append(fields)
-                existing.add((fields[2], fields[3]))
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control rows to draw, half of --count by default")
+    parser.add_argument("--data", type=int, help="data rows to draw, the rest of --count by default")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--units", default=",".join(UNITS))
+    args = parser.parse_args()
+    control_count = args.count // 2 if args.control is None else args.control
+    data_count = args.count - control_count if args.data is None else args.data
+
+    # Lines already in the table are matched by text, because their numbers move with edits.
+    # Ids continue past the retired rows.
+    rows = read_rows(TABLE)
+    retired = read_rows(RETIRED)
+    existing = {(fields[2], fields[5]) for fields in rows}
+    numbers = [int(fields[0][1:]) for fields in rows + retired]
 
     control, data = [], []
     for unit in args.units.split(","):
@@ -141,14 +157,17 @@ def main():
             if not os.path.exists(path):
                 continue
             for number, text in candidates(path):
-                if (name, str(number)) in existing:
+                if (name, text.strip()) in existing:
                     continue
                 entry = f"{unit}|{name}|{number}"
                 (control if CONTROL_WORDS.search(text.split("//")[0]) else data).append(entry)
 
-    half = args.count // 2
-    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
-    next_id = len(rows) + 1
+    picked = []
+    if control_count:
+        picked += shuf(control, control_count, args.seed)
+    if data_count:
+        picked += shuf(data, data_count, args.seed + 1)
+    next_id = max(numbers, default=0) + 1
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("# Deliberate test bugs. Each row is applied to a copy of the RTL by run.sh, never to "

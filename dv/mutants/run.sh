@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to a copy of the tree under build/mutants/ and runs its test there.
-# Usage: dv/mutants/run.sh [ID ...]
+# Usage: dv/mutants/run.sh [--match] [ID ...]
+# With --match it only reports the line each row would change, or that the line is gone.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -44,6 +45,19 @@ run_base() {
   echo "$1|$(run_test "$dir" "$1")" >"$dir/verdict"
 }
 
+# Writes file $1 with the line whose stripped text is $OLD and lies nearest to line $LINE
+# replaced by $NEW. Fails when no line matches.
+apply_row() {
+  awk '
+    function strip(s) { gsub(/^[ \t\r]+|[ \t\r]+$/, "", s); return s }
+    NR == FNR { d = FNR - ENVIRON["LINE"]; d = d < 0 ? -d : d
+                if (strip($0) == ENVIRON["OLD"] && (best == "" || d < bestd)) { best = FNR; bestd = d }
+                next }
+    FNR == best { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
+    { print }
+    END { exit hit ? 0 : 3 }' "$1" "$1"
+}
+
 # One row: copy, apply the change nearest to the recorded line, test
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$id base
@@ -52,26 +66,37 @@ run_row() {
   if [ "$base" != survived ]; then
     echo "rtl/$file|not run|$test does not pass on the unchanged tree" >"$dir/verdict"; return
   fi
-  OLD=$old NEW=$new LINE=$line awk '
-    function strip(s) { gsub(/^[ \t\r]+|[ \t\r]+$/, "", s); return s }
-    NR == FNR { d = FNR - ENVIRON["LINE"]; d = d < 0 ? -d : d
-                if (strip($0) == ENVIRON["OLD"] && (best == "" || d < bestd)) { best = FNR; bestd = d }
-                next }
-    FNR == best { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
-    { print }
-    END { exit hit ? 0 : 3 }' "$dir/rtl/$file" "$dir/rtl/$file" >"$dir/mutated.sv"
+  OLD=$old NEW=$new LINE=$line apply_row "$dir/rtl/$file" >"$dir/mutated.sv"
   if [ $? -ne 0 ]; then echo "rtl/$file|line gone|old text not found" >"$dir/verdict"; return; fi
   diff "$dir/rtl/$file" "$dir/mutated.sv" >"$dir/change.diff"
   mv "$dir/mutated.sv" "$dir/rtl/$file"
   echo "rtl/$file:$(sed -n '1s/[acd].*//p' "$dir/change.diff")|$(run_test "$dir" "$test")" >"$dir/verdict"
 }
-export -f make_copy run_test run_base run_row
+export -f make_copy run_test run_base apply_row run_row
+
+match_only=0
+if [ "${1:-}" = --match ]; then match_only=1; shift; fi
 
 rows=$(grep -v '^[[:space:]]*\(#\|$\)' "$table")
 if [ $# -gt 0 ]; then
   rows=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
 fi
 [ -n "$rows" ] || { echo "no row selected"; echo "0 passed, 1 failed"; exit 1; }
+
+# MATCH ONLY
+if [ $match_only -eq 1 ]; then
+  gone=0
+  while IFS=$'\t' read -r id unit file line class old new test recorded; do
+    if [ -f "rtl/$file" ] && mutated=$(OLD=$old NEW=$new LINE=$line apply_row "rtl/$file"); then
+      changed=$(diff "rtl/$file" - <<<"$mutated" | sed -n '1s/[acd].*//p')
+      printf '%-5s %-10s %s\n' "$id" matched "rtl/$file:$changed"
+    else
+      printf '%-5s %-10s %s\n' "$id" "line gone" "rtl/$file"; gone=$((gone + 1))
+    fi
+  done <<<"$rows"
+  echo "$gone lines gone"
+  [ "$gone" -eq 0 ]; exit
+fi
 
 # BASELINE
 rm -rf "$out/base"

@@ -99,6 +99,13 @@ def mutate(text, key):
         body, _, comment = text.partition("//")
         if old == "!" and "!=" in body and body.count("!") == body.count("!="):
             continue
+        if old in ("<<", ">>"):
+            # Not inside <<< or >>>, which would give no operator at all
+            match = re.search(r"(?<![<>])" + re.escape(old) + r"(?![<>=])", body)
+            if match is None:
+                continue
+            mutated = body[:match.start()] + new + body[match.end():]
+            return mutated + ("//" + comment if comment else "")
         if old in body:
             index = body.index(old)
             if old == "<=" and re.match(r"^\s*[\w\.\[\]:+\-]+\s*$", body[:index]):

@@ -9,9 +9,17 @@ the product.
 The table
 ---------
 
-``dv/mutants/draw.py`` drew 30 rows once with ``shuf`` across the eight units, half of them in
-control logic. Rows are never redrawn, reordered or removed, and a later draw only appends rows.
-A row leaves the table only when its copy does not build or its old text is gone from the file.
+The table holds 30 live rows, half of them in control logic. ``dv/mutants/draw.py`` collects
+the statements of every unit's files that one of its fault operators can change, splits them into
+control lines (those that name a valid, ready, pointer, count, state or similar signal) and data
+lines, and draws each group with ``shuf`` from a seeded random source. The fault of a line is the
+first operator of a fixed list that applies, starting at a place set by a hash of the unit, file
+and line number. Lines already in the table are matched by their text and not drawn again.
+
+Rows are never redrawn or reordered, and a later draw only appends rows, with ids that continue
+past every earlier row. A row leaves the table only when its copy does not build or its old text
+is gone from the file. It then moves to ``dv/mutants/retired.tsv`` with its reason, and a new draw
+of the same class keeps 30 live rows.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +35,126 @@ A row leaves the table only when its copy does not build or its old text is gone
    * - ``test``
      - ``unit:NAME`` runs ``make unit UNIT=NAME``, ``top:NAME`` runs ``make top TEST=NAME``
    * - ``result``
-     - outcome of the last run, or the reason for a waiver
+     - outcome of the last run, the reason for a proof, or the reason for a waiver
+
+Units and tests
+~~~~~~~~~~~~~~~
+
+Each file is drawn under one unit, and a fault in it is given the test that exercises that file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files
+     - test
+   * - setup
+     - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``
+     - ``unit:setup_front``
+   * - setup
+     - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
+     - ``unit:setup_weight``
+   * - setup
+     - ``car_setup``
+     - ``top:smoke``
+   * - coarse
+     - ``car_coarse``, ``car_coarse_pkg``, ``car_coarse_prep``, ``car_coarse_walk``,
+       ``car_coarse_test``
+     - ``unit:coarse``
+   * - fine
+     - ``car_fine``, ``car_fine_pkg``, ``car_fine_walk``, ``car_fine_test``, ``car_fine_pack``
+     - ``unit:fine``
+   * - order
+     - ``car_order``
+     - ``unit:order``
+   * - order
+     - ``car_issue``
+     - ``top:random``
+   * - recip
+     - ``car_recip``
+     - ``unit:recip``
+   * - recip
+     - ``car_fp_mul``, ``car_fp_add``, ``car_int2fp``
+     - ``unit:fp``
+   * - bary
+     - ``car_bary``, ``car_bary_pixel``, ``car_bary_eval``, ``car_bary_add3``
+     - ``unit:bary``
+   * - lod
+     - ``car_lod``, ``car_lod_level``
+     - ``unit:lod``
+   * - regs
+     - ``car_regs``
+     - ``top:regs``
+   * - shared
+     - ``car_delay``
+     - ``unit:bary``
+   * - shared
+     - ``car_fifo``
+     - ``unit:fifo``
+   * - shared
+     - ``car_ram_1r1w``
+     - ``unit:ram``
+
+The delay line, the FIFO and the RAM wrapper are used by several units, so they form a unit of
+their own. Note that ``car_delay`` gives a single candidate line, the ``Cycles == 0`` choice of
+its generate block, because no operator of the list changes its plain register moves.
+``car_issue`` is instantiated only in ``car_top``, so its faults go to a top-level test.
+
+Some files of ``rtl/car.f`` are not drawn from. ``car_pkg`` and ``car_setup_weight_pkg`` hold
+types and constants with no candidate statement. ``car_recip_table`` and ``car_lod_log2_table``
+are generated constant tables. ``car_top`` only connects the units. The register-file macro
+models in ``dv/models/`` are simulation models of the kit's macros, not RTL, and the ``ram``
+testbench checks one of them directly.
+
+Draws
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - command
+     - reason
+   * - M01 to M30
+     - ``draw.py --seed 1``
+     - first draw, 15 control and 15 data rows
+   * - M31 to M36
+     - ``draw.py --control 2 --data 4 --seed 3``
+     - M04 and M11 (control) and M17, M21, M24 and M27 (data) retired
+   * - M37
+     - ``draw.py --control 0 --data 1 --seed 5``
+     - M36 (data) retired
+
+In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
+fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
+operators of their own, before M37 was drawn.
+
+Retired rows
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - file
+     - reason
+   * - M04, M11
+     - ``car_coarse_prep.sv``
+     - line gone after the rework
+   * - M17
+     - ``car_setup_weight.sv``
+     - line gone after the rework
+   * - M21, M24
+     - ``car_fp_add.sv``
+     - line gone after the rework
+   * - M27
+     - ``car_lod_level.sv``
+     - line gone after the rework
+   * - M36
+     - ``car_coarse_prep.sv``
+     - does not build, the shift fault turned ``<<<`` into ``>><``
+
+The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
 The runner
 ----------
@@ -39,6 +166,8 @@ Makefile into ``build/mutants/ID/``, replaces the line whose stripped text equal
 nearest to the recorded line number, and runs the row's test there under a wall-clock limit
 (``MUTANT_TIMEOUT``, 300 s by default). Lines move while files are being retimed, so the match is
 on the text. Up to ``MUTANT_JOBS`` rows run at once, by default ``nproc``.
+``dv/mutants/run.sh --match`` only prints the line that each row would change, or that its line
+is gone, and fails when a line is gone.
 
 .. list-table::
    :header-rows: 1
@@ -50,6 +179,8 @@ on the text. Up to ``MUTANT_JOBS`` rows run at once, by default ``nproc``.
        testbench's cycle watchdog
    * - survived
      - the test printed ``TEST PASSED`` last and exited with zero
+   * - proved
+     - the row survived its test and its result starts with ``proved:``
    * - no build
      - the copy does not compile
    * - line gone
@@ -62,188 +193,219 @@ on the text. Up to ``MUTANT_JOBS`` rows run at once, by default ``nproc``.
      - any other ending, such as a crash
 
 A build error or a wall-clock time-out is never a kill. The runner prints one line per row and
-closes with ``N passed, M failed``. Killed and waived rows count as passed and every other
-verdict as failed, and the exit status is non-zero when any row failed. A waiver is a result
-that starts with ``waived:`` followed by its reason, and at most two rows may carry one. A
-waived row is still run, and its line shows what the test did.
+closes with ``N passed, M failed``. Killed, proved and waived rows count as passed and every
+other verdict as failed. A waiver is a result that starts with ``waived:`` followed by its
+reason, and at most two rows may carry one. A waived row is still run, and its line shows what
+the test did. ``make mutants`` then runs ``dv/mutants/equiv/prove.sh`` on every proved row, and
+it fails when the runner or any proof fails.
 
 Results
 -------
 
-The last full run of ``dv/mutants/run.sh``, which ``make mutants`` calls, gave 27 passed and
-3 failed: 25 killed, 2 waived, 2 survived and 1 not run. Rows M20, M21, M24 and M27 were
-changed after that run and rerun on their own with ``dv/mutants/run.sh M20 M21 M24 M27``, and
-their proofs with ``dv/mutants/equiv/prove.sh`` (see Equivalence proofs). The table gives the
-outcome of those runs for these four rows.
+The figures below come from one ``MUTANT_JOBS=4 make mutants`` run on the table of this
+commit, before the timing closure of the FP32 blocks, bary, fine and lod was merged. It gave
+30 passed and 0 failed: 28 rows killed and 2 proved equivalent, with no waiver. Both proofs
+passed in the same run. ``make mutants`` exited with zero.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 12 30 20 30
+   :widths: 7 9 9 30 18 27
 
    * - id
      - unit
+     - class
      - fault
      - test
      - result
    * - M01
      - coarse
+     - control
      - tile accept with ``||``
      - ``unit:coarse``
      - killed
    * - M02
      - coarse
+     - control
      - ``eval_valid_q`` resets to one
      - ``unit:coarse_extra``
-     - killed by the new test, survived ``unit:coarse``
+     - killed
    * - M03
      - fine
+     - control
      - ``group_ready_o`` inverted
      - ``unit:fine``
      - killed (watchdog)
-   * - M04
-     - coarse
-     - ``to_accept`` subtracts the y term
-     - ``unit:coarse``
-     - killed
    * - M05
      - fine
+     - control
      - primitive test inverted at the output
      - ``unit:fine``
      - killed (assertion)
    * - M06
      - lod
+     - control
      - ``item_valid_q`` resets to one
      - ``unit:lod``
      - killed (assertion)
    * - M07
      - lod
+     - control
      - ``busy_o`` with ``&&``
      - ``unit:lod_extra``
-     - killed by the new test, survived ``unit:lod``
+     - killed
    * - M08
      - setup
+     - control
      - ``b2_valid_q`` resets to one
      - ``unit:setup_front``
      - killed
    * - M09
      - coarse
+     - control
      - ``hold_valid_q`` resets to one
      - ``unit:coarse``
      - killed
    * - M10
      - order
+     - control
      - output valid with ``&&``
      - ``unit:order``
      - killed (watchdog)
-   * - M11
-     - coarse
-     - ``to_edge`` adds the reject sum
-     - ``unit:coarse``
-     - killed
    * - M12
      - coarse
+     - control
      - primitive test inverted in the tile test
      - ``unit:coarse``
      - killed
    * - M13
      - fine
+     - control
      - ``emit_valid_q`` resets to one
      - ``unit:fine``
      - killed (assertion)
    * - M14
      - coarse
+     - control
      - walk step on ``hit_q``
      - ``unit:coarse``
      - killed (assertion)
    * - M15
      - setup
+     - control
      - ``b0_valid_q`` resets to one
      - ``unit:setup_front``
      - killed (assertion)
    * - M16
      - setup
+     - data
      - snap increment forced
      - ``unit:setup_front``
      - killed
-   * - M17
-     - setup
-     - weight pass test inverted
-     - ``unit:setup_weight``
-     - killed
    * - M18
      - coarse
+     - data
      - walk x decrements
      - ``unit:coarse``
      - killed (assertion)
    * - M19
      - setup
+     - data
      - zero-area test inverted
      - ``unit:setup_front``
      - killed (watchdog)
    * - M20
      - setup
+     - data
      - scissor x1 compare with ``<=``
      - ``unit:setup_front``
      - proved equivalent, survives its test
-   * - M21
-     - recip
-     - adder ``sign_q3`` resets to one
-     - ``unit:fp``
-     - proved equivalent from reset, survives its test
    * - M22
      - setup
+     - data
      - edge stage enable with ``||``
      - ``unit:setup_front``
      - killed
    * - M23
      - setup
+     - data
      - ID consumed on the wrong beat
      - ``unit:setup_front``
      - killed
-   * - M24
-     - recip
-     - adder ``both_neg_q2`` resets to one
-     - ``unit:fp_extra``
-     - killed by the new test, survived ``unit:fp``
    * - M25
      - setup
+     - data
      - partial product sign bit set
      - ``unit:setup_front``
      - killed
    * - M26
      - coarse
+     - data
      - rightward step with carry-in
      - ``unit:coarse``
      - killed
-   * - M27
-     - lod
-     - ``all_zero_q`` resets to zero
-     - ``unit:lod``
-     - waived, equivalent by inspection, proof unfinished
    * - M28
      - coarse
+     - data
      - left end with ``||``
      - ``unit:coarse``
      - killed (watchdog)
    * - M29
      - regs
+     - data
      - APB write with ``||``
      - ``top:regs``
-     - killed (``irq_o`` fell in the cycle the ``ERR`` clear completed)
+     - killed
    * - M30
      - setup
+     - data
      - carry-select sum subtracts
      - ``unit:setup_weight``
      - killed (assertion)
+   * - M31
+     - fine
+     - control
+     - spare tile never held
+     - ``unit:fine``
+     - killed (assertion)
+   * - M32
+     - setup
+     - control
+     - ``b2_last_q`` resets to one
+     - ``unit:setup_front``
+     - proved equivalent, survives its test
+   * - M33
+     - recip
+     - data
+     - rounding carry subtracted from the exponent
+     - ``unit:recip``
+     - killed
+   * - M34
+     - setup
+     - data
+     - ``alpha_0`` adds the y term
+     - ``unit:setup_front``
+     - killed
+   * - M35
+     - setup
+     - data
+     - reserved cull mode test inverted
+     - ``unit:setup_front``
+     - killed
+   * - M37
+     - setup
+     - data
+     - ``gamma_rows`` inversion dropped
+     - ``unit:setup_front``
+     - killed
 
-Files are still being retimed, so some rows matched away from their recorded line (M19 at line
-402 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the line it used.
+Files are still being retimed, so most rows matched away from their recorded line (M19 at line
+411 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the line it used.
 
 New tests
 ---------
 
-Three testbenches were added. Their expected values come from the interface specification,
-not from the RTL.
+Three testbenches were added for rows that survived their first test. Their expected values
+come from the interface specification, not from the RTL.
 
 - ``make unit UNIT=coarse_extra`` sends tokens to ``car_coarse`` with random output stalls and
   resets the unit at 60 points in that traffic. After each reset it holds the input idle for 100
@@ -256,15 +418,15 @@ not from the RTL.
   when it is the last of its primitive. M07 dropped ``busy_o`` in the first cycle.
 - ``make unit UNIT=fp_extra`` checks that ``car_fp_add`` and ``car_fp_mul`` put out +0.0 while
   the pipeline fills after a reset, and the exact results that follow (Arithmetic, Reset). It
-  resets both blocks 40 times and drives negative operands and -0 from the first cycle. M24 gave
-  -0.0 in the fourth fill slot of the adder.
+  resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
+  written for M24, which has left the table, and it stays in the regression.
 
-All three pass under the simulator and were also built and run under Verilator (``make vunit``).
+No new test was needed for M31 to M37. Every one of them was killed by its own test or proved.
 
 Equivalence proofs
 ------------------
 
-M20 and M21 cannot be killed by any test, because the faulty design computes the same outputs.
+M20 and M32 cannot be killed by any test, because the faulty design computes the same outputs.
 Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold) with the
 copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every row
 whose result starts with ``proved:``, or of the ids given. It first checks that the copy differs
@@ -283,47 +445,38 @@ the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by defa
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 93 s
-   * - M21
-     - ``car_fp_add``
-     - from reset, stages 3 to 5 in one partition, ``abc pdr``
-     - 133 s
+     - 49 s
+   * - M32
+     - ``car_setup_front``
+     - from reset, the B2 valid and last bits in one partition, ``abc pdr``
+     - 144 s
 
-Run times are wall-clock times of one ``dv/mutants/equiv/prove.sh`` run with ``EQY_JOBS=2``.
+Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
+on a shared machine.
 
-The M20 job keeps ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their sources are
+Both jobs keep ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their sources are
 the same in both trees, which the copy check ensures, so their outputs are matched by instance
 name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader makes of the
-resets back into resets. Without it the registers lose their names, eqy cannot match them, and
-the job of the earlier attempt did not finish partitioning.
+resets back into resets, so that the registers keep their names and eqy can match them.
 
-The M21 job gives every register its reset value as initial value (``sim -rstlen 1 -n 1 -w``),
-so that both designs start from reset, and the reset input stays free. ``sign_q3``, ``sign_q4``,
-``class_q3``, ``class_q4``, ``sum_q``, ``zero_d``, ``zero_q``, ``s_d`` and ``s_q`` are left
-unmatched. The partition that holds them then sees the zero sum and the normal class that travel
-beside the reset value of ``sign_q3``, and the rest is matched one to one. As a check of the
-method, the same job was run on a copy in which ``sum_q`` also resets to all ones, where the
-reset value of ``sign_q3`` reaches ``s_o``. eqy reported the ``s_o`` partitions as not equivalent.
-For M20 the same check was made on a copy with the compare turned into ``>``. eqy could not
-prove the ``b2_info_q`` partition and failed the job.
+M20 changes a compare whose two sides are equal only where the assignment leaves the value as it
+was, so the registers are matched one to one and each partition is combinational. As a check of
+the method, the job was run on a copy with the compare turned into ``>``. eqy could not prove the
+``b2_info_q`` partition and failed the job.
 
-``dv/mutants/run.sh`` does not know the ``proved:`` result yet. It shows M20 and M21 as
-survived and counts them as failed, so ``make mutants`` fails on these two rows until the
-runner counts a proved row as passed when its test passes and ``prove.sh`` proves it.
+M32 changes the reset value of ``b2_last_q``, which every reader qualifies with ``is_vertex``, and
+``is_vertex`` needs ``b2_valid_q``. ``b2_last_q`` is loaded in every cycle that sets
+``b2_valid_q``, so its reset value is never seen. The job gives every register its reset value as
+initial value (``sim -rstlen 1 -n 1 -w``, before the submodules become black boxes, because the
+simulation cannot run a black box), so that both designs start from reset, and the reset input
+stays free. ``b2_last_q``, ``b2_valid_q``, ``is_vertex`` and ``is_token`` are left unmatched, so
+that the partitions that read ``b2_last_q`` also hold the valid bit. A first version that left
+only ``b2_last_q`` and ``b2_valid_q`` unmatched failed, because ``is_vertex`` was then a free input
+of the partition and could be high in the first cycle. As a check of the method, the job was run
+on a copy that carries M32 and also resets ``b2_valid_q`` to one. eqy found 14 of 154
+partitions not equivalent, among them ``tri_good`` and ``malformed``, and failed the job.
 
 Waived rows
 -----------
 
-M27 is waived as equivalent by inspection. The reset value of ``all_zero_q`` travels through the
-side delay line beside the reset value of ``norm_q``, which is zero. Both squares of a zero are
-+0.0, and their sum is +0.0, so ``length_max_q`` has a zero exponent field when the value reaches
-``all_zero_log_q``, which is set in either design. ``lod_o`` therefore never differs. The eqy job
-``dv/mutants/equiv/M27.eqy`` starts both designs from reset and leaves ``norm_q``, the class and
-sign path of the squares, both adders, the delay line and ``length_max_q`` unmatched. The
-``abc pdr`` run on that partition had not finished after more than 11 minutes and was stopped,
-so the row has no proof. A variant of the job with X propagation turned off failed on
-``exp_q``, a register that the mutation does not reach. We did not find the cause.
-
-M27 is the only waived row.
-
-Every row is now killed, proved equivalent or waived.
+No row carries a waiver.

@@ -203,9 +203,10 @@ Results
 -------
 
 The figures below come from one ``MUTANT_JOBS=4 make mutants`` run on the table of this
-commit, before the timing closure of the FP32 blocks, bary, fine and lod was merged. It gave
-30 passed and 0 failed: 28 rows killed and 2 proved equivalent, with no waiver. Both proofs
-passed in the same run. ``make mutants`` exited with zero.
+commit, after the timing closure of the FP32 blocks, bary, fine and lod had been merged. No row's
+line was gone after that merge, so no row was retired or drawn for it. The run gave 30 passed and
+0 failed: 28 rows killed and 2 proved equivalent, with no waiver. Both proofs passed in the same
+run, and ``make mutants`` exited with zero.
 
 .. list-table::
    :header-rows: 1
@@ -445,11 +446,11 @@ the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by defa
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 49 s
+     - 46 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 144 s
+     - 122 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.
@@ -460,9 +461,10 @@ name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader mak
 resets back into resets, so that the registers keep their names and eqy can match them.
 
 M20 changes a compare whose two sides are equal only where the assignment leaves the value as it
-was, so the registers are matched one to one and each partition is combinational. As a check of
-the method, the job was run on a copy with the compare turned into ``>``. eqy could not prove the
-``b2_info_q`` partition and failed the job.
+was, so the registers are matched one to one and each partition is combinational. When the job
+was written, it was also run as a check on a copy with the compare turned into ``>``. eqy could
+not prove the ``b2_info_q`` partition and failed the job. That check was not repeated on the
+current RTL.
 
 M32 changes the reset value of ``b2_last_q``, which every reader qualifies with ``is_vertex``, and
 ``is_vertex`` needs ``b2_valid_q``. ``b2_last_q`` is loaded in every cycle that sets

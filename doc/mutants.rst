@@ -461,10 +461,9 @@ name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader mak
 resets back into resets, so that the registers keep their names and eqy can match them.
 
 M20 changes a compare whose two sides are equal only where the assignment leaves the value as it
-was, so the registers are matched one to one and each partition is combinational. When the job
-was written, it was also run as a check on a copy with the compare turned into ``>``. eqy could
-not prove the ``b2_info_q`` partition and failed the job. That check was not repeated on the
-current RTL.
+was, so the registers are matched one to one and each partition is combinational. As a check of
+the method, the job was run on a copy of the current RTL with the compare turned into ``>``. eqy
+could not prove the ``b2_info_q`` partition and failed the job.
 
 M32 changes the reset value of ``b2_last_q``, which every reader qualifies with ``is_vertex``, and
 ``is_vertex`` needs ``b2_valid_q``. ``b2_last_q`` is loaded in every cycle that sets

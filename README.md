@@ -88,7 +88,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | area after synthesis, whole design | 141,090 um2, 813,670 cells, 216,969 flops; per unit in `doc/synthesis.rst` | none | `make synth` |
 | whole-design netlist with 52 register-file macros, smoke test from X | passes, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points, measured before the coarse and fine timing rework | 90%, every cover point | `make coverage` |
-| mutation run, 30 deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, before the coarse and fine timing rework (M04 and M11 now fail to apply, see known issues) | every row killed, proved or waived (at most two) | `make mutants` |
+| mutation run, 30 deliberate test bugs | 28 killed and 2 proved equivalent, none waived, after seven rows were retired and redrawn (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded; packet order, framing and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
@@ -97,11 +97,6 @@ slot storage. `make netlist-sim` synthesizes with the register-file macros inste
 
 ## Known issues
 
-- `make mutants` fails on rows M04 and M11 of `dv/mutants/mutants.tsv`, because the coarse timing
-  rework removed the lines that they change. The same faults on the new lines of
-  `rtl/car_coarse_prep.sv` (the offsets of the accept corner and of E with the reject corner
-  added instead of subtracted) were applied by hand to a copy and are caught by
-  `make unit UNIT=coarse`; the table has not been updated.
 - `make elab` fails on four warnings that an array read can pass the end of the array, three in
   `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
   being made provably in range.

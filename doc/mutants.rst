@@ -399,6 +399,10 @@ run, and ``make mutants`` exited with zero.
      - ``unit:setup_front``
      - killed
 
+The draw is over lines, not units, so the live rows fall mostly in setup (13) and coarse (8).
+No live row lies in bary or in the shared files, so this table does not measure the ``bary``,
+``fifo`` and ``ram`` testbenches.
+
 Files are still being retimed, so most rows matched away from their recorded line (M19 at line
 411 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the line it used.
 
@@ -474,7 +478,7 @@ stays free. ``b2_last_q``, ``b2_valid_q``, ``is_vertex`` and ``is_token`` are le
 that the partitions that read ``b2_last_q`` also hold the valid bit. A first version that left
 only ``b2_last_q`` and ``b2_valid_q`` unmatched failed, because ``is_vertex`` was then a free input
 of the partition and could be high in the first cycle. As a check of the method, the job was run
-on a copy that carries M32 and also resets ``b2_valid_q`` to one. eqy found 14 of 154
+on a copy of the current RTL that carries M32 and also resets ``b2_valid_q`` to one. eqy found 14 of 154
 partitions not equivalent, among them ``tri_good`` and ``malformed``, and failed the job.
 
 Waived rows

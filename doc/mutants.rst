@@ -478,8 +478,9 @@ stays free. ``b2_last_q``, ``b2_valid_q``, ``is_vertex`` and ``is_token`` are le
 that the partitions that read ``b2_last_q`` also hold the valid bit. A first version that left
 only ``b2_last_q`` and ``b2_valid_q`` unmatched failed, because ``is_vertex`` was then a free input
 of the partition and could be high in the first cycle. As a check of the method, the job was run
-on a copy of the current RTL that carries M32 and also resets ``b2_valid_q`` to one. eqy found 14 of 154
-partitions not equivalent, among them ``tri_good`` and ``malformed``, and failed the job.
+on a copy of the current RTL that carries M32 and also resets ``b2_valid_q`` to one. eqy found
+14 of 154 partitions not equivalent, among them ``tri_good`` and ``malformed``, and failed the
+job.
 
 Waived rows
 -----------

@@ -203,95 +203,13 @@ Shared blocks
 - ``car_recip``: FP32 reciprocal from a generated seed table and Newton-Raphson iterations, one
   result a cycle, within 1 ulp.
 
-Synthesis
----------
+Synthesis and layout
+--------------------
 
-Each unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps) with ``make synth SYNTH_TOP=<unit>``. The synthesis script maps for speed, so
-every netlist is built for a period shorter than the clock and keeps its slack rather than
-trading it into area. The report gives WNS and TNS as zero once every path meets the clock, so
-the table also gives the slack of the worst endpoint. ``car_setup_weight`` is part of
-``car_setup`` and is listed on its own as well.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - WNS (ps)
-     - TNS (ps)
-     - worst endpoint slack (ps)
-     - area (um^2)
-   * - ``car_setup``
-     - 0
-     - 0
-     - 1,037.3
-     - 33,044.6
-   * - ``car_setup_weight``
-     - 0
-     - 0
-     - 1,129.9
-     - 28,268.4
-   * - ``car_coarse``
-     - 0
-     - 0
-     - 1,006.5
-     - 13,216.0
-   * - ``car_fine``
-     - 0
-     - 0
-     - 1,319.5
-     - 12,464.4
-   * - ``car_issue``
-     - 0
-     - 0
-     - 1,290.0
-     - 255.6
-   * - ``car_bary``
-     - 0
-     - 0
-     - 1,244.6
-     - 47,469.3
-   * - ``car_lod``
-     - 0
-     - 0
-     - 1,311.1
-     - 42,702.4
-   * - ``car_order``
-     - 0
-     - 0
-     - 1,371.8
-     - 2,223.3
-   * - ``car_regs``
-     - 0
-     - 0
-     - 1,183.1
-     - 373.0
-   * - ``car_fp_add``
-     - 0
-     - 0
-     - 1,304.6
-     - 288.0
-   * - ``car_fp_mul``
-     - 0
-     - 0
-     - 1,423.6
-     - 560.4
-   * - ``car_int2fp``
-     - 0
-     - 0
-     - 1,433.5
-     - 286.2
-   * - ``car_recip``
-     - 0
-     - 0
-     - 1,282.8
-     - 954.8
-
-Every unit meets the clock. The RAMs of ``car_bary``, ``car_lod`` and ``car_order`` are above
-4,096 bits and are cut to one word in these runs, so their read and write paths are not timed.
-
-The whole design (``make synth``, against ``syn/car_top.sdc``) meets the clock with WNS 0, a worst
-endpoint slack of 487.9 ps and 149,077.3 um^2. Every RAM above 4,096 bits is cut to one word in
-that run too, because the register-file macros are placed only in layout, so neither the area
-nor the timing includes the RAM arrays. The figures rest on estimated wires and ideal clocks, and
-place and route has not been run.
+Every datapath pipeline carries a valid bit with each item. Only the valid bits and control state
+are reset, and a data register loads only when its stage holds a valid item, so an idle pipeline
+does not toggle and its load enables can become clock gates. The whole design is synthesized under
+the balanced goal at the slow corner (``make synth``), and the per-unit area, cells and flops with
+and without reset are in ``synthesis.rst``. Each unit is laid out alone from one layout config and
+one set of constraints (``make pnr``), and the results are in ``layout.rst``. RAMs above 4,096
+bits become register-file macros in layout and in the netlist simulation (``memories.rst``).

@@ -5,7 +5,7 @@ package car_coarse_pkg;
 
   // WIDTHS
   localparam int unsigned CarCornerW = 40;  // corner offsets, two terms of alpha times 2047
-  localparam int unsigned CarAccPartW = 30;  // A-hat accumulator part
+  localparam int unsigned CarAccPartW = 18;  // A-hat accumulator part
   localparam int unsigned CarAccParts = CarAhatW / CarAccPartW;
   localparam int unsigned CarTileStep = 11;  // log2 of 2048 subpixels
   localparam int unsigned CarQuadStep = 9;  // log2 of 512 subpixels
@@ -34,14 +34,21 @@ package car_coarse_pkg;
     logic                   carry;
   } car_walk_f_t;
 
-  // A-hat in three 30-bit parts. The carry out of each part is held for one step and added into
-  // the next part up on the following step, so no add inside the walk loop is wider than 31 bits.
+  // A-hat in five 18-bit parts. The carry out of each part is held for one step and added into
+  // the next part up on the following step, so no add inside the walk loop is wider than 19 bits.
   typedef logic [CarAccPartW-1:0] car_acc_part_t;
 
   typedef struct packed {
     car_acc_part_t [CarAccParts-1:0] part;
     logic [CarAccParts-1:1]          carry;  // into part i, held from part i-1
   } car_acc_t;
+
+  // A-hat with each held carry added into its part, before the carries between parts
+  typedef struct packed {
+    car_acc_part_t [CarAccParts-1:0] part;
+    logic [CarAccParts-1:1]          overflow;  // carry out of part i
+    logic [CarAccParts-1:1]          ones;      // part i is all ones
+  } car_acc_fold_t;
 
   // Fields copied from the triangle to each of its tiles
   typedef struct packed {
@@ -105,7 +112,7 @@ package car_coarse_pkg;
     car_edge_high_t [2:0]            f_high;       // upper parts of F and its offset, added next
     logic [2:0]                      f_carry;      // held carry of F
     car_edge_high_t [2:0]            edge_high;
-    car_ahat_t [2:0]                 ahat;
+    car_acc_fold_t [2:0]             ahat;         // resolved in the quad tests
     car_test_t [2:0][CarQuadDim-1:0] quad_row;     // test value of quad (0, qy)
   } car_coarse_eval_t;
 
@@ -229,17 +236,33 @@ package car_coarse_pkg;
     return sum;
   endfunction
 
-  function automatic car_ahat_t car_acc_resolve(car_acc_t acc);
-    car_acc_part_t [CarAccParts-1:0] value;
-    logic          [  CarAccPartW:0] part_sum;
-    logic                            carry_out;
-    value[0]  = acc.part[0];
-    carry_out = 1'b0;
+  // A-hat is resolved over two stages. The first adds each held carry into its own part and
+  // notes the overflow and whether the part is all ones, and the second passes the carries up
+  // by lookahead and adds them in, so neither stage ripples through more than one part.
+  function automatic car_acc_fold_t car_acc_fold(car_acc_t acc);
+    car_acc_fold_t                 fold;
+    logic          [CarAccPartW:0] part_sum;
+    fold.part[0] = acc.part[0];
     for (int p = 1; p < CarAccParts; p++) begin
-      part_sum  = {1'b0, acc.part[p]} + (CarAccPartW + 1)'(acc.carry[p]) +
-          (CarAccPartW + 1)'(carry_out);
-      value[p] = part_sum[CarAccPartW-1:0];
-      carry_out = part_sum[CarAccPartW];
+      part_sum = {1'b0, acc.part[p]} + (CarAccPartW + 1)'(acc.carry[p]);
+      fold.part[p] = part_sum[CarAccPartW-1:0];
+      fold.overflow[p] = part_sum[CarAccPartW];
+      fold.ones[p] = &part_sum[CarAccPartW-1:0];
+    end
+    return fold;
+  endfunction
+
+  function automatic car_ahat_t car_acc_finish(car_acc_fold_t fold);
+    car_acc_part_t [CarAccParts-1:0] value;
+    logic          [CarAccParts-1:0] carry_in;
+    value[0]    = fold.part[0];
+    carry_in[0] = 1'b0;
+    carry_in[1] = 1'b0;
+    for (int p = 1; p < CarAccParts; p++) begin
+      if (p < CarAccParts - 1) begin
+        carry_in[p+1] = fold.overflow[p] || (fold.ones[p] && carry_in[p]);
+      end
+      value[p] = fold.part[p] + CarAccPartW'(carry_in[p]);
     end
     return value;
   endfunction

@@ -71,7 +71,7 @@ module car_coarse_test
       eval_d.f_high[i] = f.high;
       eval_d.f_carry[i] = f.carry;
       eval_d.edge_high[i] = to_edge[CarEdgeW-1:CarEdgeLowW];
-      eval_d.ahat[i] = car_acc_resolve(visit_i.acc[i]);
+      eval_d.ahat[i] = car_acc_fold(visit_i.acc[i]);
       for (int qy = 0; qy < CarQuadDim; qy++) begin
         quad_value = test_sum(f_low, f_carry, car_test_t'(visit_i.k.to_quad[i][qy]));
         eval_d.quad_row[i][qy] = in_range ? quad_value : f_clamp;
@@ -129,7 +129,9 @@ module car_coarse_test
           eval_q.e_low[i][CarEdgeLowW-1:0]
         };
       end
-      cand_d.tile.ahat     = eval_q.ahat;
+      for (int i = 0; i < 3; i++) begin
+        cand_d.tile.ahat[i] = car_acc_finish(eval_q.ahat[i]);
+      end
       cand_d.tile.alpha    = eval_q.ctx.alpha;
       cand_d.tile.beta     = eval_q.ctx.beta;
       cand_d.tile.walpha   = eval_q.ctx.walpha;

@@ -83,11 +83,57 @@ module car_coarse_prep
     car_edge_t [2:0]   f;
   } sum_stage_t;
 
+  // Products are written as one row per offset bit, reduced in carry-save form and added in
+  // three carry-select segments. A plain multiply is mapped under the balanced goal to an array
+  // whose carry runs through every row and column, which missed the clock in the whole design.
+  localparam int unsigned ProductW = (LowW > HighW) ? LowW : HighW;
+  localparam int unsigned ProductSegW = (ProductW + 2) / 3;
+
+  typedef logic [3*ProductSegW-1:0] product_t;
+
+  function automatic product_t product_sum(product_t a, product_t b);
+    logic [  ProductSegW:0] low;
+    logic [  ProductSegW:0] mid_base;
+    logic [  ProductSegW:0] mid_next;
+    logic [ProductSegW-1:0] top_base;
+    logic [ProductSegW-1:0] top_next;
+    logic [  ProductSegW:0] mid;
+    low = {1'b0, a[ProductSegW-1:0]} + {1'b0, b[ProductSegW-1:0]};
+    mid_base = {1'b0, a[ProductSegW+:ProductSegW]} + {1'b0, b[ProductSegW+:ProductSegW]};
+    mid_next = (ProductSegW + 1)'(({1'b0, a[ProductSegW+:ProductSegW], 1'b1} +
+                                   {1'b0, b[ProductSegW+:ProductSegW], 1'b1}) >> 1);
+    top_base = a[2*ProductSegW+:ProductSegW] + b[2*ProductSegW+:ProductSegW];
+    top_next = ProductSegW'(({a[2*ProductSegW+:ProductSegW], 1'b1} +
+                             {b[2*ProductSegW+:ProductSegW], 1'b1}) >> 1);
+    mid = low[ProductSegW] ? mid_next : mid_base;
+    return {mid[ProductSegW] ? top_next : top_base, mid[ProductSegW-1:0], low[ProductSegW-1:0]};
+  endfunction
+
+  // The coefficient part comes sign- or zero-extended, so the sum of the rows is exact
+  function automatic product_t offset_product(car_wide_t coef, logic [CarOffW-1:0] offset);
+    car_wide_t     [CarOffW-1:0] row;
+    car_wide_csa_t               first_a;
+    car_wide_csa_t               first_b;
+    car_wide_csa_t               second_a;
+    car_wide_csa_t               second_b;
+    car_wide_csa_t               third;
+    car_wide_csa_t               fourth;
+    for (int k = 0; k < CarOffW; k++) begin
+      row[k] = offset[k] ? coef << k : '0;
+    end
+    first_a  = car_wide_csa(row[0], row[1], row[2]);
+    first_b  = car_wide_csa(row[3], row[4], row[5]);
+    second_a = car_wide_csa(first_a.sum, first_a.carry, first_b.sum);
+    second_b = car_wide_csa(first_b.carry, row[6], row[7]);
+    third    = car_wide_csa(second_a.sum, second_a.carry, second_b.sum);
+    fourth   = car_wide_csa(third.sum, third.carry, second_b.carry);
+    return product_sum(product_t'(fourth.sum), product_t'(fourth.carry));
+  endfunction
+
   function automatic part_t split_mul(car_ab_t coef, logic [CarOffW-1:0] offset);
     part_t part;
-    part.low = part_low_t'(coef[SplitW-1:0]) * part_low_t'(offset);
-    part.high = part_high_t'($signed(coef[CarAbW-1:SplitW])) *
-        part_high_t'($signed({1'b0, offset}));
+    part.low  = part_low_t'(offset_product(car_wide_t'(coef[SplitW-1:0]), offset));
+    part.high = part_high_t'(offset_product(car_wide_t'($signed(coef[CarAbW-1:SplitW])), offset));
     return part;
   endfunction
 

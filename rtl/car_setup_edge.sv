@@ -30,26 +30,25 @@ module car_setup_edge
 
   `include "car_assert.svh"
 
-  localparam int unsigned HalfW = CarFixW / 2;  // multiplier split
+  localparam int unsigned Digits = 3;  // multiplier split
+  localparam int unsigned DigitW = CarFixW / Digits;
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
   localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
   localparam int unsigned AddSegW = 8;
   localparam int unsigned AddSegs = (CarEdgeW + AddSegW - 1) / AddSegW;
-  localparam int unsigned ProductRows = 3;
+  localparam int unsigned ProductRows = 5;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
   localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
 
   typedef logic signed [ClipW-1:0] clip_t;
   typedef logic signed [BoxW-1:0] box_coord_t;
 
-  // Four partial products of a 24 by 24 product, each operand split at HalfW
-  typedef struct packed {
-    logic signed [2*HalfW-1:0] high_high;
-    logic signed [2*HalfW:0]   high_low;
-    logic signed [2*HalfW:0]   low_high;
-    logic [2*HalfW-1:0]        low_low;
-  } pp_t;
+  // Nine partial products of a 24 by 24 product, indexed by the digits of the two operands.
+  // The top digit of each operand is signed and the others are not.
+  typedef logic signed [DigitW:0] digit_t;
+  typedef logic signed [2*DigitW:0] piece_t;
+  typedef piece_t [Digits-1:0][Digits-1:0] pp_t;
 
   typedef struct packed {
     logic [CarEdgeW-1:0] sum;
@@ -72,13 +71,39 @@ module car_setup_edge
     car_edge_t        area;
   } geom_t;
 
+  function automatic digit_t digit(car_fix_t value, int unsigned k);
+    if (k == Digits - 1) begin
+      return digit_t'($signed(value[CarFixW-1-:DigitW]));
+    end
+    return {1'b0, value[k*DigitW+:DigitW]};
+  endfunction
+
+  // Pieces of 8 by 8 bits, because a 12 by 12 piece was mapped to an array multiplier that left
+  // no margin at the clock
   function automatic pp_t partial(car_fix_t a, car_fix_t b);
     pp_t pp;
-    pp.high_high = signed'(a[CarFixW-1:HalfW]) * signed'(b[CarFixW-1:HalfW]);
-    pp.high_low  = signed'(a[CarFixW-1:HalfW]) * signed'({1'b0, b[HalfW-1:0]});
-    pp.low_high  = signed'({1'b0, a[HalfW-1:0]}) * signed'(b[CarFixW-1:HalfW]);
-    pp.low_low   = a[HalfW-1:0] * b[HalfW-1:0];
+    for (int i = 0; i < Digits; i++) begin
+      for (int j = 0; j < Digits; j++) begin
+        pp[i][j] = piece_t'(digit(a, i) * digit(b, j));
+      end
+    end
     return pp;
+  endfunction
+
+  function automatic logic [CarEdgeW-1:0] place(piece_t piece, int unsigned shift);
+    return CarEdgeW'(piece) << shift;
+  endfunction
+
+  // Five rows of one product. Pieces of two low digits are never negative and are shorter than
+  // the gap above them, so they share a row with a higher piece.
+  function automatic logic [ProductRows-1:0][CarEdgeW-1:0] product_rows(pp_t pp);
+    logic [ProductRows-1:0][CarEdgeW-1:0] rows;
+    rows[0] = place(pp[2][2], 4 * DigitW) | place(pp[1][1], 2 * DigitW) | place(pp[0][0], 0);
+    rows[1] = place(pp[2][1], 3 * DigitW) | place(pp[1][0], DigitW);
+    rows[2] = place(pp[1][2], 3 * DigitW) | place(pp[0][1], DigitW);
+    rows[3] = place(pp[2][0], 2 * DigitW);
+    rows[4] = place(pp[0][2], 2 * DigitW);
+    return rows;
   endfunction
 
   // 3:2 compressor
@@ -208,13 +233,13 @@ module car_setup_edge
   // Stage i multiplies the operands of gamma_i, registered one stage ahead (the first pair on
   // entry). Stage i + 1 compresses both products and the subtraction to two rows, and stage
   // i + 2 adds them.
-  operands_t                 op_d      [        2];
-  operands_t                 op_q      [        2];
-  pp_t                       pp_q      [        2];
-  logic       [CarEdgeW-1:0] gamma_rows[GammaRows];
-  csa_t                      gamma_csa;
-  csa_t                      gamma_q;
-  car_gamma_t                gamma_new;
+  operands_t                                op_d       [2];
+  operands_t                                op_q       [2];
+  pp_t                                      pp_q       [2];
+  logic       [GammaRows-1:0][CarEdgeW-1:0] gamma_rows;
+  csa_t                                     gamma_csa;
+  csa_t                                     gamma_q;
+  car_gamma_t                               gamma_new;
 
   always_comb begin
     unique case (1'b1)
@@ -233,28 +258,27 @@ module car_setup_edge
     endcase
   end
 
-  // Each product gives three rows. The second product is subtracted as its inverted rows plus
-  // three, one for each row.
+  // The second product is subtracted as its inverted rows plus one for each row.
   always_comb begin
-    csa_t level_1a;
-    csa_t level_1b;
-    csa_t level_2;
-    csa_t level_3;
-    for (int m = 0; m < 2; m++) begin
-      gamma_rows[ProductRows*m]   = CarEdgeW'(signed'({pp_q[m].high_high, pp_q[m].low_low}));
-      gamma_rows[ProductRows*m+1] = CarEdgeW'(pp_q[m].high_low) << HalfW;
-      gamma_rows[ProductRows*m+2] = CarEdgeW'(pp_q[m].low_high) << HalfW;
-    end
-    for (int r = ProductRows; r < 2 * ProductRows; r++) begin
-      gamma_rows[r] = ~gamma_rows[r];
+    logic [ProductRows-1:0][CarEdgeW-1:0] first_rows;
+    logic [ProductRows-1:0][CarEdgeW-1:0] second_rows;
+    first_rows  = product_rows(pp_q[0]);
+    second_rows = product_rows(pp_q[1]);
+    for (int r = 0; r < ProductRows; r++) begin
+      gamma_rows[r]             = first_rows[r];
+      gamma_rows[ProductRows+r] = ~second_rows[r];
     end
     gamma_rows[2*ProductRows] = CarEdgeW'(ProductRows);
-    level_1a = compress(gamma_rows[0], gamma_rows[1], gamma_rows[2]);
-    level_1b = compress(gamma_rows[3], gamma_rows[4], gamma_rows[5]);
-    level_2 = compress(level_1a.sum, level_1a.carry, level_1b.sum);
-    level_3 = compress(level_2.sum, level_2.carry, level_1b.carry);
-    gamma_csa = compress(level_3.sum, level_3.carry, gamma_rows[6]);
   end
+
+  car_setup_weight_csa #(
+      .Rows (GammaRows),
+      .Width(CarEdgeW)
+  ) u_gamma_csa (
+      .rows_i (gamma_rows),
+      .sum_o  (gamma_csa.sum),
+      .carry_o(gamma_csa.carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (adv_i && (entry_i || (|stage_i[1:0]))) begin

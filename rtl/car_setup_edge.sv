@@ -146,6 +146,12 @@ module car_setup_edge
     return sum;
   endfunction
 
+  // Negate when flip is set, as an XOR and an add of flip in segments. A plain negate of 50 bits
+  // behind the flip select left too little margin in the whole design.
+  function automatic logic [CarEdgeW-1:0] orient(logic [CarEdgeW-1:0] value, logic flip);
+    return segment_add(value ^ {CarEdgeW{flip}}, CarEdgeW'(flip));
+  endfunction
+
   function automatic box_coord_t min3(box_coord_t [2:0] v);
     logic first_below_second;
     logic first_below_third;
@@ -441,8 +447,8 @@ module car_setup_edge
     for (int i = 0; i < 3; i++) begin
       alpha_o[i] = flip ? -late_q.alpha[i] : late_q.alpha[i];
       beta_o[i]  = flip ? -late_q.beta[i] : late_q.beta[i];
-      gamma_o[i] = flip ? -late_q.gamma[i] : late_q.gamma[i];
-      e_o[i]     = flip ? -late_q.e[i] : late_q.e[i];
+      gamma_o[i] = car_gamma_t'(orient(CarEdgeW'(late_q.gamma[i]), flip));
+      e_o[i]     = car_edge_t'(orient(late_q.e[i], flip));
       // Top-left of the oriented edge, read from the signs before orientation
       if (flip) begin
         top_left_o[i] = (late_q.alpha[i] < 0) || ((late_q.alpha[i] == 0) && (late_q.beta[i] < 0));
@@ -450,7 +456,7 @@ module car_setup_edge
         top_left_o[i] = (late_q.alpha[i] > 0) || ((late_q.alpha[i] == 0) && (late_q.beta[i] > 0));
       end
     end
-    area2_o = flip ? -late_q.area : late_q.area;
+    area2_o = car_edge_t'(orient(late_q.area, flip));
     tiles_o = late_q.tiles;
   end
 

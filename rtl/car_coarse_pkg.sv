@@ -159,6 +159,42 @@ package car_coarse_pkg;
     return {mid[CarWideMidW] ? top_next : top_base, mid[CarWideMidW-1:0], low[CarWideLowW-1:0]};
   endfunction
 
+  // The same sum in 8-bit segments with a carry lookahead across them. Synthesis under the
+  // balanced goal rebuilt the carry select above into one chain through every segment in the
+  // corner sums, so each segment here gives its own generate and propagate. In the sums stage
+  // this form missed the clock by 197 ps, so that stage keeps the carry select.
+  localparam int unsigned CarWideSegW = 8;
+  localparam int unsigned CarWideSegs = (CarWideW + CarWideSegW - 1) / CarWideSegW;
+
+  function automatic car_wide_t car_wide_add(car_wide_t a, car_wide_t b, logic carry_in);
+    logic      [CarWideSegs*CarWideSegW-1:0] a_pad;
+    logic      [CarWideSegs*CarWideSegW-1:0] b_pad;
+    car_wide_t                               sum;
+    logic      [            CarWideSegW-1:0] sum_seg;
+    logic      [              CarWideSegW:0] sum_zero;
+    logic      [              CarWideSegs:0] carry;
+    logic                                    propagate;
+    a_pad    = (CarWideSegs * CarWideSegW)'(a);
+    b_pad    = (CarWideSegs * CarWideSegW)'(b);
+    carry[0] = carry_in;
+    for (int g = 0; g < CarWideSegs; g++) begin
+      sum_zero = {1'b0, a_pad[g*CarWideSegW+:CarWideSegW]} +
+          {1'b0, b_pad[g*CarWideSegW+:CarWideSegW]};
+      propagate = &(a_pad[g*CarWideSegW+:CarWideSegW] ^ b_pad[g*CarWideSegW+:CarWideSegW]);
+      carry[g+1] = sum_zero[CarWideSegW] | (propagate & carry[g]);
+    end
+    for (int g = 0; g < CarWideSegs; g++) begin
+      sum_seg = a_pad[g*CarWideSegW+:CarWideSegW] + b_pad[g*CarWideSegW+:CarWideSegW] +
+          CarWideSegW'(carry[g]);
+      for (int k = 0; k < CarWideSegW; k++) begin
+        if (g * CarWideSegW + k < CarWideW) begin
+          sum[g*CarWideSegW+k] = sum_seg[k];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
   // Three terms to two
   function automatic car_wide_csa_t car_wide_csa(car_wide_t a, car_wide_t b, car_wide_t c);
     car_wide_csa_t result;

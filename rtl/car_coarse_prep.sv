@@ -151,7 +151,7 @@ module car_coarse_prep
     car_wide_csa_t second;
     first  = car_wide_csa(low_term(x.low), high_term(x.high), low_term(y.low));
     second = car_wide_csa(first.sum, first.carry, high_term(y.high));
-    return sample_sum_t'(car_wide_sum(second.sum, second.carry, 1'b0));
+    return sample_sum_t'(car_wide_add(second.sum, second.carry, 1'b0));
   endfunction
 
   // Nine terms reduced by four rows of full adders, then one sum
@@ -170,7 +170,7 @@ module car_coarse_prep
     second_b = car_wide_csa(first_b.carry, first_c.sum, first_c.carry);
     third    = car_wide_csa(second_a.sum, second_a.carry, second_b.sum);
     fourth   = car_wide_csa(third.sum, third.carry, second_b.carry);
-    return car_wide_sum(fourth.sum, fourth.carry, 1'b0);
+    return car_wide_add(fourth.sum, fourth.carry, 1'b0);
   endfunction
 
   logic              prod_valid_q;

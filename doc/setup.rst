@@ -84,9 +84,11 @@ The parser releases a triangle only on its third vertex beat, so two triangles a
 least three stages apart in T0 to T7 (asserted in ``car_setup_edge``). We use that spacing to
 share both hardware and registers:
 
-- Two 24x24 multipliers form the products of gamma_i in stage Ti. Each is built from four
-  12x12 partial products. In the next stage the six rows of both products, with the second
-  negated, are compressed to two, and the stage after adds them.
+- Two 24x24 multipliers form the products of gamma_i in stage Ti. Each operand is split into
+  three 8-bit digits, the top one signed, and each product is built from nine 8x8 partial
+  products. A piece of two low digits is never negative, so it shares a row with a higher piece
+  and each product gives five rows. In the next stage the ten rows of both products, with the
+  second negated, are compressed to two, and the stage after adds them.
 - E_i = 2048 (alpha_i x0 + beta_i y0) + gamma_i is formed from one row per bit of the tile
   coordinates x0 and y0, so no multiplier is needed. Stage T(2+i) compresses the 24 rows,
   T(3+i) adds gamma_i as a third row, and T(4+i) resolves the sum.
@@ -105,26 +107,59 @@ Timing
 ------
 
 Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
-chain wherever its estimate shows slack, so a stage holds at most a 12x12 multiply, a compressor
+chain wherever its estimate shows slack, so a stage holds at most an 8x8 multiply, a compressor
 tree, or one add of about 25 bits. The sums of 48 and 50 bits (gamma, E, 2A) are added in 8-bit
 segments with a carry lookahead across the segments (``segment_add`` in ``car_setup_edge``).
 Synthesis rebuilt both a parallel-prefix form and a carry select of these sums into a chain
-through every segment, which missed the clock by up to 112 ps. The pixel box compares the three vertices pairwise at
-once, on pixel coordinates (x >> 8), which gives the same box as the subpixel minimum and maximum.
+through every segment, which missed the clock by up to 112 ps. The orientation in T7 negates E,
+gamma and 2A the same way, as an XOR with the flip and a segmented add of the flip. The pixel
+box compares the three vertices pairwise at once, on pixel coordinates (x >> 8), which gives the
+same box as the subpixel minimum and maximum.
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps). The default goal maps for speed, so the netlist is built for a period shorter
-than the clock and keeps its slack rather than trading it into area. The figures cover all of
-``car_setup``, the weighting stage and the FP32 blocks inside it included. Flop counts are read
-from the cell names of the netlist that each target writes. "Before" is the design in which the
-weighting stage carried its whole record through every stage and the FP32 blocks had reset data
-registers.
+ports at 500 ps) under the balanced goal, which is the default. The figures cover all of
+``car_setup``, the weighting stage and the FP32 blocks inside it included.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - ``make synth SYNTH_TOP=car_setup``, before
+     - ``make synth SYNTH_TOP=car_setup``
+   * - WNS (ps)
+     - 0
+   * - TNS (ps)
+     - 0
+   * - worst endpoint slack (ps)
+     - 177.9
+   * - worst endpoint slack in ``car_setup_edge`` (ps)
+     - above 327.9
+   * - area (um^2)
+     - 28,447.9
+   * - cells
+     - 194,160
+   * - registers
+     - 44,422
+
+The worst endpoint is in the A-hat multiplier of the weighting stage (``u_weight.u_ahat_mul``).
+No endpoint of ``car_setup_edge`` is among the 100 worst, which end at 327.9 ps. With 12x12
+pieces the gamma multipliers had 79.4 ps of slack in the same run (28,346.1 um^2), and in the
+whole design ``pp_q[1][47]`` missed the clock by 0.1 ps, which is why they were split into 8x8
+pieces. After that split the plain negate of the orientation kept 36.7 ps in the whole design
+(``edge_q`` of ``car_setup_front``), so it was given the segmented add. In the whole design
+(``make synth``) no endpoint of ``car_setup_edge`` or ``car_setup_front`` is then among the 100
+worst, which end at 133.8 ps.
+
+The figures below were taken before the weighting stage and the FP32 blocks were reworked, when
+the default goal mapped for speed. That goal builds the netlist for a period shorter than the
+clock and keeps its slack rather than trading it into area. Flop counts are read from the cell
+names of the netlist that each target writes. "Before" is the design in which the weighting stage
+carried its whole record through every stage and the FP32 blocks had reset data registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``SYNTH_GOAL=speed make synth SYNTH_TOP=car_setup``, before
      - after
      - ``SYNTH_GOAL=balanced make synth SYNTH_TOP=car_setup``, before
      - after
@@ -164,10 +199,10 @@ registers.
      - 47,516
      - 43,904
 
-The default goal meets the clock. The balanced goal misses it by 68.9 ps at 12 endpoints, all in
+The speed goal met the clock. The balanced goal missed it by 68.9 ps at 12 endpoints, all in
 the rounding stage of ``car_fp_mul`` in the derivative lanes (``upper_q[31]`` to ``p_q``), where
-the rounding increment is mapped as a chain. No path of the setup files fails. Before the rework
-the same stage failed by 178.7 ps, and after the context store the weighted-term multipliers
+the rounding increment was mapped as a chain. Before the rework the same stage failed by
+178.7 ps, and after the context store the weighted-term multipliers
 (125.2 ps) and the gamma sum of ``car_setup_edge`` (112.0 ps) failed as well. Both were fixed in
 the RTL, by 8x8 partial products and by the segment add. The balanced result of the FP32 stage
 varies between runs of nearby netlists (from -80.3 ps to +105.7 ps while only the setup files

@@ -38,10 +38,10 @@ large triangle.
      - one visited tile a cycle
    * - edge values
      - ``car_coarse_test.sv``
-     - low half of E, A-hat resolved, accept sums and quad row sums
+     - low half of E, held A-hat carries added into their parts, accept sums and quad row sums
    * - quad tests
      - ``car_coarse_test.sv``
-     - high half of E, sixteen quad tests per edge, mask and accept
+     - high half of E, A-hat carries between parts, sixteen quad tests per edge, mask and accept
    * - hold
      - ``car_coarse.sv``
      - keeps one item back until its ``last`` flag is known
@@ -195,7 +195,7 @@ Accumulators and timing
 
 The loop path is a sign bit of F, a few gates of move decision and box-edge compares, a six-way
 mux and one add. F is kept as two 25-bit halves with the carry out of the low half held for one
-step, and A-hat as three 30-bit parts with a held carry into each of the upper two. A step adds
+step, and A-hat as five 18-bit parts with a held carry into each of the upper four. A step adds
 each part with the carry held from the part below on the previous step, and keeps its own carry
 out for the next step. A subtract passes the inverted step with carry-in set on the lowest part,
 so no step is negated. The sign of F is the sign bit of its high half, flipped when the held
@@ -209,17 +209,26 @@ the add. When F is out of range the stage keeps the clamp value itself in place 
 which has the same sign at every later test. E at the tile origin is added over two stages, the
 low half in the edge-value stage and the high half with both carries in the quad-test stage.
 
+A-hat is resolved over the same two stages. The edge-value stage adds each held carry into its
+own part and keeps the carry out of the part and a flag that the part is all ones. The quad-test
+stage forms the carries between parts by lookahead and adds them in. Neither stage ripples
+through more than one part.
+
 The prep stages multiply 13-bit and 12-bit parts of each coefficient by 8-bit box edges and
-sample offsets, and pick the far and near products by the signs in the same stage. The corner
-stage reduces each corner sum (nine terms, 37 bits) and each sample value (four terms, 34 bits)
-in one carry-save tree. The sums stage compares the four sample values in six compares side by
-side and subtracts the box corner from each, and forms F at the first tile and the offsets of E
-and the accept corner. The start stage forms the quad row offsets from the best sample and
-multiples of 512 alpha and beta. The wide sums are written as carry-select adds in three
-segments.
+sample offsets, and pick the far and near products by the signs in the same stage. Each product
+is written as one row per offset bit, reduced in carry-save form and added in three 7-bit
+carry-select segments, because synthesis maps a plain multiply here to an array multiplier. The
+corner stage reduces each corner sum (nine terms, 37 bits) and each sample value (four terms,
+34 bits) in one carry-save tree. The sums stage compares the four sample values in six compares
+side by side and subtracts the box corner from each, and forms F at the first tile and the
+offsets of E and the accept corner. The start stage forms the quad row offsets from the best
+sample and multiples of 512 alpha and beta. The sums of the corner stage and the quad row
+offsets are added in 8-bit segments with a carry lookahead across them (``car_wide_add``), and
+the other wide sums as carry-select adds in three segments (``car_wide_sum``).
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps) under the balanced goal, which trades slack beyond the clock into area.
+ports at 500 ps) under the balanced goal, which trades slack beyond the clock into area. The
+whole design is synthesized against ``syn/car_top.sdc`` with the same clock.
 
 .. list-table::
    :header-rows: 1
@@ -227,25 +236,39 @@ ports at 500 ps) under the balanced goal, which trades slack beyond the clock in
    * - target
      - WNS (ps)
      - TNS (ps)
-     - worst endpoint slack (ps)
-     - area (um^2)
+     - worst endpoint slack in ``car_coarse`` (ps)
+     - area of ``car_coarse`` (um^2)
    * - ``make synth SYNTH_TOP=car_coarse``
      - 0
      - 0
-     - 57.5
-     - 12,625.6
+     - 206.8
+     - 13,563.0
+   * - ``make synth``
+     - -58.1
+     - -243.7
+     - 89.9
+     - 13,565.5
+
+In the unit run the worst endpoint is the sums stage (``u_prep.sum_q``). The walk loop has
+309.3 ps (on F), the edge-value stage 365.7 ps and the quad-test stage 368.5 ps. The A-hat
+accumulator and the products, corner and start stages are not among the 100 worst endpoints,
+which end at 391.8 ps.
+
+In the whole design no endpoint of the unit fails. Its worst endpoints are the load enable of the
+products stage (89.9 ps), which comes from the walk's start ready through the ready chain of the
+prep stages. No other endpoint of the unit is among the 100 worst of the design, which end at
+133.8 ps. The WNS and TNS of that row are those of the whole design, whose failing endpoints all
+lie in the fine walk (``u_fine.u_walk.row_part_q``), a known issue outside this unit.
 
 The balanced goal builds each path only as fast as its own layout estimate needs, and on long
-carry chains that estimate was 4 to 8% more optimistic than the timing report. The rework
-therefore shortens the carry chains, so that their smallest forms meet the clock in the report.
-The margin is small and moves with unrelated edits, because synthesis spends any extra slack on
-area. The worst endpoint is the A-hat accumulator of the walk loop (``u_walk.acc_q``). In the
-whole design the unit still misses by up to 21.7 ps (``doc/synthesis.rst``), on the sample value
-sums of the corner stage and on the A-hat accumulator, which is a known issue.
+carry chains that estimate was 4 to 8% more optimistic than the timing report. Its margin also
+moves with unrelated edits, because synthesis spends any extra slack on area. We therefore
+shorten the carry chains until their smallest forms meet the clock in the report with room to
+spare, rather than until the report shows zero.
 
-Before the rework the unit missed the clock by 123.0 ps under the balanced goal (11,568.0 um^2),
-in every prep stage, the walk loop (-28.6 ps) and the edge-value stage (-23.6 ps). Unit runs of
-the same synthesis during the rework recorded these steps:
+Before the first rework the unit missed the clock by 123.0 ps under the balanced goal
+(11,568.0 um^2), in every prep stage, the walk loop (-28.6 ps) and the edge-value stage
+(-23.6 ps). Unit runs of the same synthesis during the reworks recorded these steps:
 
 - prep stages rebalanced with products in two parts and carry-select sums: the corner stage
   missed by 221 to 255 ps, most of it a sign select with a fan-out of over 100 in front of
@@ -258,7 +281,18 @@ the same synthesis during the rework recorded these steps:
   design missed by 142.7 ps in the start stage, on a sign flop with a fan-out of 42 in front of
   the quad row offsets, which the same gating in the sums stage removed,
 - plain adds in place of the carry-select sums missed by 161.2 ps, and narrower compares and quad
-  tests by 37.6 ps, so neither was kept.
+  tests by 37.6 ps, so neither was kept,
+- with A-hat in three 30-bit parts, resolved in the edge-value stage, the unit met the clock with
+  57.5 ps in the walk loop (12,625.6 um^2), and the whole design missed by 58.5 ps at seven
+  endpoints of the edge-value stage, on the resolve that rippled through all three parts,
+- the resolve split over the two test stages moved the products stage from 108.8 ps to -45.0 ps,
+  with a plain multiply of each coefficient part mapped as an array multiplier,
+- products from offset-bit rows with a carry-select sum cleared the products stage
+  (13,359.6 um^2), and 18-bit accumulator parts took the walk loop from 84.4 ps to 250.1 ps,
+- the whole design then missed by 13.9 ps in the corner stage, where synthesis had rebuilt the
+  carry-select sum into one chain of 31 full adders, with 265 ps or more in the unit run,
+- segmented lookahead sums in every prep stage missed by 197.3 ps in the sums stage, where the
+  compares of the best sample select the offsets, so only the corner and start stages kept them.
 
 Rate of partly covered tiles
 ----------------------------
@@ -295,14 +329,17 @@ Triangles are small, slivers, larger than the clip, spanning the guard band, one
 sample grid (so that E = 0 falls on samples and box corners), in 1x and 4x with random patterns,
 with random input gaps and output backpressure down to 25%.
 
-Runs so far: ``make unit UNIT=coarse`` passes on the current RTL for seeds 1 to 5
-(``SIM_SEED=n``) with the cycle figures above, and ``make unit UNIT=coarse_extra`` with seed 1.
-``make vunit UNIT=coarse`` passes with seed 1. Line and branch coverage has not been collected.
+The testbench takes its seed from ``+seed=n`` and reseeds from it, so ``SIM_SEED`` alone does
+not change the stimulus. On the current RTL, ``make unit UNIT=coarse`` passes with the default
+seed and with ``PLUSARGS=+seed=2`` and ``+seed=3``, with the cycle figures above, and
+``make unit UNIT=coarse_extra`` passes with seed 1. ``make vunit UNIT=coarse`` passes with the
+default seed. Line and branch coverage has not been collected.
 
 The following deliberate test bugs were each applied by hand to a copy of the RTL outside the
 repository and run with seed 1. They are not part of the design. They were run on the RTL before
 the earlier timing changes, so the held-carry bug refers to the former two-part accumulator, and
-they have not been run again on the split walked value and the rebalanced prep stages.
+they have not been run again on the split walked value, the rebalanced prep stages or the
+five-part accumulator.
 
 .. list-table::
    :header-rows: 1
@@ -347,5 +384,7 @@ Known limits
   1,000 bits), which costs flops.
 - ``advance`` is combinational from ``tile_ready_i`` and enables every stage after the input
   buffer.
+- The ready of the prep stages is combinational from the walk's start ready back to the load
+  enable of the products stage, which is the path of least slack of the unit in the whole design.
 - Verilator's ``-Wall`` lint reports SYNCASYNCNET on ``rst_ni`` in ``car_coarse`` because of the
   assertions' ``disable iff``. It is clean with ``SYNTHESIS`` defined.

@@ -17,28 +17,33 @@ module car_fine
   `include "car_assert.svh"
 
   // INPUT SKID BUFFER
-  logic            in_valid_q;
-  car_tile_t       in_q;
-  logic            spare_valid_q;
-  car_tile_t       spare_q;
-  logic            in_ready;
-  logic            in_fire;
+  logic in_valid_q;
+  car_tile_t in_q;
+  logic spare_valid_q;
+  car_tile_t spare_q;
+  car_fine_offset_sel_t [2:0] in_col_sel_q;  // offset digits, one copy per edge
+  car_fine_offset_sel_t [2:0] in_row_sel_q;
+  car_ab_t [2:0] in_alpha_q;  // alpha and beta of the last primitive tile, for the products
+  car_ab_t [2:0] in_beta_q;
+  car_tile_t in_next;
+  logic in_ready;
+  logic in_fire;
 
   // WALK TO TEST
-  logic            step_valid;
-  logic            step_ready;
-  car_fine_step_t  step;
+  logic step_valid;
+  logic step_ready;
+  car_fine_step_t step;
 
   // TEST TO PACK
-  logic            group_valid;
-  logic            group_keep;
-  logic            group_ready;
+  logic group_valid;
+  logic group_keep;
+  logic group_ready;
   car_fine_group_t group;
 
   // BUSY FLAGS
-  logic            walk_busy;
-  logic            test_busy;
-  logic            pack_busy;
+  logic walk_busy;
+  logic test_busy;
+  logic pack_busy;
 
   assign tile_ready_o = !spare_valid_q;
   assign in_fire      = tile_valid_i && tile_ready_o;
@@ -55,9 +60,23 @@ module car_fine
     end
   end
 
+  assign in_next = spare_valid_q ? spare_q : tile_i;
+
+  // The sample offsets are recoded here for the products of the walk. Each edge gets its own copy
+  // of the digit selects to keep their fan-out near the width of one coefficient. The products
+  // also take alpha and beta from copies that load on primitive tiles only, which keeps the
+  // fan-out of in_q low and stops synthesis from merging the copies into it.
   always_ff @(posedge clk_i) begin
     if (in_ready) begin
-      in_q <= spare_valid_q ? spare_q : tile_i;
+      in_q <= in_next;
+      for (int i = 0; i < 3; i++) begin
+        in_col_sel_q[i] <= car_fine_offset_sel(in_next.msaa4x, in_next.pattern, 1'b0);
+        in_row_sel_q[i] <= car_fine_offset_sel(in_next.msaa4x, in_next.pattern, 1'b1);
+      end
+    end
+    if (in_ready && (spare_valid_q || in_fire) && in_next.kind == CarItemPrim) begin
+      in_alpha_q <= in_next.alpha;
+      in_beta_q  <= in_next.beta;
     end
     if (!in_ready && in_fire) begin
       spare_q <= tile_i;
@@ -65,15 +84,19 @@ module car_fine
   end
 
   car_fine_walk u_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .tile_valid_i(in_valid_q),
-      .tile_ready_o(in_ready),
-      .tile_i      (in_q),
-      .step_valid_o(step_valid),
-      .step_ready_i(step_ready),
-      .step_o      (step),
-      .busy_o      (walk_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_valid_i  (in_valid_q),
+      .tile_ready_o  (in_ready),
+      .tile_i        (in_q),
+      .tile_col_sel_i(in_col_sel_q),
+      .tile_row_sel_i(in_row_sel_q),
+      .tile_alpha_i  (in_alpha_q),
+      .tile_beta_i   (in_beta_q),
+      .step_valid_o  (step_valid),
+      .step_ready_i  (step_ready),
+      .step_o        (step),
+      .busy_o        (walk_busy)
   );
 
   car_fine_test u_test (

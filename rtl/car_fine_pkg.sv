@@ -14,10 +14,13 @@ package car_fine_pkg;
   localparam int unsigned CarFineColW = CarAbW + 13;  // alpha or beta times an offset
   localparam int unsigned CarFineLowW = CarAhatW / 2;  // low half of the A-hat add
   localparam int unsigned CarFineHighW = CarAhatW - CarFineLowW;
-  localparam int unsigned CarFineMulW = 9;  // sample offset without the pixel-pair bit
-  localparam int unsigned CarFineSplitW = 13;  // low part of alpha or beta, unsigned
-  localparam int unsigned CarFinePartLoW = CarFineSplitW + CarFineMulW;
-  localparam int unsigned CarFinePartHiW = CarAbW - CarFineSplitW + CarFineMulW;
+  localparam int unsigned CarFineMulW = 9;  // sample offset with the pixel-pair bit of 1x
+  localparam int unsigned CarFineDigits = 5;  // radix-4 digits of an offset
+  localparam int unsigned CarFineRowW = CarAbW + 2;  // coefficient times a digit
+  localparam int unsigned CarFineProdW = CarAbW + CarFineMulW + 1;
+  localparam int unsigned CarFineSplitW = 17;  // low part of a product, added apart
+  localparam int unsigned CarFinePartLoW = CarFineSplitW + 1;  // with its carry out
+  localparam int unsigned CarFinePartHiW = CarFineProdW - CarFineSplitW;
 
   typedef logic signed [CarFineSumW-1:0] car_fine_sum_t;
   typedef logic signed [CarFineColW-1:0] car_fine_col_t;
@@ -26,12 +29,23 @@ package car_fine_pkg;
   typedef logic [CarFinePartLoW-1:0] car_fine_part_lo_t;
   typedef logic signed [CarFinePartHiW-1:0] car_fine_part_hi_t;
   typedef logic [CarFineMulW-1:0] car_fine_mul_t;
+  typedef logic [CarFineProdW-1:0] car_fine_prod_t;
 
-  // Coefficient times a sample offset, as two products on either side of bit 13
+  // Coefficient times a sample offset, as the sums of the product bits on either side of bit 17
   typedef struct packed {
     car_fine_part_hi_t hi;
     car_fine_part_lo_t lo;
   } car_fine_part_t;
+
+  // Radix-4 digit of a sample offset, from -2 to 2
+  typedef struct packed {
+    logic negate;
+    logic twice;
+    logic once;
+  } car_fine_digit_t;
+
+  // Digits of the four sample offsets of a tile on one axis
+  typedef car_fine_digit_t [CarSamples-1:0][CarFineDigits-1:0] car_fine_offset_sel_t;
 
   // Quad inside the tile
   typedef struct packed {
@@ -99,6 +113,39 @@ package car_fine_pkg;
     car_ahat_t [2:0]             ahat_sum;
     car_ahat_t [2:0]             ahat_carry;
   } car_fine_emit_t;
+
+  // Radix-4 digits of an unsigned offset (Booth recoding)
+  function automatic car_fine_digit_t [CarFineDigits-1:0] car_fine_recode(
+      input car_fine_mul_t offset);
+    car_fine_digit_t [CarFineDigits-1:0] digits;
+    logic [2*CarFineDigits:0] bits;
+    bits = {1'b0, offset, 1'b0};
+    for (int j = 0; j < CarFineDigits; j++) begin
+      digits[j].once = bits[2*j+1] ^ bits[2*j];
+      digits[j].twice = (bits[2*j+2] && !bits[2*j+1] && !bits[2*j]) ||
+                         (!bits[2*j+2] && bits[2*j+1] && bits[2*j]);
+      digits[j].negate = bits[2*j+2] && !(bits[2*j+1] && bits[2*j]);
+    end
+    return digits;
+  endfunction
+
+  // Offset digits of a tile: the sample pattern in 4x, the pixel centers of a pixel pair in 1x
+  function automatic car_fine_offset_sel_t car_fine_offset_sel(
+      input logic msaa4x, input car_offset_t [CarSamples-1:0] pattern, input logic y_axis);
+    car_fine_offset_sel_t sel;
+    for (int b = 0; b < CarSamples; b++) begin
+      car_fine_mul_t offset;
+      if (msaa4x) begin
+        offset = {1'b0, y_axis ? pattern[b].y : pattern[b].x};
+      end else begin
+        offset = {
+          y_axis ? 1'((b >> 1) % 2) : 1'(b % 2), y_axis ? CarPixelCenter.y : CarPixelCenter.x
+        };
+      end
+      sel[b] = car_fine_recode(offset);
+    end
+    return sel;
+  endfunction
 
   // Index of the lowest set bit, zero when none is set
   function automatic logic [3:0] car_fine_first16(input logic [15:0] bits);

@@ -3,15 +3,19 @@ module car_fine_walk
   import car_pkg::*;
   import car_fine_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           tile_valid_i,
-    output logic           tile_ready_o,
-    input  car_tile_t      tile_i,
-    output logic           step_valid_o,
-    input  logic           step_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tile_valid_i,
+    output logic tile_ready_o,
+    input car_tile_t tile_i,
+    input car_fine_offset_sel_t [2:0] tile_col_sel_i,  // one copy per edge
+    input car_fine_offset_sel_t [2:0] tile_row_sel_i,
+    input car_ab_t [2:0] tile_alpha_i,  // for the products, valid on primitive tiles
+    input car_ab_t [2:0] tile_beta_i,
+    output logic step_valid_o,
+    input logic step_ready_i,
     output car_fine_step_t step_o,
-    output logic           busy_o
+    output logic busy_o
 );
 
   `include "car_assert.svh"
@@ -24,6 +28,54 @@ module car_fine_walk
   localparam car_fine_sum_t ESatHigh = -ESatLow - car_fine_sum_t'(1);
 
   typedef logic signed [TripleW-1:0] triple_t;
+  typedef logic signed [CarFineRowW-1:0] digit_row_t;
+
+  // Coefficient times an offset from its radix-4 digits. The five digit rows are reduced to two
+  // by full adders, and the two are added in two parts on either side of bit 17 whose carry is
+  // left to the tile register, so no carry chain of a product is longer than 18 bits.
+  function automatic car_fine_part_t offset_product(
+      input car_ab_t coef, input car_fine_digit_t [CarFineDigits-1:0] digits);
+    digit_row_t wide;
+    car_fine_prod_t [CarFineDigits-1:0] rows;
+    car_fine_prod_t sum;
+    car_fine_prod_t carry;
+    car_fine_part_t part;
+
+    // Digit rows
+    wide = digit_row_t'(coef);
+    for (int j = 0; j < CarFineDigits; j++) begin
+      digit_row_t row;
+      for (int k = 0; k < CarFineRowW; k++) begin
+        logic bit_twice;
+        bit_twice = (k > 0) ? wide[k-1] : 1'b0;
+        row[k] = ((digits[j].once && wide[k]) || (digits[j].twice && bit_twice)) ^ digits[j].negate;
+      end
+      rows[j] = car_fine_prod_t'(row) << (2 * j);
+    end
+
+    // A negative row is the complement of its multiple, and its one goes into the next row,
+    // below that row's first bit. The last digit is never negative.
+    for (int j = 0; j + 1 < CarFineDigits; j++) begin
+      rows[j+1][2*j] = digits[j].negate;
+    end
+
+    // Carry-save reduction
+    sum   = rows[0];
+    carry = rows[1];
+    for (int j = 2; j < CarFineDigits; j++) begin
+      car_fine_prod_t carry_out;
+      carry_out = ((sum & carry) | (sum & rows[j]) | (carry & rows[j])) << 1;
+      sum       = sum ^ carry ^ rows[j];
+      carry     = carry_out;
+    end
+
+    // Split add
+    part.lo = car_fine_part_lo_t'(sum[CarFineSplitW-1:0]) +
+              car_fine_part_lo_t'(carry[CarFineSplitW-1:0]);
+    part.hi = car_fine_part_hi_t'(sum[CarFineProdW-1:CarFineSplitW]) +
+              car_fine_part_hi_t'(carry[CarFineProdW-1:CarFineSplitW]);
+    return part;
+  endfunction
 
   // PRODUCT REGISTER
   logic prep_valid_q;
@@ -90,29 +142,13 @@ module car_fine_walk
   car_fine_qpos_t next_pos;
 
   // PRODUCTS
-  // The offset of slot 4a+b is split as m_b plus the pixel-pair bit a, and each coefficient as a
-  // 13-bit low part and a signed high part, so that no product has a long carry chain. The tile
-  // register adds the pieces.
+  // The offset of slot 4a+b is m_b plus the pixel-pair term of a. The digits of m_b come
+  // registered from the input stage, one copy for each edge.
   always_comb begin
-    for (int b = 0; b < CarSamples; b++) begin
-      car_fine_mul_t mx;
-      car_fine_mul_t my;
-      if (tile_i.msaa4x) begin
-        mx = {1'b0, tile_i.pattern[b].x};
-        my = {1'b0, tile_i.pattern[b].y};
-      end else begin
-        mx = {1'(b % 2), CarPixelCenter.x};
-        my = {1'((b >> 1) % 2), CarPixelCenter.y};
-      end
-      for (int i = 0; i < 3; i++) begin
-        col_part[i][b].lo = car_fine_part_lo_t'(tile_i.alpha[i][CarFineSplitW-1:0]) *
-            car_fine_part_lo_t'(mx);
-        col_part[i][b].hi = car_fine_part_hi_t'($signed(tile_i.alpha[i][CarAbW-1:CarFineSplitW])) *
-            car_fine_part_hi_t'($signed({1'b0, mx}));
-        row_part[i][b].lo = car_fine_part_lo_t'(tile_i.beta[i][CarFineSplitW-1:0]) *
-            car_fine_part_lo_t'(my);
-        row_part[i][b].hi = car_fine_part_hi_t'($signed(tile_i.beta[i][CarAbW-1:CarFineSplitW])) *
-            car_fine_part_hi_t'($signed({1'b0, my}));
+    for (int i = 0; i < 3; i++) begin
+      for (int b = 0; b < CarSamples; b++) begin
+        col_part[i][b] = offset_product(tile_alpha_i[i], tile_col_sel_i[i][b]);
+        row_part[i][b] = offset_product(tile_beta_i[i], tile_row_sel_i[i][b]);
       end
     end
   end
@@ -389,6 +425,39 @@ module car_fine_walk
   end
 
   `CAR_ASSERT(walk_row_sel_a, valid_q && kind_q == CarItemPrim |-> row_sel_match)
+
+  // Offset products against a multiply
+  logic products_match;
+
+  always_comb begin
+    products_match = 1'b1;
+    for (int b = 0; b < CarSamples; b++) begin
+      car_fine_col_t mx;
+      car_fine_col_t my;
+      if (tile_i.msaa4x) begin
+        mx = car_fine_col_t'(tile_i.pattern[b].x);
+        my = car_fine_col_t'(tile_i.pattern[b].y);
+      end else begin
+        mx = car_fine_col_t'({1'(b % 2), CarPixelCenter.x});
+        my = car_fine_col_t'({1'((b >> 1) % 2), CarPixelCenter.y});
+      end
+      for (int i = 0; i < 3; i++) begin
+        car_fine_col_t col_got;
+        car_fine_col_t row_got;
+        col_got = car_fine_col_t'(col_part[i][b].lo) +
+            (car_fine_col_t'(col_part[i][b].hi) <<< CarFineSplitW);
+        row_got = car_fine_col_t'(row_part[i][b].lo) +
+            (car_fine_col_t'(row_part[i][b].hi) <<< CarFineSplitW);
+        if (col_got != car_fine_col_t'(tile_i.alpha[i]) * mx ||
+            row_got != car_fine_col_t'(tile_i.beta[i]) * my) begin
+          products_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  `CAR_ASSERT(walk_products_a,
+              tile_valid_i && prep_ready && tile_i.kind == CarItemPrim |-> products_match)
 `endif
 
 endmodule

@@ -19,10 +19,11 @@ Pipeline
      - work
    * - input
      - ``in_q``, ``spare_q``
-     - skid buffer, ``tile_ready_o`` from a flop
+     - skid buffer, ``tile_ready_o`` from a flop, radix-4 digits of the sample offsets, copies
+       of alpha and beta for the products
    * - products
      - ``u_walk.prep_q``
-     - coefficient times the four sample offsets in two parts split at bit 13, step mask, first
+     - coefficient times the four sample offsets in two parts split at bit 17, step mask, first
        step, biased E, three times alpha and beta, and the row and column terms of the first step
    * - walk
      - ``u_walk`` tile register
@@ -65,9 +66,12 @@ step, and the same for oy. On tile load the walk forms:
 - four column bases 512 c alpha_i and four row bases E_i - bias_i + 512 r beta_i per edge.
 
 The products stage forms alpha_i and beta_i times the four offsets m_b (dx_k without its
-pixel-pair term, below) in two parts, the low 13 bits of the coefficient unsigned and the rest
-signed, so that no product has a long carry chain. On load the tile register adds the two parts
-and the pixel-pair term. The products stage also forms the step mask and the first step,
+pixel-pair term, below). The input stage recodes each m_b into five radix-4 digits from -2 to 2
+and registers their selects, one copy per edge. Each product is then five rows of a select and
+an inversion, reduced to two rows by three levels of full adders. The two rows are added in two
+parts on either side of bit 17, and the carry out of the low part is kept, so no carry chain in
+a product is longer than 18 bits. On load the tile register adds the two parts and the
+pixel-pair term. The products stage also forms the step mask and the first step,
 E_i - bias_i, 3 alpha_i and 3 beta_i, and alpha_i and beta_i times the column and row of the
 first step, so that each row base costs one add on load.
 
@@ -187,7 +191,8 @@ positions, with A-hat formed as W times E at the quad origin in 128-bit arithmet
 testbench sends every tile of the clipped box, with ``quad_mask`` all ones or the exact set plus
 random extra quads, and ``accept`` on part of the tiles whose samples all pass. It checks the set
 of quads of each primitive with every field of each quad, one ``last`` or one end item per
-primitive, and the order of primitives and tokens.
+primitive, and the order of primitives and tokens. In simulation the walk also checks every
+offset product of a primitive tile against a multiply (``walk_products_a``).
 
 The runs contain:
 
@@ -214,7 +219,7 @@ Results on seed 1:
      - 512 quads in 512 cycles
      - one quad a cycle, 16 cycles a full tile
 
-Seeds 2 to 5 (``make unit UNIT=fine SIM_SEED=n``) pass on the current RTL with the same rate
+Seeds 2 to 5 (``make unit UNIT=fine SIM_SEED=n PLUSARGS=+seed=n``) pass on the current RTL with the same rate
 phase result, and ``make vunit UNIT=fine`` gives the rate row above on it too.
 
 For fans and sliver pairs the testbench counts the coverage of every sample over the group. No
@@ -238,8 +243,8 @@ ports at 500 ps) under the balanced goal, which trades slack beyond the clock in
    * - ``make synth SYNTH_TOP=car_fine``
      - 0
      - 0
-     - 143.8
-     - 10,019.4
+     - 112.2
+     - 10,451.9
 
 The balanced goal builds each path only as fast as its own layout estimate needs, and on long
 carry chains that estimate was 4 to 8% more optimistic than the timing report. We therefore keep
@@ -262,6 +267,24 @@ changed the stage so that no carry chain waits for a decision made in it:
 Alone, the first-step terms went from 161.5 to 257.4 ps of slack and the biased E from 116.2 ps
 to above 334.4 ps (not among the 100 worst endpoints). In ``make synth`` of the whole design the
 unit's worst endpoint is then at +68.2 ps, in the sample-offset products (``u_walk.col_part_q``).
+
+With the unit unchanged, that slack later wandered between +68 and -58 ps from run to run, with
+``u_walk.row_part_q`` as the worst endpoint. The path started at the ``msaa4x`` and pattern bits
+of ``in_q``, which drove 57 gates and then several more nets of 15 to 41 loads before the carry
+chain of an array multiplier. Synthesis leaves the buffering of such nets to layout, so its own
+estimate missed their delay. We rebuilt the products:
+
+- The input stage recodes the offsets into radix-4 digit selects, registered once per edge.
+- Each product is five select rows, three levels of full adders and two adds of at most 18 bits.
+- The products take alpha and beta from a copy in the input stage that loads on primitive tiles
+  only. Without a copy each alpha bit of ``in_q`` drove 40 more gates, and ``u_walk.alpha3_q``
+  fell to +50.8 ps in the whole design. Synthesis merges a copy that loads with ``in_q``.
+
+Alone, ``u_walk.row_part_q`` went from 222.3 to 367.1 ps of slack and ``u_walk.col_part_q`` from
+211.5 to 359.2 ps, and the area grew by 4.3%. Synthesis still merges the three copies of the row
+selects into one, which then drives 81 gates. In ``make synth`` of the whole design no endpoint
+of the unit is then among the 100 worst, which reach +94.2 ps. That run misses the clock by 37.9 ps, on endpoints in ``car_setup`` only
+(``u_setup.u_weight``, from ``term_w_q``).
 
 Before the rework the unit missed the clock by 12.3 ps under the balanced goal (10,283.5 um^2),
 on the high half of the A-hat add into ``hold_q``. Unit runs of the same synthesis during the

@@ -30,6 +30,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl
 
 # Recovery and removal of the reset are timed from clock tree synthesis on, when its buffer tree exists.
 export PRE_CTS_TCL = $(CAR_SYN_DIR)/reset_timing.tcl

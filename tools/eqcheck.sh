@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of a routed unit with its RTL. Arguments: module, layout folder, work folder.
 # The register-file macros stay black boxes on both sides, so they are compared at their pins.
+# Both designs start from reset, since synthesis may re-encode a state machine.
 set -u -o pipefail
 top=$1
 layout=$(realpath "$2")
@@ -52,6 +53,8 @@ fi
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  echo "reset: {rst_ni: 0}"
+  echo "reset_cycles: 1"
   echo "hints: ['$layout/stages']"
   echo "budget_wall_s: ${EQ_WALL_S:-1800}"
   echo "threads: ${EQ_THREADS:-2}"

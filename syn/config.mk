@@ -27,7 +27,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 45
+# The order group is mostly macros, which need a larger core for their channels than its cells give
+export CORE_UTILIZATION ?= $(if $(filter car_order_group,$(UNIT)),15,45)
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl

@@ -168,10 +168,10 @@ area is that of the placed cells, standard cells and macros, without fill.
      - macros
      - equivalence
    * - ``car_regs``
-     - 703.3
-     - 64.9
-     - 1169.0
-     - 18.8
+     - 708.4
+     - 84.2
+     - 1168.5
+     - 19.0
      - 0
      - 0
      - 485
@@ -256,11 +256,11 @@ Run times and peak memory, with 4 cores for layout:
      - equivalence
    * - ``car_regs``
      - 2,112
-     - 3,799
-     - 1,155
+     - 3,805
+     - 1,193
      - 2 s, 0.2 GB
-     - 79 s, 0.4 GB
-     - 5 s, 0.1 GB
+     - 72 s, 0.4 GB
+     - 1 s, 0.1 GB
    * - ``car_setup``
      - 207,642
      - 361,330

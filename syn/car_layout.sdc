@@ -1,4 +1,4 @@
-# Layout constraints of every unit and of car_top, in picoseconds
+# CLOCK AND PORT BUDGETS (ps)
 set clock_period 2500
 set input_max  500
 set input_min  50

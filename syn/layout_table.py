@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Print the layout table of every unit from the flow's reports. A missing report or line fails."""
 import json
 import sys
 from pathlib import Path

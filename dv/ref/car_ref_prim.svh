@@ -3,7 +3,7 @@ class car_ref_quad_values;
   // verilog_format: off
   bit     checked[4];     // P covered and w ratio within bounds
   bit     uv_bounded[4][2];   // checked and the set inside the uv range
-  bit     lod_bounded[4][2];  // uv_bounded, and in quad mode every u and v of the quad below 2^128
+  bit     lod_bounded[4][2];  // uv_bounded, and in quad mode the quad condition of the set
   bit     fallback[4];    // S <= 0, screen-space barycentrics
   longint eval_x[4];      // P in subpixels
   longint eval_y[4];
@@ -45,6 +45,7 @@ class car_ref_prim;
   real v[2][3];
   bit ratio_ok;  // max w / min w <= 2^16
   bit set_in_range[2];  // coordinates and vertex differences inside the uv range
+  real diff_max[2];  // largest vertex difference magnitude of u and v
 
   longint box_x0;  // pixel box clipped to the clip rectangle
   longint box_x1;
@@ -149,25 +150,37 @@ class car_ref_prim;
   endfunction
 
   // UV RANGE OF THE BOUNDS
-  // A vertex difference, formed in double, must round to a finite FP32 value and be zero or at
-  // least 2^-126 in magnitude.
+  // Differences of FP32 values near 2^-100 or near the FP32 overflow are exact in double, so the
+  // magnitude test sees the exact difference and the rounding test sees the exact value rounded.
   static function bit diff_in_range(real a, real b);
     real diff = b - a;
     if (diff == 0.0) return 1'b1;
-    if (car_ref_abs(diff) < CarRefUvDiffMin) return 1'b0;
+    if (car_ref_abs(diff) < CarRefUvMin) return 1'b0;
     return !car_ref_fp_special(car_ref_real_to_fp(diff));
   endfunction
 
   static function bit coords_in_range(real c[3]);
+    real largest = 0.0;
     for (int i = 0; i < 3; i++) begin
       if (car_ref_fp_special(car_ref_real_to_fp(c[i]))) return 1'b0;
+      if (car_ref_abs(c[i]) > largest) largest = car_ref_abs(c[i]);
     end
+    if (largest != 0.0 && largest < CarRefUvMin) return 1'b0;
     return diff_in_range(c[0], c[1]) && diff_in_range(c[0], c[2]) && diff_in_range(c[1], c[2]);
+  endfunction
+
+  static function real largest_diff(real c[3]);
+    real m = car_ref_abs(c[1] - c[0]);
+    if (car_ref_abs(c[2] - c[0]) > m) m = car_ref_abs(c[2] - c[0]);
+    if (car_ref_abs(c[2] - c[1]) > m) m = car_ref_abs(c[2] - c[1]);
+    return m;
   endfunction
 
   function void judge_sets();
     for (int set = 0; set < 2; set++) begin
       set_in_range[set] = set < nuv && coords_in_range(u[set]) && coords_in_range(v[set]);
+      diff_max[set]     = largest_diff(u[set]);
+      if (largest_diff(v[set]) > diff_max[set]) diff_max[set] = largest_diff(v[set]);
     end
   endfunction
 
@@ -254,12 +267,17 @@ class car_ref_prim;
     end
 
     // Which bounds apply
+    // Every product b_i d is below 2^128 exactly when the largest |b_i| of a pixel times the
+    // largest difference of the set is.
     for (int set = 0; set < nuv; set++) begin
       bit quad_ok = 1'b1;
       if (deriv_quad) begin
         for (int p = 0; p < 4; p++) begin
           if (!(car_ref_abs(vals.u[p][set]) < CarRefUvQuadMax)) quad_ok = 1'b0;
           if (!(car_ref_abs(vals.v[p][set]) < CarRefUvQuadMax)) quad_ok = 1'b0;
+          for (int i = 0; i < 3; i++) begin
+            if (!(car_ref_abs(vals.b[p][i]) * diff_max[set] < CarRefUvQuadMax)) quad_ok = 1'b0;
+          end
         end
       end
       for (int p = 0; p < 4; p++) begin

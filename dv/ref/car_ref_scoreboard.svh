@@ -32,6 +32,10 @@ class car_ref_scoreboard;
   int unsigned   finite_miss;
   int unsigned   uv_unbounded;     // pixel and set pairs outside the uv range, finite only
   int unsigned   lod_unbounded;    // pixel and set pairs whose LOD has no bound there
+  int unsigned   uv_checked_set[2];  // the same four counts for each set
+  int unsigned   uv_unbounded_set[2];
+  int unsigned   lod_checked_set[2];
+  int unsigned   lod_unbounded_set[2];
 
   protected real           lod_min_pct;
   protected car_ref_model  model;
@@ -64,6 +68,10 @@ class car_ref_scoreboard;
     finite_miss     = 0;
     uv_unbounded    = 0;
     lod_unbounded   = 0;
+    uv_checked_set    = '{0, 0};
+    uv_unbounded_set  = '{0, 0};
+    lod_checked_set   = '{0, 0};
+    lod_unbounded_set = '{0, 0};
     printed         = 0;
     lod_printed     = 0;
   endfunction
@@ -363,18 +371,24 @@ class car_ref_scoreboard;
                   miss, scratch, $sformatf("set %0d v", set), where);
       if (vals.uv_bounded[p][set]) begin
         uv_checked++;
+        uv_checked_set[set]++;
         if (miss) uv_miss++;
       end else if (checked) begin
         uv_unbounded++;
+        uv_unbounded_set[set]++;
       end
 
       // Every 16-bit code lies inside the LOD clamp and unknown bits fail the beat check, so an
       // unbounded LOD has nothing further to check.
       if (!vals.lod_bounded[p][set]) begin
-        if (checked) lod_unbounded++;
+        if (checked) begin
+          lod_unbounded++;
+          lod_unbounded_set[set]++;
+        end
         continue;
       end
       lod_checked++;
+      lod_checked_set[set]++;
       lod_got = $isunknown(lod_bits) ? 1.0e9 : real'(lod_bits) / 256.0;
       if (car_ref_abs(lod_got - vals.lod[p][set]) <= CarRefLodTol) begin
         lod_within++;

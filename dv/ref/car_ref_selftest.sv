@@ -757,49 +757,138 @@ module car_ref_selftest_tb;
     return model.last_prim.set_in_range[1];
   endfunction
 
-  // Narrow triangle with edge 0 along y = 101 and u(x, y) = (1 - b0) d + k (x - 100.5), so the
-  // helper pixels right of the covered column carry u = 1.25 d + k.
-  function automatic car_ref_quad_values helper_quad(bit deriv_quad, real d, real a);
+  // Narrow triangle with its apex A at (100.5, 99) and its base along y = 101 from R at
+  // x = 100.5 + 52/256 to L at 100.5 - 52/256, vertices in the order A, R, L. The barycentric of
+  // R is 321/104 at the helper pixel (101, 101), the largest of the quad. With rotate the order
+  // is R, L, A, so that this largest value is b0.
+  function automatic car_ref_quad_values helper_quad(bit deriv_quad, real u_a, real u_r, real u_l,
+                                                     real v_a = 0.0, real v_r = 0.0,
+                                                     real v_l = 0.0, bit rotate = 1'b0);
     car_ref_model model = new();
     real          h = 52.0 / 256.0;
+    logic [255:0] apex;
+    logic [255:0] right;
+    logic [255:0] left;
+    apex  = vtx(100.5, 99.0, 0.5, 1.0, u_a, v_a);
+    right = vtx(100.5 + h, 101.0, 0.5, 1.0, u_r, v_r);
+    left  = vtx(100.5 - h, 101.0, 0.5, 1.0, u_l, v_l);
     model.push_beat(token(.uv_sets(1), .deriv_quad(deriv_quad)), 1'b1, 1'b0);
-    tri3(model, vtx(100.5, 99.0, 0.5, 1.0, 0.0, 0.0), vtx(100.5 + h, 101.0, 0.5, 1.0, d + a, 0.0),
-         vtx(100.5 - h, 101.0, 0.5, 1.0, d - a, 0.0));
+    if (rotate) tri3(model, right, left, apex);
+    else tri3(model, apex, right, left);
     return model.last_prim.evaluate(50, 50, 16'h0001);
+  endfunction
+
+  // The same apex with a base 20 pixels wide, and u = (c, c + d, c + d). Every helper pixel of
+  // row 101 has b_apex = -0.25, so u = c + 1.25 d there, while no |b_i| of the quad exceeds 1.3.
+  function automatic car_ref_quad_values wide_quad(bit deriv_quad, real c, real d);
+    car_ref_model model = new();
+    model.push_beat(token(.uv_sets(1), .deriv_quad(deriv_quad)), 1'b1, 1'b0);
+    tri3(model, vtx(100.5, 99.0, 0.5, 1.0, c, 0.0), vtx(110.5, 101.0, 0.5, 1.0, c + d, 0.0),
+         vtx(90.5, 101.0, 0.5, 1.0, c + d, 0.0));
+    return model.last_prim.evaluate(50, 50, 16'h0011);
+  endfunction
+
+  function automatic real quad_u_max(car_ref_quad_values vals);
+    real m = 0.0;
+    for (int p = 0; p < 4; p++) if (car_ref_abs(vals.u[p][0]) > m) m = car_ref_abs(vals.u[p][0]);
+    return m;
+  endfunction
+
+  function automatic real quad_b_max(car_ref_quad_values vals);
+    real m = 0.0;
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 0; i < 3; i++) if (car_ref_abs(vals.b[p][i]) > m) m = car_ref_abs(vals.b[p][i]);
+    end
+    return m;
   endfunction
 
   task automatic test_uv_range();
     real                big = 2.0 ** 127;
+    real                top = 2.0 ** 128 - 2.0 ** 104;  // largest finite FP32
+    real                least = 2.0 ** -100;
+    real                below = (2.0 ** -100) * (1.0 - 2.0 ** -24);  // next FP32 down
     real                tiny = 2.0 ** -125;
-    real                d = 1.875 * (2.0 ** 126);
-    real                a_step = 2.0 ** 115;
+    real                limit = (2.0 ** 128) * 104.0 / 321.0;  // b_R of the helper times d
+    real                d_in = car_ref_fp_to_real(fp(limit * (1.0 - 2.0 ** -16)));
+    real                d_out = car_ref_fp_to_real(fp(limit * (1.0 + 2.0 ** -16)));
+    real                c_edge = 0.6875 * (2.0 ** 128);
     car_ref_quad_values vals;
 
-    // Vertex differences
+    // Large vertex differences, rounded to FP32
     check(set_judged(0.0, 1.5 * big, -1.5 * big) == 1'b0, "u2 - u1 of -3 * 2^127 is outside");
     check(set_judged(0.0, big - 2.0 ** 103, -(big - 2.0 ** 103)) == 1'b1,
           "u2 - u1 of -(2^128 - 2^104) is inside");
     check(set_judged(0.0, big, -big) == 1'b0, "u2 - u1 of -2^128 is outside");
+    check(set_judged(0.0, top, -(2.0 ** 103 - 2.0 ** 79)) == 1'b1,
+          "u2 - u1 of -(2^128 - 2^103 - 2^79) rounds to a finite value and is inside");
+    check(set_judged(0.0, top, -(2.0 ** 103)) == 1'b0,
+          "u2 - u1 of -(2^128 - 2^103) rounds to infinity and is outside");
     check(set_judged(0.0, 0.0, 0.0, 0.0, 1.5 * big, -1.5 * big) == 1'b0, "a v difference counts");
-    check(set_judged(tiny, 1.25 * tiny, 1.5 * tiny) == 1'b0, "a difference of 2^-127 is outside");
-    check(set_judged(tiny, 1.5 * tiny, 2.0 * tiny) == 1'b1, "differences of 2^-126 are inside");
-    check(set_judged(tiny, tiny, 2.0 * tiny) == 1'b1, "a zero difference is inside");
-    check(set_judged(2.0 ** -106, 0.0, -(2.0 ** -106)) == 1'b1, "differences of 2^-106 are inside");
 
-    // Quad condition on u at the helper pixels
-    vals = helper_quad(1'b1, d, 0.0);
-    check(vals.checked[0] && !vals.checked[1] && !vals.checked[3], "helper quad has one covered pixel");
-    check(vals.lod_bounded[0][0] && vals.uv_bounded[0][0],
-          "review case of D2 is inside: u at every pixel of the quad is below 2^128");
-    vals = helper_quad(1'b1, d, 688.0 * a_step);
-    check(car_ref_abs(vals.u[3][0]) < 2.0 ** 128 && car_ref_abs(vals.u[3][0]) > 0.999 * (2.0 ** 128),
-          "helper u just below 2^128");
-    check(vals.lod_bounded[0][0], "helper u just below 2^128 keeps the LOD bound");
-    vals = helper_quad(1'b1, d, 690.0 * a_step);
-    check(car_ref_abs(vals.u[3][0]) >= 2.0 ** 128, "helper u above 2^128");
+    // Small vertex differences
+    check(set_judged(0.0, least, 1.0) == 1'b1, "a difference of exactly 2^-100 is inside");
+    check(set_judged(0.0, below, 1.0) == 1'b0, "a difference just below 2^-100 is outside");
+    check(set_judged(tiny, 1.25 * tiny, 1.0) == 1'b0, "a difference of 2^-127 is outside");
+    check(set_judged(0.0, 2.0 ** -110, least) == 1'b0, "a difference of 2^-110 is outside");
+    check(set_judged(1.0, 1.0, 2.0) == 1'b1, "a zero difference is inside");
+    check(set_judged(0.0, 0.0, 0.0, 0.0, 0.0, 2.0 ** -110) == 1'b0,
+          "a small v difference counts");
+
+    // Largest coordinate
+    check(set_judged(0.0, least, 0.0) == 1'b1,
+          "largest coordinate and differences of exactly 2^-100 are inside");
+    check(set_judged(below, -below, below) == 1'b0,
+          "largest coordinate just below 2^-100 is outside with differences near 2^-99");
+    check(set_judged(2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
+          "largest coordinate of 2^-101 is outside with differences of exactly 2^-100");
+    check(set_judged(0.0, 0.0, 0.0) == 1'b1, "an all-zero u is inside");
+    check(set_judged(2.0 ** -130, 0.0, 0.0) == 1'b1, "a denormal coordinate is flushed to zero");
+    check(set_judged(0.0, 1.0, 2.0, 2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
+          "the largest v coordinate counts");
+
+    // Quad condition, products of a barycentric with a difference
+    vals = helper_quad(1'b1, 0.0, 1.875 * (2.0 ** 126), 1.875 * (2.0 ** 126));
+    check(vals.checked[0] && !vals.checked[1] && !vals.checked[2] && !vals.checked[3],
+          "helper quad has one covered pixel");
+    check(near(quad_b_max(vals), 321.0 / 104.0, 1e-12), "largest barycentric of the helper quad");
+    check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
+          "review case of D2 is outside for the LOD by the product condition");
+    vals = helper_quad(1'b1, 0.0, d_in, d_in);
+    check(quad_u_max(vals) < 0.5 * (2.0 ** 128), "u stays far below 2^128 in the product cases");
+    check(vals.lod_bounded[0][0], "b_R (u_R - u_A) just below 2^128 keeps the LOD bound");
+    vals = helper_quad(1'b1, 0.0, d_out, d_out);
+    check(quad_u_max(vals) < 0.5 * (2.0 ** 128) && vals.uv_bounded[0][0]
+          && !vals.lod_bounded[0][0], "b_R (u_R - u_A) just above 2^128 drops the LOD bound only");
+    check(helper_quad(1'b1, 0.0, 0.0, d_in).lod_bounded[0][0],
+          "b_R (u_L - u_R) just below 2^128 is inside");
+    check(!helper_quad(1'b1, 0.0, 0.0, d_out).lod_bounded[0][0],
+          "b_R (u_L - u_R) just above 2^128 is outside, although u uses b_L only");
+    check(helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_in, d_in).lod_bounded[0][0],
+          "b_R (v_R - v_A) just below 2^128 is inside");
+    check(!helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_out, d_out).lod_bounded[0][0],
+          "b_R (v_R - v_A) just above 2^128 is outside");
+    vals = helper_quad(1'b1, 0.0, d_out, d_out, 0.0, 0.0, 0.0, 1'b1);
+    check(near(car_ref_abs(vals.b[3][0]), 321.0 / 104.0, 1e-12) && !vals.lod_bounded[0][0],
+          "b0 as the largest barycentric counts");
+    check(helper_quad(1'b1, 0.0, d_in, d_in, 0.0, 0.0, 0.0, 1'b1).lod_bounded[0][0],
+          "b0 just below the limit is inside");
+    check(helper_quad(1'b0, 0.0, d_out, d_out).lod_bounded[0][0],
+          "analytic mode has no product condition");
+
+    // Quad condition, u at the helper pixels
+    vals = wide_quad(1'b1, c_edge - 2.0 ** 117, 2.0 ** 126);
+    check(vals.checked[0] && vals.checked[1] && !vals.checked[2] && !vals.checked[3],
+          "wide quad has its upper row covered");
+    check(quad_b_max(vals) < 1.3 && quad_u_max(vals) < 2.0 ** 128
+          && quad_u_max(vals) > (1.0 - 2.0 ** -10) * (2.0 ** 128), "helper u just below 2^128");
+    check(vals.lod_bounded[0][0] && vals.lod_bounded[1][0],
+          "helper u just below 2^128 keeps the LOD bound");
+    vals = wide_quad(1'b1, c_edge + 2.0 ** 117, 2.0 ** 126);
+    check(quad_u_max(vals) >= 2.0 ** 128 && quad_u_max(vals) < (1.0 + 2.0 ** -10) * (2.0 ** 128),
+          "helper u just above 2^128");
     check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
           "helper u above 2^128 drops the LOD bound only");
-    vals = helper_quad(1'b0, d, 690.0 * a_step);
+    vals = wide_quad(1'b0, c_edge + 2.0 ** 117, 2.0 ** 126);
     check(vals.lod_bounded[0][0], "analytic mode ignores u at the helper pixels");
   endtask
 

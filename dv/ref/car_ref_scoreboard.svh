@@ -32,9 +32,11 @@ class car_ref_scoreboard;
   int unsigned   finite_miss;
   int unsigned   uv_unbounded;     // pixel and set pairs outside the uv range, finite only
   int unsigned   lod_unbounded;    // pixel and set pairs whose LOD has no bound there
-  int unsigned   uv_checked_set[2];  // the same four counts for each set
+  int unsigned   uv_checked_set[2];  // the uv and LOD counts of each set
+  int unsigned   uv_miss_set[2];
   int unsigned   uv_unbounded_set[2];
   int unsigned   lod_checked_set[2];
+  int unsigned   lod_within_set[2];
   int unsigned   lod_unbounded_set[2];
 
   protected real           lod_min_pct;
@@ -69,8 +71,10 @@ class car_ref_scoreboard;
     uv_unbounded    = 0;
     lod_unbounded   = 0;
     uv_checked_set    = '{0, 0};
+    uv_miss_set       = '{0, 0};
     uv_unbounded_set  = '{0, 0};
     lod_checked_set   = '{0, 0};
+    lod_within_set    = '{0, 0};
     lod_unbounded_set = '{0, 0};
     printed         = 0;
     lod_printed     = 0;
@@ -372,7 +376,10 @@ class car_ref_scoreboard;
       if (vals.uv_bounded[p][set]) begin
         uv_checked++;
         uv_checked_set[set]++;
-        if (miss) uv_miss++;
+        if (miss) begin
+          uv_miss++;
+          uv_miss_set[set]++;
+        end
       end else if (checked) begin
         uv_unbounded++;
         uv_unbounded_set[set]++;
@@ -392,6 +399,7 @@ class car_ref_scoreboard;
       lod_got = $isunknown(lod_bits) ? 1.0e9 : real'(lod_bits) / 256.0;
       if (car_ref_abs(lod_got - vals.lod[p][set]) <= CarRefLodTol) begin
         lod_within++;
+        lod_within_set[set]++;
       end else if (!silent && (lod_print_limit == 0 || lod_printed < lod_print_limit)) begin
         lod_printed++;
         $display("SB-LOD-MISS %s set %0d got %0.5f expected %0.5f", where, set, lod_got,

@@ -932,6 +932,11 @@ module car_ref_selftest_tb;
     feed(sb, beats);
     check(done && sb.uv_unbounded > 0 && sb.lod_unbounded > 0 && sb.uv_checked > 0,
           $sformatf("range run %0d has bounded and unbounded pixels", fault));
+    check(sb.uv_checked_set[0] == sb.uv_checked && sb.lod_checked_set[0] == sb.lod_checked
+          && sb.uv_unbounded_set[1] == sb.uv_unbounded && sb.lod_unbounded_set[1] == sb.lod_unbounded
+          && sb.uv_checked_set[1] == 0 && sb.uv_unbounded_set[0] == 0
+          && sb.lod_within_set[0] == sb.lod_within && sb.uv_miss_set[0] == sb.uv_miss,
+          $sformatf("range run %0d counts each set on its own", fault));
     return sb.final_check();
   endfunction
 

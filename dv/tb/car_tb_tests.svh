@@ -1281,15 +1281,22 @@ task automatic test_cnt_read_race();
   end
 endtask
 
-// ANALYTIC LOD OF LARGE UV
+// LOD OF LARGE AND SMALL UV
+// Above 1 the coordinates are random in [-2^e, 2^e]. Below it they are 2^e (1 + 2i + r) for
+// vertex i and r in [0, 1), so every difference stays at least 2^e and a set of 2^-100 is
+// still inside the uv range.
+
+function automatic real lod_range_coord(int exponent, int vertex);
+  if (exponent >= 0) return (2.0 ** exponent) * rng.uniform(-1.0, 1.0);
+  return (2.0 ** exponent) * (1.0 + 2.0 * real'(vertex) + rng.uniform(0.0, 1.0));
+endfunction
 
 task automatic test_lod_range();
-  int exponents[8] = '{60, 62, 64, 70, 80, 90, 100, 126};
+  int exponents[11] = '{-100, -90, -60, 60, 62, 64, 70, 80, 90, 100, 126};
   sink_mode = 0;
   foreach (exponents[e]) begin
     for (int deriv = 0; deriv < 2; deriv++) begin
       car_tb_draw_t draw = draw_default();
-      real          scale = 2.0 ** exponents[e];
       int unsigned  checked = sb.lod_checked;
       int unsigned  close = sb.lod_within;
       int unsigned  errors = sb.errors;
@@ -1310,10 +1317,10 @@ task automatic test_lod_range();
         vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
         foreach (vertex[i]) begin
           vertex[i].w  = rng.uniform(1.0, 4.0);
-          vertex[i].u0 = scale * rng.uniform(-1.0, 1.0);
-          vertex[i].v0 = scale * rng.uniform(-1.0, 1.0);
-          vertex[i].u1 = scale * rng.uniform(-1.0, 1.0);
-          vertex[i].v1 = scale * rng.uniform(-1.0, 1.0);
+          vertex[i].u0 = lod_range_coord(exponents[e], i);
+          vertex[i].v0 = lod_range_coord(exponents[e], i);
+          vertex[i].u1 = lod_range_coord(exponents[e], i);
+          vertex[i].v1 = lod_range_coord(exponents[e], i);
         end
         front.tri_shuffled(vertex[0], vertex[1], vertex[2]);
       end
@@ -1327,6 +1334,10 @@ task automatic test_lod_range();
       else if (100 * close < 99 * checked) begin
         tb_fail($sformatf("lod_range uv 2^%0d %s derivatives: LOD within 1/32 at %0d of %0d pixels, below 99%%",
                           exponents[e], deriv ? "quad" : "analytic", close, checked));
+      end
+      if (unbounded != 0) begin
+        tb_fail($sformatf("lod_range uv 2^%0d %s: %0d pixel and set pairs outside the uv range", exponents[e],
+                          deriv ? "quad" : "analytic", unbounded));
       end
     end
   end
@@ -1346,20 +1357,21 @@ typedef struct {
   int unsigned finite_miss;
 } range_count_t;
 
-function automatic range_count_t range_count();
+// With a set index every count but finite_miss is that set's own.
+function automatic range_count_t range_count(int set = -1);
   range_count_t count;
-  count.uv_checked    = sb.uv_checked;
-  count.uv_miss       = sb.uv_miss;
-  count.uv_unbounded  = sb.uv_unbounded;
-  count.lod_checked   = sb.lod_checked;
-  count.lod_within    = sb.lod_within;
-  count.lod_unbounded = sb.lod_unbounded;
+  count.uv_checked    = set < 0 ? sb.uv_checked : sb.uv_checked_set[set];
+  count.uv_miss       = set < 0 ? sb.uv_miss : sb.uv_miss_set[set];
+  count.uv_unbounded  = set < 0 ? sb.uv_unbounded : sb.uv_unbounded_set[set];
+  count.lod_checked   = set < 0 ? sb.lod_checked : sb.lod_checked_set[set];
+  count.lod_within    = set < 0 ? sb.lod_within : sb.lod_within_set[set];
+  count.lod_unbounded = set < 0 ? sb.lod_unbounded : sb.lod_unbounded_set[set];
   count.finite_miss   = sb.finite_miss;
   return count;
 endfunction
 
-function automatic range_count_t range_delta(range_count_t start);
-  range_count_t count = range_count();
+function automatic range_count_t range_delta(range_count_t start, int set = -1);
+  range_count_t count = range_count(set);
   count.uv_checked    -= start.uv_checked;
   count.uv_miss       -= start.uv_miss;
   count.uv_unbounded  -= start.uv_unbounded;
@@ -1442,46 +1454,48 @@ task automatic test_uv_anchor_span();
 endtask
 
 // UV SPAN SEEN FROM A HELPER PIXEL
-// Narrow triangles whose edge 0 runs along y = 101, so b0 depends on y alone and the covered
-// pixel (100, 100) has b0 = 0.25. With u = (0, d + a, d - a) and a half-width h at the base,
-// u = (1 - b0) d + (a / h) (x - 100.5), so the helper pixels of column 101 carry a / h more than
-// their neighbour and the largest u of the quad is 1.25 d + a / h, at pixel (101, 101). With
-// h = 52/256 and d = 1.875 * 2^126, a = 689 * 2^115 puts it exactly at 2^128, so 688 and 690
-// give the nearest cases on either side. The review's case (a = 0, h about 0.2) keeps u at every
-// pixel below 2^128 although b1 du1 exceeds the FP32 range at the helper pixel.
+// Cases 0 to 3 use the review's narrow triangle, apex A at (100.5, 99) and base along y = 101
+// from R at 100.5 + 51/256 to L at 100.5 - 51/256 (where x = 100.7 and 100.3 snap), with
+// u = (0, d, d). At the helper pixel (101, 101) b_R = 319.75/102, the largest barycentric of the
+// quad, so b_R d reaches 2^128 at d = 2^128 * 102/319.75 while u there is only 1.25 d. Cases 4
+// and 5 use a base 20 pixels wide, where no |b_i| of a quad exceeds 1.3 and every helper pixel
+// of row 101 carries u = c + 1.25 d, so u alone decides the side.
 
 task automatic test_uv_helper_span();
-  real         d = 1.875 * (2.0 ** 126);
-  real         step = 2.0 ** 115;
-  string       names[4] = '{"d = 1.875", "d = 1.875 * 2^126", "helper u 2^128 - 2^115 * 4.92",
-                            "helper u 2^128 + 2^115 * 4.92"};
+  real         limit = (2.0 ** 128) * 102.0 / 319.75;
+  real         d[4] = '{1.875, 1.875 * (2.0 ** 126), limit * (1.0 - 2.0 ** -12), limit * (1.0 + 2.0 ** -12)};
+  real         c_edge = 0.6875 * (2.0 ** 128);
+  string       names[6] = '{"d = 1.875", "d = 1.875 * 2^126 (review D2)", "b_R d = 2^128 (1 - 2^-12)",
+                            "b_R d = 2^128 (1 + 2^-12)", "helper u = 2^128 (1 - 2^-12)",
+                            "helper u = 2^128 (1 + 2^-12)"};
   int unsigned in_range = 0;
   int unsigned out_range = 0;
   sink_mode = 0;
-  for (int k = 0; k < 4; k++) begin
+  for (int k = 0; k < 6; k++) begin
     for (int deriv = 0; deriv < 2; deriv++) begin
       car_tb_draw_t draw = draw_default();
       car_tb_vtx_t  vertex[3];
       range_count_t start = range_count();
-      real          h = 52.0 / 256.0;
+      real          h = 51.0 / 256.0;
+      bit           outside;
       draw.deriv_quad = deriv[0];
       draw.uv_sets    = 2'd1;
       draw.log2_w0    = 4'd0;
       draw.log2_h0    = 4'd0;
       send_token(draw);
-      if (k < 2) begin
-        vertex[0] = vtx_px(100.5, 99.0);
-        vertex[1] = vtx_px(100.7, 101.0);
-        vertex[2] = vtx_px(100.3, 101.0);
-        foreach (vertex[i]) vertex[i].u0 = i == 0 ? 0.0 : (k == 1 ? d : 1.875);
-      end else begin
-        real a = (k == 2 ? 688.0 : 690.0) * step;
-        vertex[0] = vtx_px(100.5, 99.0);
+      vertex[0] = vtx_px(100.5, 99.0);
+      if (k < 4) begin
         vertex[1] = vtx_px(100.5 + h, 101.0);
         vertex[2] = vtx_px(100.5 - h, 101.0);
         vertex[0].u0 = 0.0;
-        vertex[1].u0 = d + a;
-        vertex[2].u0 = d - a;
+        vertex[1].u0 = d[k];
+        vertex[2].u0 = d[k];
+      end else begin
+        vertex[1] = vtx_px(110.5, 101.0);
+        vertex[2] = vtx_px(90.5, 101.0);
+        vertex[0].u0 = c_edge + (k == 4 ? -1.0 : 1.0) * (2.0 ** 116);
+        vertex[1].u0 = vertex[0].u0 + 2.0 ** 126;
+        vertex[2].u0 = vertex[1].u0;
       end
       foreach (vertex[i]) begin
         vertex[i].w  = 1.0;
@@ -1489,29 +1503,55 @@ task automatic test_uv_helper_span();
       end
       front.triangle(vertex[0], vertex[1], vertex[2]);
       drain();
+      outside = deriv == 1 && (k == 1 || k == 3 || k == 5);
       range_report("TB-HELPER", $sformatf("%s, %s", names[k], deriv ? "quad" : "analytic"), range_delta(start),
-                   (k == 3 && deriv == 1) ? RangeOutside : RangeInside, 1'b1, in_range, out_range);
+                   outside ? RangeOutside : RangeInside, 1'b1, in_range, out_range);
     end
   end
   range_cover("uv_helper_span", in_range, out_range);
 endtask
 
-// TINY UV DIFFERENCES
-// Case 0 has a vertex difference of 2^-127, below the normal range. Case 1 moves the same set to
-// differences of exactly 2^-126, the smallest inside the range.
+// SMALL UV COORDINATES AND DIFFERENCES
+// Case 0 is the smallest nonzero set inside the range, u = (0, 2^-100, 0) and v = (0, 0, 2^-100).
+// Case 1 is the review's set of row D3 with a difference of 2^-127. Cases 2 and 3 are outside by
+// one condition only, a difference of 2^-110 beside coordinates up to 2^-99, and a largest
+// coordinate of 2^-101 with differences of exactly 2^-100.
 
 task automatic test_uv_tiny();
+  real         least = 2.0 ** -100;
   real         tiny = 2.0 ** -125;
+  string       names[4] = '{"coordinates and differences of 2^-100", "difference of 2^-127 (review D3)",
+                            "difference of 2^-110", "largest coordinate 2^-101"};
   int unsigned in_range = 0;
   int unsigned out_range = 0;
   sink_mode = 0;
-  for (int kind = 0; kind < 2; kind++) begin
+  for (int kind = 0; kind < 4; kind++) begin
     car_tb_draw_t draw = draw_default();
     range_count_t start = range_count();
+    real          u[3];
+    real          v[3];
     draw.uv_sets = 2'd1;
     draw.log2_w0 = 4'd15;
     draw.log2_h0 = 4'd15;
     send_token(draw);
+    case (kind)
+      0: begin
+        u = '{0.0, least, 0.0};
+        v = '{0.0, 0.0, least};
+      end
+      1: begin
+        u = '{tiny, 1.25 * tiny, 1.5 * tiny};
+        v = '{tiny, 1.5 * tiny, 1.25 * tiny};
+      end
+      2: begin
+        u = '{0.0, 2.0 ** -110, 2.0 * least};
+        v = '{0.0, 0.0, least};
+      end
+      default: begin
+        u = '{0.5 * least, -0.5 * least, 0.5 * least};
+        v = '{0.0, 0.0, least};
+      end
+    endcase
     for (int n = 0; n < 4; n++) begin
       car_tb_vtx_t vertex[3];
       real         x = rng.uniform(40.0, 900.0);
@@ -1519,42 +1559,41 @@ task automatic test_uv_tiny();
       vertex[0] = vtx_px(x, y);
       vertex[1] = vtx_px(x + rng.uniform(30.0, 60.0), y + rng.uniform(-8.0, 8.0));
       vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
-      foreach (vertex[i]) vertex[i].w = 1.0;
-      vertex[0].u0 = tiny;
-      vertex[0].v0 = tiny;
-      if (kind == 0) begin
-        vertex[1].u0 = 1.25 * tiny;
-        vertex[2].u0 = 1.5 * tiny;
-        vertex[1].v0 = 1.5 * tiny;
-        vertex[2].v0 = 1.25 * tiny;
-      end else begin
-        vertex[1].u0 = 1.5 * tiny;
-        vertex[2].u0 = 2.0 * tiny;
-        vertex[1].v0 = 2.0 * tiny;
-        vertex[2].v0 = 1.5 * tiny;
+      foreach (vertex[i]) begin
+        vertex[i].w  = 1.0;
+        vertex[i].u0 = u[i];
+        vertex[i].v0 = v[i];
       end
       front.triangle(vertex[0], vertex[1], vertex[2]);
     end
     drain();
-    range_report("TB-TINY", kind == 0 ? "difference 2^-127" : "differences 2^-126 and 2^-125", range_delta(start),
-                 kind == 0 ? RangeOutside : RangeInside, 1'b0, in_range, out_range);
+    range_report("TB-TINY", names[kind], range_delta(start), kind == 0 ? RangeInside : RangeOutside, 1'b0,
+                 in_range, out_range);
   end
   range_cover("uv_tiny", in_range, out_range);
 endtask
 
 // SMALL SET BESIDE ANOTHER
-// Set 0 has differences near 2^-106 and w = (1, 2^16, 2^16). Beside it, set 1 is ordinary in case
-// 0 and spans 2^127 in case 1. Both sets are inside the range in both cases.
+// Set 0 has u = (0, s, -s), v = (0, -s/2, s) and w = (1, 2^16, 2^16). With s = 2^-99 its smallest
+// difference is exactly 2^-100. Beside it set 1 is ordinary in case 0 and spans 2^127 in case 1.
+// Case 2 puts set 0 back at the review's s = 2^-106 of row D4, outside the range, beside the span
+// of 2^127, which must keep its own bounds. Each set is reported on its own.
 
 task automatic test_uv_mixed_sets();
-  real         slight = 2.0 ** -106;
   real         big = 2.0 ** 127;
+  real         sizes[3] = '{2.0 ** -99, 2.0 ** -99, 2.0 ** -106};
+  string       names[3] = '{"set 0 of 2^-99 beside an ordinary set 1", "set 0 of 2^-99 beside a span of 2^127",
+                            "set 0 of 2^-106 beside a span of 2^127"};
   int unsigned in_range = 0;
   int unsigned out_range = 0;
+  int unsigned set1_in = 0;
+  int unsigned set1_out = 0;
   sink_mode = 0;
-  for (int kind = 0; kind < 2; kind++) begin
+  for (int kind = 0; kind < 3; kind++) begin
     car_tb_draw_t draw = draw_default();
-    range_count_t start = range_count();
+    range_count_t start[2];
+    real          slight = sizes[kind];
+    foreach (start[set]) start[set] = range_count(set);
     draw.uv_sets = 2'd2;
     draw.log2_w0 = 4'd15;
     draw.log2_h0 = 4'd15;
@@ -1568,7 +1607,7 @@ task automatic test_uv_mixed_sets();
       vertex[2] = vtx_px(x + rng.uniform(-8.0, 8.0), y + rng.uniform(30.0, 60.0));
       foreach (vertex[i]) begin
         vertex[i].w  = i == 0 ? 1.0 : 65536.0;
-        vertex[i].u1 = kind == 1 ? (i == 1 ? big : i == 2 ? -0.5 * big : 0.0) : real'(i);
+        vertex[i].u1 = kind >= 1 ? (i == 1 ? big : i == 2 ? -0.5 * big : 0.0) : real'(i);
         vertex[i].v1 = real'(i);
       end
       vertex[0].u0 = 0.0;
@@ -1580,9 +1619,12 @@ task automatic test_uv_mixed_sets();
       front.triangle(vertex[0], vertex[1], vertex[2]);
     end
     drain();
-    range_report("TB-MIXED", kind == 0 ? "set 1 ordinary" : "set 1 spans 2^127", range_delta(start),
-                 RangeInside, 1'b0, in_range, out_range);
+    range_report("TB-MIXED", $sformatf("%s, set 0", names[kind]), range_delta(start[0], 0),
+                 kind == 2 ? RangeOutside : RangeInside, 1'b0, in_range, out_range);
+    range_report("TB-MIXED", $sformatf("%s, set 1", names[kind]), range_delta(start[1], 1), RangeInside, 1'b0,
+                 set1_in, set1_out);
   end
+  range_cover("uv_mixed_sets", in_range, out_range);
 endtask
 
 // RANDOM MIX

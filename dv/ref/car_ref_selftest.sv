@@ -829,6 +829,8 @@ module car_ref_selftest_tb;
     check(set_judged(0.0, least, 1.0) == 1'b1, "a difference of exactly 2^-100 is inside");
     check(set_judged(0.0, below, 1.0) == 1'b0, "a difference just below 2^-100 is outside");
     check(set_judged(tiny, 1.25 * tiny, 1.0) == 1'b0, "a difference of 2^-127 is outside");
+    check(set_judged(2.0 ** -126, least, 1.0) == 1'b0,
+          "a difference of 2^-100 - 2^-126 is outside, although FP32 rounds it to 2^-100");
     check(set_judged(0.0, 2.0 ** -110, least) == 1'b0, "a difference of 2^-110 is outside");
     check(set_judged(1.0, 1.0, 2.0) == 1'b1, "a zero difference is inside");
     check(set_judged(0.0, 0.0, 0.0, 0.0, 0.0, 2.0 ** -110) == 1'b0,

@@ -1459,19 +1459,21 @@ endtask
 // u = (0, d, d). At the helper pixel (101, 101) b_R = 319.75/102, the largest barycentric of the
 // quad, so b_R d reaches 2^128 at d = 2^128 * 102/319.75 while u there is only 1.25 d. Cases 4
 // and 5 use a base 20 pixels wide, where no |b_i| of a quad exceeds 1.3 and every helper pixel
-// of row 101 carries u = c + 1.25 d, so u alone decides the side.
+// of row 101 carries u = c + 1.25 d, so u alone decides the side. Case 6 is the narrow triangle
+// again with u = (2^127, 2^127 + d, 2^127 + d) and d = 0.3 * 2^128. Every product and every u
+// stays below 2^128, but u_A + b_R d does not, so a sum taken in that order overflows.
 
 task automatic test_uv_helper_span();
   real         limit = (2.0 ** 128) * 102.0 / 319.75;
   real         d[4] = '{1.875, 1.875 * (2.0 ** 126), limit * (1.0 - 2.0 ** -12), limit * (1.0 + 2.0 ** -12)};
   real         c_edge = 0.6875 * (2.0 ** 128);
-  string       names[6] = '{"d = 1.875", "d = 1.875 * 2^126 (review D2)", "b_R d = 2^128 (1 - 2^-12)",
+  string       names[7] = '{"d = 1.875", "d = 1.875 * 2^126 (review D2)", "b_R d = 2^128 (1 - 2^-12)",
                             "b_R d = 2^128 (1 + 2^-12)", "helper u = 2^128 (1 - 2^-12)",
-                            "helper u = 2^128 (1 + 2^-12)"};
+                            "helper u = 2^128 (1 + 2^-12)", "u_A = 2^127, b_R d = 0.94 * 2^128"};
   int unsigned in_range = 0;
   int unsigned out_range = 0;
   sink_mode = 0;
-  for (int k = 0; k < 6; k++) begin
+  for (int k = 0; k < 7; k++) begin
     for (int deriv = 0; deriv < 2; deriv++) begin
       car_tb_draw_t draw = draw_default();
       car_tb_vtx_t  vertex[3];
@@ -1490,6 +1492,12 @@ task automatic test_uv_helper_span();
         vertex[0].u0 = 0.0;
         vertex[1].u0 = d[k];
         vertex[2].u0 = d[k];
+      end else if (k == 6) begin
+        vertex[1] = vtx_px(100.5 + h, 101.0);
+        vertex[2] = vtx_px(100.5 - h, 101.0);
+        vertex[0].u0 = 2.0 ** 127;
+        vertex[1].u0 = vertex[0].u0 + 0.3 * (2.0 ** 128);
+        vertex[2].u0 = vertex[1].u0;
       end else begin
         vertex[1] = vtx_px(110.5, 101.0);
         vertex[2] = vtx_px(90.5, 101.0);

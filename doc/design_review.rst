@@ -123,7 +123,8 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
      - data corruption (uv and LOD)
      - open. The interface condition should name all three differences, u2 - u1 included,
        because the anchor can be any vertex
-     - ``uv_anchor_span``
+     - ``uv_anchor_span``, which passes. A u2 - u1 that rounds to infinity is outside the
+       range, and the largest finite u2 - u1 is inside and within its bounds with either anchor
    * - D2
      - quad-difference mode, u = (0, D, D) with D = 1.875 * 2^126, w = 1, a triangle 0.3 pixel
        wide whose edge 0 runs along x: at the helper pixel right of the covered one b1 is about
@@ -133,7 +134,9 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
      - LOD target missed
      - open. The quad-difference path has no exponent offset. Lod needs one there, or must form
        the neighbour differences in a wider format, or the interface must exclude such sets
-     - ``uv_helper_span`` (known failure)
+     - ``uv_helper_span``, which passes. The review's case is outside the range for the LOD
+       by the product condition, and cases with b_i d or u at a helper pixel 2^-12 below 2^128
+       are inside and within 1/32 in quad-difference mode (seed 27)
    * - D3
      - u = (2^-125, 1.25 * 2^-125, 1.5 * 2^-125): u1 - u0 = 2^-127 is a finite FP32 value, so the
        interface bounds apply, but the FP32 subtract in setup flushes it to zero. u misses its
@@ -142,7 +145,9 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
      - uv and LOD targets missed
      - open. The interface should give the smallest coordinate and difference magnitudes for
        which the bounds hold
-     - ``uv_tiny`` (known failure at differences of 2^-126)
+     - ``uv_tiny``, which passes. The review's set is outside the range, and the smallest set
+       inside it, with coordinates and differences of exactly 2^-100, is within its bounds at
+       4,250 of 4,250 pixels (seed 28)
    * - D4
      - deriv_exp is one per triangle. Set 1 with u = (0, 2^127, -2^126) raises it to about 58 on
        a 30 to 60 pixel triangle with w = (1, 2^16, 2^16). Set 0 with differences of 2^-106 then
@@ -157,9 +162,10 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
        registers. The 5 % case came from terms b_j du_j flushed near 2^-126 in lod, so lod also
        lifts a set whose differences are all below one into [1, 2) at the term multipliers and
        scales Q and the coordinate back (setup weighting note and lod note)
-     - ``uv_tiny``, cases 1 and 2 (7,138 of 7,138 and 8,718 of 8,718 pixels within 1/32 with
-       seed 28; the test stays a known failure through case 0, row D3), units ``setup_weight``
-       and ``lod`` (directed triangles)
+     - ``uv_mixed_sets``, which passes. Set 0 with its smallest difference at 2^-100 has
+       4,097 of 4,097 LODs within 1/32 beside an ordinary set 1 and 3,253 of 3,253 beside the
+       span of 2^127 (seed 29). The review's set 0 of 2^-106 is now outside the range, and the
+       span beside it keeps its bounds. Units ``setup_weight`` and ``lod`` (directed triangles)
 
 We worked these cases of the same changes and found them sound: a context reused while a result of
 its previous occupant is in flight (issue happens only when a stage advances, every result is

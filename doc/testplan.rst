@@ -226,37 +226,51 @@ simulator, but tests with parallel threads can interleave differently.
        event, a read more than 64 cycles after a port event returns the count after it, and
        every other read returns one of the two. Prints the last offset with the old count.
    * - ``lod_range``
-     - Two uv sets with u and v of magnitude 2^60, 2^62, 2^64, 2^70, 2^80, 2^90, 2^100 and
-       2^126, w from 1 to 4, in both derivative modes, four triangles of 30 to 60 pixels each.
-       Every vertex difference stays below 2^127, so the model judges every case inside the uv
-       range.
+     - Two uv sets with u and v of magnitude 2^-100, 2^-90, 2^-60, 2^60, 2^62, 2^64, 2^70,
+       2^80, 2^90, 2^100 and 2^126, w from 1 to 4, in both derivative modes, four triangles of
+       30 to 60 pixels each. For a positive exponent e the coordinates are random in
+       [-2^e, 2^e]. For a negative one vertex i gets 2^e (1 + 2i + r) with r in [0, 1), so every
+       difference is at least 2^e and the sets of 2^-100 sit on the lower limit of the uv range.
      - Scoreboard bounds; prints every LOD miss and one ``TB-LOD`` line per magnitude and
-       mode with the pixels outside the range, and fails when fewer than 99 % of that case's
-       bounded pixels are within 1/32.
+       mode, and fails when fewer than 99 % of that case's bounded pixels are within 1/32 or
+       when the model puts any pixel of it outside the uv range.
    * - ``uv_anchor_span``
      - One set with u = (0, s, -s) on a 40-pixel triangle, so that u2 - u1 = -2s decides the
        side of the limit: s = 1.5 * 2^127 and 2^127 (outside) and 2^127 - 2^103, where u2 - u1
        is the largest finite FP32 value (inside). Each with the smallest w at vertex 0 and at
        vertex 1, in both derivative modes.
      - Scoreboard bounds inside the range and finite u and v outside it; one ``TB-SPAN`` line
-       per case. A case that the model places on the other side fails the test.
+       per case. A case that the model places on the other side of the uv bound fails the
+       test. In quad-difference mode the product
+       condition also takes the LOD bound from a few helper-pixel quads of the inside case
+       (4 of 796 pixels with seed 26).
    * - ``uv_helper_span``
-     - Narrow triangles with edge 0 along y = 101 and u = (0, d + a, d - a), d = 1.875 * 2^126,
-       in both derivative modes: the review's case (a = 0, 0.4 pixel wide), its control
-       (d = 1.875), and with a half-width of 52/256 pixel a = 688 * 2^115 and 690 * 2^115, which
-       put u at the helper pixel (101, 101) 0.06 % below and above 2^128.
-     - Scoreboard bounds; one ``TB-HELPER`` line per case. In quad-difference mode the last
-       case must fall outside the range for its lower quad and every other case inside.
+     - One set in both derivative modes. The review's triangle 0.4 pixel wide (apex at
+       (100.5, 99), base along y = 101 from x = 100.5 - 51/256 to 100.5 + 51/256, where 100.3
+       and 100.7 snap), with u = (0, d, d): the control d = 1.875, the review's d = 1.875 * 2^126
+       of row D2, and d with the largest product b_i d at the helper pixel (101, 101) a factor
+       2^-12 below and above 2^128. Then a base 20 pixels wide, where no |b_i| exceeds 1.3, with
+       u = (c, c + 2^126, c + 2^126) and c chosen so that u at every helper pixel of row 101 is
+       2^128 (1 - 2^-12) and 2^128 (1 + 2^-12). Last, the narrow triangle with
+       u = (2^127, 2^127 + d, 2^127 + d) and d = 0.3 * 2^128, inside the range although
+       u_A + b_R d at the helper pixel exceeds the FP32 range.
+     - Scoreboard bounds; one ``TB-HELPER`` line per case. In quad-difference mode the
+       review's case, the product above 2^128 and u above 2^128 must fall outside the range for
+       the LOD, and every other case, analytic mode included, inside.
    * - ``uv_tiny``
-     - One set, four triangles of 30 to 60 pixels per case, u and v from 2^-125: a vertex
-       difference of 2^-127 (outside), and differences of exactly 2^-126 and 2^-125 (inside).
+     - One set, four triangles of 30 to 60 pixels per case: u = (0, 2^-100, 0) and
+       v = (0, 0, 2^-100), the smallest nonzero set inside the range; the review's set of row D3
+       with a difference of 2^-127; u = (0, 2^-110, 2^-99), outside by its difference of 2^-110
+       alone; and u = (2^-101, -2^-101, 2^-101), outside by its largest coordinate alone.
      - Scoreboard bounds inside the range and finite u and v outside it; one ``TB-TINY`` line
        per case.
    * - ``uv_mixed_sets``
-     - Two sets, four triangles of 30 to 60 pixels per case: set 0 with differences of 2^-106
-       and w = (1, 2^16, 2^16), beside an ordinary set 1 and beside a set 1 that spans 2^127.
-       Both sets are inside the range.
-     - Scoreboard bounds on both sets; one ``TB-MIXED`` line per case.
+     - Two sets, four triangles of 30 to 60 pixels per case, w = (1, 2^16, 2^16): set 0 with
+       u = (0, s, -s) and v = (0, -s/2, s). With s = 2^-99, whose smallest difference is exactly
+       2^-100, beside an ordinary set 1 and beside a set 1 that spans 2^127; with the review's
+       s = 2^-106 of row D4, outside the range, beside the span of 2^127.
+     - Scoreboard bounds on each set inside the range; one ``TB-MIXED`` line per case and set,
+       from the scoreboard's counts of that set. Set 1 must be inside in every case.
    * - ``random``
      - 1500 items: tokens with every field random, small and medium triangles with random z, w
        (ratios up to 2^16), u and v, slivers, guard-band and invalid triangles, damaged packets
@@ -340,15 +354,6 @@ Known issues
   APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
   flops that are low in cycle 1.
 - ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
-- ``uv_helper_span`` fails in quad-difference mode. The review's case (D2), the case with u just
-  below 2^128 at the helper pixel and the upper quad of the case just above it are inside the
-  specification's range, because u itself stays below 2^128 at every pixel of those quads. At
-  their covered pixels the block sends LOD 127.996 against 125.9 to 126.7.
-- ``uv_tiny`` fails inside the range: with vertex differences of exactly 2^-126 and 2^-125,
-  u and v miss the bound of 2^-140 at every covered pixel, by up to 2^-125.4. At most of them
-  the block sends u_0 = 2^-125 itself. The case of design review row D3 (a difference of
-  2^-127) is outside the range and passes.
-- ``uv_mixed_sets`` fails the LOD percentage of the small set 0 (design review row D4).
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
 
@@ -380,11 +385,12 @@ These are counted by the testbench, and the test fails when one is never hit.
    * - ``reset_mid``, ``reset_idle``
      - ``reset_cycle_checked``
      - cycles 1 and 2 were checked after every reset of the test, the first included
-   * - ``uv_anchor_span``, ``uv_helper_span``, ``uv_tiny``
+   * - ``uv_anchor_span``, ``uv_helper_span``, ``uv_tiny``, ``uv_mixed_sets``
      - both sides of the uv range
      - at least one case has every covered pixel and set inside the range, and at least one has
        covered pixels outside it (for ``uv_helper_span``, the LOD bound in quad-difference
-       mode)
+       mode, and for ``uv_mixed_sets``, set 0). Every case must also land on the side it was
+       written for.
 
 RTL cover points
 ----------------

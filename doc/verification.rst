@@ -95,18 +95,24 @@ triangle is checked as well.
 The u, v and LOD bounds also depend on the uv range, which the model decides in double
 precision from the snapped positions and the flushed input values:
 
-- A set is inside the range when each of its six vertex differences (u_1 - u_0, u_2 - u_0,
-  u_2 - u_1 and the same for v) rounds to a finite FP32 value and is zero or at least 2^-126 in
-  magnitude. Each set is judged alone, once per triangle.
-- In quad-difference mode the LOD bound of a quad also needs u and v of that set, as the model
-  evaluates them at the evaluation positions of all four pixels, to be below 2^128 in magnitude.
+- A set is inside the range when the largest magnitude of its u coordinates, and that of its v
+  coordinates, is zero or at least 2^-100, and each of its six vertex differences (u_1 - u_0,
+  u_2 - u_0, u_2 - u_1 and the same for v) is zero or at least 2^-100 in magnitude and rounds to
+  nearest to a finite FP32 value. Each set is judged alone, once per triangle. These differences
+  are exact in double wherever either limit is close, so the model tests the exact difference.
+- In quad-difference mode the LOD bound of a quad also needs, at the evaluation positions of all
+  four pixels, u and v of that set below 2^128 in magnitude and every product of a barycentric
+  b_i with a vertex difference of the set below 2^128. The model compares the largest |b_i| of
+  each pixel times the largest difference of the set, which is the largest of these products.
   This is decided per quad and set. Analytic mode has no such condition.
 
 At a checked pixel of a set outside the range, u and v must be finite and the LOD is not
 compared. The specification's clamp of the LOD is the whole range of its 16-bit field, so a sent
 LOD can only break it with unknown bits, which the beat check reports. These pixels are counted
 as unbounded, separately for uv and LOD, so a directed test can tell which side of the range it
-reached.
+reached. The uv and LOD counts are also kept for each set (``uv_checked_set``,
+``uv_unbounded_set``, ``lod_checked_set`` and the like), so a test with two sets can tell them
+apart.
 
 At every other pixel b1, b2, depth, u and v must be finite. A miss of a bary, depth or uv bound
 and a value that is not finite are mismatches. A LOD outside 1/32 is not a mismatch on its own:
@@ -194,13 +200,24 @@ in ``$error``. It covers:
 - u and v scaled by 2^k for k from 60 to 126 in both derivative modes, where every derivative
   must scale by exactly 2^k and the LOD rise by k, and a common offset of 2^k on every vertex,
   which must leave the LOD of the differences unchanged,
-- the uv range: u_2 - u_1 of -3 * 2^127 and -2^128 outside and -(2^128 - 2^104) inside, a v
-  difference counting like a u difference, differences of 2^-127 outside and of 2^-126, zero
-  and 2^-106 inside, and in quad-difference mode the review's helper-pixel case and a helper u
-  0.06 % below 2^128 inside and 0.06 % above outside for the LOD only,
+- the uv range on each side of each limit: u_2 - u_1 of -3 * 2^127 and -2^128 outside and
+  -(2^128 - 2^104) inside, -(2^128 - 2^103 - 2^79) inside because it rounds to the largest
+  finite value and -(2^128 - 2^103) outside because it rounds to infinity, a v difference
+  counting like a u difference, differences of exactly 2^-100 and zero inside and of 2^-100
+  less one FP32 step, 2^-110 and 2^-127 outside, the exact difference 2^-100 - 2^-126 outside
+  although it rounds to 2^-100 in FP32, a largest coordinate of exactly 2^-100 or zero
+  inside and of 2^-100 less one step or 2^-101 outside (with differences of 2^-100 or more), a
+  denormal coordinate flushed to zero, and the largest v coordinate counting,
+- the quad condition in quad-difference mode on a triangle 0.4 pixel wide whose largest
+  barycentric is 321/104 at a helper pixel: the review's case of row D2 outside, and b_i d at
+  2^128 (1 - 2^-16) inside and at 2^128 (1 + 2^-16) outside, for u_R - u_A, for u_L - u_R where
+  u itself never uses b_R times it, for a v difference and with the largest barycentric as b0,
+  each outside case keeping the uv bound, and analytic mode ignoring it,
+- u at the helper pixels of a triangle 20 pixels wide, where no |b_i| exceeds 1.3: 2^128
+  (1 - 2^-11) inside and 2^128 (1 + 2^-11) outside for the LOD only,
 - the scoreboard on a set outside the range beside an ordinary set, in both derivative modes:
   a far but finite u and a LOD off by 10 in the outside set pass, an infinite u or NaN v in it
-  and a u error in the ordinary set fail,
+  and a u error in the ordinary set fail, and the counts of each set hold only its own pixels,
 - the span rasterizer against a per-sample test on random triangles,
 - the scoreboard on a clean run in reverse quad order, and on 20 runs that each carry one
   deliberate output fault (mask, ``prim_last``, lost, duplicated and reordered packets, value

@@ -1282,9 +1282,9 @@ task automatic test_cnt_read_race();
 endtask
 
 // LOD OF LARGE AND SMALL UV
-// Above 1 the coordinates are random in [-2^e, 2^e]. Below it they are 2^e (1 + 2i + r) for
-// vertex i and r in [0, 1), so every difference stays at least 2^e and a set of 2^-100 is
-// still inside the uv range.
+// For a positive exponent e the coordinates are random in [-2^e, 2^e]. For a negative one they
+// are 2^e (1 + 2i + r) for vertex i and r in [0, 1), so every difference stays at least 2^e and
+// a set of 2^-100 is still inside the uv range.
 
 function automatic real lod_range_coord(int exponent, int vertex);
   if (exponent >= 0) return (2.0 ** exponent) * rng.uniform(-1.0, 1.0);

@@ -508,15 +508,16 @@ triangles whose largest w is at most 2^16 times their smallest.
 
 The bounds on u, v and LOD hold for a set whose coordinates are finite FP32 values, whose
 largest coordinate magnitude (for u, and likewise for v) is zero or at least 2^-100, and whose
-three differences between vertices (u_1 - u_0, u_2 - u_0, u_2 - u_1 and likewise for v) are each
-finite in FP32 and either zero or at least 2^-100 in magnitude. A difference counts as finite in
-FP32 when it rounds to nearest to a finite FP32 value. Each set is judged on its own, so the size
+three differences between vertices (u_1 - u_0, u_2 - u_0, u_2 - u_1 and likewise for v), taken
+exactly, are each either zero or at least 2^-100 in magnitude and round to nearest to a finite
+FP32 value. The coordinates are taken after denormals are flushed. Each set is judged on its own, so the size
 of one set never limits the other. Within this range the analytic derivatives are not limited by
 the size of u or v.
 
 In quad-difference mode the LOD bound also needs, at the evaluation position of each of the four
 pixels of the quad (helper pixels included), u and v below 2^128 in magnitude and each product of
-a barycentric b_i with each difference between vertices of the set below 2^128 in magnitude.
+a barycentric b_i (as in Barycentrics, including the screen-space values at a fallback pixel)
+with each of the six differences of the set below 2^128 in magnitude.
 
 For a set outside this range, u, v and LOD are still sent as finite values (u and v within the
 FP32 range, LOD within its clamp), but they are not otherwise bounded.

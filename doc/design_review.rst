@@ -121,8 +121,8 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
        instead of about 123.3, in both derivative modes. With the smallest w at vertex 0 the
        same triangle passes
      - data corruption (uv and LOD)
-     - open. The interface condition should name all three differences, u2 - u1 included,
-       because the anchor can be any vertex
+     - the interface (Accuracy) now names all three differences, u2 - u1 included, because the
+       anchor can be any vertex, and states that values outside the range stay finite
      - ``uv_anchor_span``, which passes. A u2 - u1 that rounds to infinity is outside the
        range, and the largest finite u2 - u1 is inside and within its bounds with either anchor
    * - D2
@@ -132,8 +132,10 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
        pixel's x difference becomes infinite and its LOD 127.996 instead of 125.9. Analytic mode
        passes, because a covered pixel uses only its own du
      - LOD target missed
-     - open. The quad-difference path has no exponent offset. Lod needs one there, or must form
-       the neighbour differences in a wider format, or the interface must exclude such sets
+     - the interface now excludes such quads: in quad-difference mode the LOD bound also needs
+       each b_i times each difference below 2^128 at the quad's four positions. No offset was
+       added to the quad-difference path, because only coordinates within a factor of a few of
+       the FP32 limit are affected
      - ``uv_helper_span``, which passes. The review's case is outside the range for the LOD
        by the product condition, and cases with b_i d or u at a helper pixel 2^-12 below 2^128
        are inside and within 1/32 in quad-difference mode (seed 27)
@@ -143,8 +145,8 @@ by ``make test``. A test of an open fault fails and is listed as a known failure
        2^-16 bound and LOD misses 1/32 at every covered pixel. The lod note lists loss near
        2^-126 as a known limit, while the interface states no lower limit
      - uv and LOD targets missed
-     - open. The interface should give the smallest coordinate and difference magnitudes for
-       which the bounds hold
+     - the interface now gives the smallest largest-coordinate and difference magnitude, 2^-100,
+       where the u and v bound of 2^-16 max|u_i| stays clear of the FP32 normal range
      - ``uv_tiny``, which passes. The review's set is outside the range, and the smallest set
        inside it, with coordinates and differences of exactly 2^-100, is within its bounds at
        4,250 of 4,250 pixels (seed 28)

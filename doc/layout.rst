@@ -56,7 +56,7 @@ Units
      - 16 x ``fakeregfile_32x46``
    * - ``car_lod``
      - level of detail
-     - 16 x ``fakeregfile_32x46``
+     - 17 x ``fakeregfile_32x46``
 
 Flow settings
 -------------

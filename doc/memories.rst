@@ -71,12 +71,12 @@ With the default of 32 slots every RAM of the block is above the limit:
      - 16
    * - ``car_lod``
      - slot RAM (``u_slot_ram``)
-     - 32 x 733
+     - 32 x 741
      - ``fakeregfile_32x46``
-     - 1 x 16
-     - 16
+     - 1 x 17
+     - 17
 
-That is 52 macros in all (4 of 128x64, 16 of 64x64, 32 of 32x46), about 8,140 um2 of footprint.
+That is 53 macros in all (4 of 128x64, 16 of 64x64, 33 of 32x46), about 8,238 um2 of footprint.
 ``car_regs``, ``car_setup``, ``car_coarse``, ``car_fine`` and ``car_issue`` hold no macro. The
 instances are named ``g_macros.g_row[r].g_col[c].g_<macro>.u_macro`` inside each wrapper.
 

@@ -381,7 +381,7 @@ module car_setup_weight
   logic       term_valid_q;
   ctx_t       term_tag_q;
   phase_t     term_phase_q;
-  car_wprod_t term_w_q       [Phases];  // one copy per multiplier
+  car_wprod_t term_w_q;
   car_ab_t    term_alpha_q;
   car_ab_t    term_beta_q;
   car_edge_t  term_e_q;
@@ -414,6 +414,41 @@ module car_setup_weight
     end
   end
 
+  // COPIES OF W PER MULTIPLIER CHUNK
+  localparam int unsigned AbChunks = (CarAbW + TermChunkW - 1) / TermChunkW;
+  localparam int unsigned EdgeChunks = (CarEdgeW + TermChunkW - 1) / TermChunkW;
+
+  logic [AbChunks-1:0][CarWprodW-1:0] walpha_w_d;
+  logic [AbChunks-1:0][CarWprodW-1:0] walpha_w_q;
+  logic [AbChunks-1:0][CarWprodW-1:0] wbeta_w_d;
+  logic [AbChunks-1:0][CarWprodW-1:0] wbeta_w_q;
+  logic [EdgeChunks-1:0][CarWprodW-1:0] ahat_w_d;
+  logic [EdgeChunks-1:0][CarWprodW-1:0] ahat_w_q;
+  logic [AbChunks*TermChunkW-1:0] alpha_pad;
+  logic [AbChunks*TermChunkW-1:0] beta_pad;
+  logic [EdgeChunks*TermChunkW-1:0] e_pad;
+
+  assign alpha_pad = (AbChunks * TermChunkW)'(term_alpha);
+  assign beta_pad  = (AbChunks * TermChunkW)'(term_beta);
+  assign e_pad     = (EdgeChunks * TermChunkW)'(term_e);
+
+  for (genvar j = 0; j < AbChunks; j++) begin : g_ab_copy
+    assign walpha_w_d[j] = (alpha_pad[j*TermChunkW+:TermChunkW] == '0) ? '0 : term_w;
+    assign wbeta_w_d[j]  = (beta_pad[j*TermChunkW+:TermChunkW] == '0) ? '0 : term_w;
+  end
+
+  for (genvar j = 0; j < EdgeChunks; j++) begin : g_edge_copy
+    assign ahat_w_d[j] = (e_pad[j*TermChunkW+:TermChunkW] == '0) ? '0 : term_w;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (term_issue) begin
+      walpha_w_q <= walpha_w_d;
+      wbeta_w_q  <= wbeta_w_d;
+      ahat_w_q   <= ahat_w_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_valid_q <= 1'b0;
@@ -426,7 +461,7 @@ module car_setup_weight
     if (term_issue) begin
       term_tag_q   <= term_tag;
       term_phase_q <= term_phase;
-      term_w_q     <= '{default: term_w};
+      term_w_q     <= term_w;
       term_alpha_q <= term_alpha;
       term_beta_q  <= term_beta;
       term_e_q     <= term_e;
@@ -439,13 +474,14 @@ module car_setup_weight
       .BSigned(1'b1),
       .ChunkW (TermChunkW)
   ) u_walpha_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(term_valid_q),
-      .a_i    (term_w_q[0]),
-      .b_i    (term_alpha_q),
-      .valid_o(walpha_valid),
-      .p_o    (walpha_prod)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (term_valid_q),
+      .a_i     (term_w_q),
+      .a_part_i(walpha_w_q),
+      .b_i     (term_alpha_q),
+      .valid_o (walpha_valid),
+      .p_o     (walpha_prod)
   );
 
   car_setup_weight_mul #(
@@ -454,13 +490,14 @@ module car_setup_weight
       .BSigned(1'b1),
       .ChunkW (TermChunkW)
   ) u_wbeta_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(term_valid_q),
-      .a_i    (term_w_q[1]),
-      .b_i    (term_beta_q),
-      .valid_o(wbeta_valid),
-      .p_o    (wbeta_prod)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (term_valid_q),
+      .a_i     (term_w_q),
+      .a_part_i(wbeta_w_q),
+      .b_i     (term_beta_q),
+      .valid_o (wbeta_valid),
+      .p_o     (wbeta_prod)
   );
 
   car_setup_weight_mul #(
@@ -469,13 +506,14 @@ module car_setup_weight
       .BSigned(1'b1),
       .ChunkW (TermChunkW)
   ) u_ahat_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(term_valid_q),
-      .a_i    (term_w_q[2]),
-      .b_i    (term_e_q),
-      .valid_o(ahat_valid),
-      .p_o    (ahat_prod)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (term_valid_q),
+      .a_i     (term_w_q),
+      .a_part_i(ahat_w_q),
+      .b_i     (term_e_q),
+      .valid_o (ahat_valid),
+      .p_o     (ahat_prod)
   );
 
   car_delay #(

@@ -1,24 +1,25 @@
 // Pipelined unsigned-by-signed integer multiplier from narrow partial products.
 module car_setup_weight_mul #(
-    parameter  int unsigned AW      = 40,      // unsigned operand
-    parameter  int unsigned BW      = 25,      // signed operand when BSigned
+    parameter  int unsigned AW      = 40,                         // unsigned operand
+    parameter  int unsigned BW      = 25,                         // signed operand when BSigned
     parameter  bit          BSigned = 1'b1,
     parameter  int unsigned ChunkW  = 12,
-    localparam int unsigned PW      = AW + BW
+    localparam int unsigned PW      = AW + BW,
+    localparam int unsigned BChunks = (BW + ChunkW - 1) / ChunkW
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          valid_i,
-    input  logic [AW-1:0] a_i,
-    input  logic [BW-1:0] b_i,
-    output logic          valid_o,
-    output logic [PW-1:0] p_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       valid_i,
+    input  logic [     AW-1:0]         a_i,
+    input  logic [BChunks-1:0][AW-1:0] a_part_i,  // a, or zero where that chunk of b is zero
+    input  logic [     BW-1:0]         b_i,
+    output logic                       valid_o,
+    output logic [     PW-1:0]         p_o
 );
 
   `include "car_assert.svh"
 
   localparam int unsigned AChunks = (AW + ChunkW - 1) / ChunkW;
-  localparam int unsigned BChunks = (BW + ChunkW - 1) / ChunkW;
   localparam int unsigned Parts = AChunks * BChunks;
   localparam int unsigned FixRows = BSigned ? 2 : 0;
   localparam int unsigned Rows = Parts + FixRows;
@@ -26,25 +27,29 @@ module car_setup_weight_mul #(
 
   // A signed b is read as its bit pattern minus 2^BW, so a negative b adds (~a + 1) << BW in
   // two correction rows.
-  logic [AChunks*ChunkW-1:0]            a_pad;
-  logic [BChunks*ChunkW-1:0]            b_pad;
-  logic [         Parts-1:0][PartW-1:0] part_d;
-  logic [         Parts-1:0][PartW-1:0] part_q;
-  logic [          Rows-1:0][   PW-1:0] rows;
-  logic [            PW-1:0]            csa_sum;
-  logic [            PW-1:0]            csa_carry;
-  logic [            PW-1:0]            sum_q;
-  logic [            PW-1:0]            carry_q;
-  logic                                 part_valid_q;
-  logic                                 sum_valid_q;
+  logic [       BChunks-1:0][AChunks*ChunkW-1:0] a_pad;
+  logic [BChunks*ChunkW-1:0]                     b_pad;
+  logic [         Parts-1:0][         PartW-1:0] part_d;
+  logic [         Parts-1:0][         PartW-1:0] part_q;
+  logic [          Rows-1:0][            PW-1:0] rows;
+  logic [            PW-1:0]                     csa_sum;
+  logic [            PW-1:0]                     csa_carry;
+  logic [            PW-1:0]                     sum_q;
+  logic [            PW-1:0]                     carry_q;
+  logic                                          part_valid_q;
+  logic                                          sum_valid_q;
 
-  assign a_pad = (AChunks * ChunkW)'(a_i);
+  for (genvar j = 0; j < BChunks; j++) begin : g_a_pad
+    assign a_pad[j] = (AChunks * ChunkW)'(a_part_i[j]);
+  end
   assign b_pad = (BChunks * ChunkW)'(b_i);
 
   // PARTIAL PRODUCTS
+  // Every chunk of b multiplies its own copy of a. The copies differ where a chunk of b is zero,
+  // so synthesis keeps them apart and no register drives all the partial products.
   for (genvar i = 0; i < AChunks; i++) begin : g_a
     for (genvar j = 0; j < BChunks; j++) begin : g_b
-      assign part_d[i*BChunks+j] = a_pad[i*ChunkW+:ChunkW] * b_pad[j*ChunkW+:ChunkW];
+      assign part_d[i*BChunks+j] = a_pad[j][i*ChunkW+:ChunkW] * b_pad[j*ChunkW+:ChunkW];
     end
   end
 
@@ -122,5 +127,11 @@ module car_setup_weight_mul #(
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(chunk_width_a, (ChunkW >= 1) && (AW >= 1) && (BW >= 2))
+
+  for (genvar j = 0; j < BChunks; j++) begin : g_part_a
+    `CAR_ASSERT(
+        a_part_a,
+        valid_i |-> a_part_i[j] == a_i || (a_part_i[j] == '0 && b_pad[j*ChunkW+:ChunkW] == '0))
+  end
 
 endmodule

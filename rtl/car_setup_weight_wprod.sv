@@ -73,6 +73,8 @@ module car_setup_weight_wprod
   end
 
   // MANTISSA PRODUCTS
+  localparam int unsigned ManChunks = (CswManW + ManChunkW - 1) / ManChunkW;
+
   logic [2:0][CswProdW-1:0] product;
 
   for (genvar i = 0; i < 3; i++) begin : g_mul
@@ -82,13 +84,14 @@ module car_setup_weight_wprod
         .BSigned(1'b0),
         .ChunkW (ManChunkW)
     ) u_mul (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(valid_q[0]),
-        .a_i    (man_a_q[i]),
-        .b_i    (man_b_q[i]),
-        .valid_o(mul_valid[i]),
-        .p_o    (product[i])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (valid_q[0]),
+        .a_i     (man_a_q[i]),
+        .a_part_i({ManChunks{man_a_q[i]}}),
+        .b_i     (man_b_q[i]),
+        .valid_o (mul_valid[i]),
+        .p_o     (product[i])
     );
   end
 

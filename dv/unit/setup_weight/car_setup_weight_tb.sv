@@ -823,6 +823,33 @@ module car_setup_weight_tb;
     end
   endtask
 
+  // Right triangles with a corner at the tile origin, so that an alpha, a beta and an E are zero
+  task automatic directed_zero_terms();
+    car_edge_rec_t r;
+    longint        x [3];
+    longint        y [3];
+    for (int c = 0; c < 8; c++) begin
+      longint width;
+      longint height;
+      r      = make_prim(rand_w_mode());
+      width  = longint'($urandom_range(1, 4000)) * 256;
+      height = longint'($urandom_range(1, 4000)) * 256;
+      x      = '{0, width, 0};
+      y      = '{0, 0, height};
+      if (c[0]) begin
+        x = '{0, 0, width};
+        y = '{0, height, 0};
+      end
+      r          = place(r, x, y);
+      r.tiles.x0 = '0;
+      r.tiles.y0 = '0;
+      for (int i = 0; i < 3; i++) r.e[i] = car_edge_t'(r.gamma[i]);
+      check(r.alpha[c[0] ? 1 : 2] == '0 && r.beta[c[0] ? 2 : 1] == '0 && r.e[1] == '0,
+            "a directed triangle has a zero alpha, beta and E");
+      stim_q.push_back(r);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     seed = Seed;
@@ -861,6 +888,10 @@ module car_setup_weight_tb;
 
     // Directed offsets: a tiny set beside a huge one
     directed_tiny_beside_huge();
+    wait_drain();
+
+    // Directed zero alpha, beta and E
+    directed_zero_terms();
     wait_drain();
 
     // Back-to-back triangles, then back-to-back tokens, sink always ready

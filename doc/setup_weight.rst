@@ -176,6 +176,16 @@ The mantissa multipliers take their operands from private copies of the stage 0 
 item enters, one pair per multiplier. This keeps them off the fan-out of the context store and
 of the anchor compare.
 
+The three weighted-term multipliers take W from their own copies, one for every 8-bit chunk of
+alpha, beta or E (4, 4 and 7 copies of 40 bits). A copy is loaded as zero when its chunk is zero,
+which leaves the partial products unchanged. Identical copies would be merged by synthesis into
+one register that drives every partial product of all three multipliers. That register and the
+operand recoding behind it missed the clock by up to 69 ps in ``make synth``. A single extra
+term register still holds W for the correction rows of a negative operand, and an assertion in
+the multiplier checks that every copy is either W or zero beside a zero chunk. With one copy per
+multiplier, cleared when its whole operand is zero, the W E partial products kept only 72 ps of
+slack in ``make synth SYNTH_TOP=car_setup``, so we split per chunk.
+
 The normalization is split over two stages. Stage 2 takes the largest exponent sum E and forms
 each base shift E + 7 - e_j - e_k, with flags for a base of 47 and of 48 or more. Stage 3 then
 knows the largest lead, which is E plus one when a product with exponent sum E has its top bit
@@ -235,6 +245,16 @@ These figures predate the offset per uv set. With it, ``make synth SYNTH_TOP=car
 the balanced goal meets the clock (WNS 0, TNS 0) with 191,966 cells and 28,251.9 um^2, against
 191,672 cells and 28,147.1 um^2 for the tree just before, synthesized the same way. The stage
 alone has not been synthesized again.
+
+With a copy of W per operand chunk, ``make synth SYNTH_TOP=car_setup`` meets the clock (WNS 0,
+TNS 0) with 195,664 cells, 45,150 of them flops, and 28,840.5 um^2. No partial-product register of
+the weighted-term multipliers is among the 100 worst endpoints of that report, so each has more
+than 270.4 ps of slack. Its worst endpoint (159.7 ps) is a partial product of a mantissa
+multiplier.
+
+In ``make synth`` for the whole design the clock is met (WNS 0, TNS 0), and again none of
+these registers is among the 100 worst endpoints, the last of which has 169.8 ps of slack. The
+whole setup unit there has 192,850 cells and 28,863.4 um^2.
 
 Number formats
 --------------

@@ -48,52 +48,40 @@ The clock was missed: WNS -116.1 ps and TNS -4,028.6 ps. The ten worst endpoints
 product stage of ``car_coarse``. The synthesis tool's own layout estimate called the clock met
 with 102 ps to spare, but we go by the timing report, which is the stricter of the two here.
 
-After the timing rework
------------------------
+After the rework
+----------------
 
-Measured by ``make synth`` on the RTL of the commits that rework ``car_coarse`` and ``car_fine``.
-The other units are as before.
+Measured by ``make synth`` on the RTL of this commit, after the valid-bit rework of the datapaths,
+the context store of setup weighting, the per-set derivative offset and the timing closure of
+every unit under the balanced goal.
 
 =============  ==========  =======  ==================  ===============
 unit           area (um2)  cells    flops, async reset  flops, no reset
 =============  ==========  =======  ==================  ===============
-car_setup      30,530.0    172,312  6,513               47,602
-car_coarse     12,672.0    79,961   76                  18,121
-car_fine       10,112.5    62,834   569                 14,930
-car_issue      239.7       1,153    2                   533
-car_bary       44,472.2    247,885  64,154              1,402
-car_lod        40,231.3    232,009  55,816              1,959
-car_order      1,904.1     11,740   65                  3,612
-car_regs       318.5       1,623    565                 0
-token FIFO     520.2       2,817    26                  1,024
-between units  89.7        1,336    0                   0
-whole design   141,090.3   813,670  127,786             89,183
+car_setup      28,863.4    192,850  512                 44,717
+car_coarse     13,560.2    88,519   76                  18,190
+car_fine       10,309.5    63,208   569                 15,137
+car_issue      237.7       1,137    2                   533
+car_bary       44,906.3    293,407  836                 62,566
+car_lod        33,587.9    224,519  551                 47,871
+car_order      1,903.5     11,499   65                  3,608
+car_regs       338.5       1,812    566                 0
+token FIFO     524.2       2,820    26                  1,024
+between units  105.4       1,736    0                   0
+whole design   134,336.7   881,507  3,203               193,646
 =============  ==========  =======  ==================  ===============
 
-The clock is still missed: WNS -48.5 ps and TNS -305.9 ps, over 15 endpoints.
+The clock is met with WNS 0 and TNS 0. The worst endpoint has 94.5 ps of slack, in the final adder
+of the W times E multiplier of setup weighting, and the next is the quad packer's valid in
+``car_fine`` at 111.1 ps.
 
-.. list-table::
-   :header-rows: 1
+Flops with an asynchronous reset went from 127,786 to 3,203. The rest are valid bits and control
+state. The whole design is 4.3% smaller than before the rework, although the timing closure added
+operand copies and pipeline registers in ``car_setup``, ``car_coarse`` and ``car_bary``.
 
-   * - unit
-     - worst slack (ps)
-     - failing endpoints
-   * - ``car_setup``
-     - -48.5
-     - partial products of ``u_weight.u_walpha_mul`` (6), ``u_front.u_edge.late_q`` (2)
-   * - ``car_coarse``
-     - -21.7
-     - sample value sums into ``u_prep.corner_q`` (4), A-hat accumulator of the walk loop (1)
-   * - ``car_lod``
-     - -13.7
-     - ``gen_level[3].u_level.norm_q`` (2)
-
-Every other unit meets the clock in this run, with its worst endpoint at +5.5 ps or more. Alone
-(``make synth SYNTH_TOP=car_coarse``), ``car_coarse`` meets the clock, so its remaining misses
-come from the way the balanced goal spends slack across the whole design. It builds each path
-only as fast as its own layout estimate needs, and that estimate is 4 to 8% more optimistic than
-the timing report on long carry chains. A path that meets in one run can therefore miss by tens
-of picoseconds in another after an unrelated edit, and the RTL fix is to keep carry chains short
-enough that their smallest forms meet the clock. The speed goal has not been run on the reworked
-RTL.
-
+The margins are thin by nature under this goal. It builds each path only as fast as its own layout
+estimate needs, and that estimate was 4 to 8% more optimistic than the timing report on long carry
+chains. During the rework an unrelated edit moved a unit's worst slack by 50 to 200 ps, so the RTL
+keeps carry chains short and splits operand registers with a wide fan-out into copies that
+synthesis cannot merge. Layout times every unit again with placed cells and routed wires
+(``layout.rst``).

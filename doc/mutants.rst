@@ -124,6 +124,9 @@ Draws
    * - M37
      - ``draw.py --control 0 --data 1 --seed 5``
      - M36 (data) retired
+   * - M38, M39
+     - ``draw.py --control 0 --data 2 --seed 7``
+     - M25 and M37 (data) retired after the timing closure of the setup edge
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -153,6 +156,9 @@ Retired rows
    * - M36
      - ``car_coarse_prep.sv``
      - does not build, the shift fault turned ``<<<`` into ``>><``
+   * - M25, M37
+     - ``car_setup_edge.sv``
+     - line gone after the timing closure of the setup edge
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -202,11 +208,10 @@ it fails when the runner or any proof fails.
 Results
 -------
 
-The figures below come from one ``MUTANT_JOBS=4 make mutants`` run on the table of this
-commit, after the timing closure of the FP32 blocks, bary, fine and lod had been merged. No row's
-line was gone after that merge, so no row was retired or drawn for it. The run gave 30 passed and
-0 failed: 28 rows killed and 2 proved equivalent, with no waiver. Both proofs passed in the same
-run, and ``make mutants`` exited with zero.
+The figures below come from one ``MUTANT_JOBS=3 make mutants`` run on the table of this commit,
+with every unit at its final RTL. The run gave 30 passed and 0 failed: 27 rows killed and 3
+proved equivalent, with no waiver. The three proofs passed in the same run, and ``make mutants``
+exited with zero.
 
 .. list-table::
    :header-rows: 1
@@ -392,14 +397,20 @@ run, and ``make mutants`` exited with zero.
      - reserved cull mode test inverted
      - ``unit:setup_front``
      - killed
-   * - M37
+   * - M38
+     - lod
+     - data
+     - larger exponent picked with ``>=``
+     - ``unit:lod``
+     - proved equivalent
+   * - M39
      - setup
      - data
-     - ``gamma_rows`` inversion dropped
+     - late stage advance with ``||``
      - ``unit:setup_front``
      - killed
 
-The draw is over lines, not units, so the live rows fall mostly in setup (13) and coarse (8).
+The draw is over lines, not units, so the live rows fall mostly in setup (12) and coarse (8).
 No live row lies in bary or in the shared files, so this table does not measure the ``bary``,
 ``fifo`` and ``ram`` testbenches.
 
@@ -426,12 +437,12 @@ come from the interface specification, not from the RTL.
   resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
   written for M24, which has left the table, and it stays in the regression.
 
-No new test was needed for M31 to M37. Every one of them was killed by its own test or proved.
+No new test was needed for M31 to M39. Every one of them was killed by its own test or proved.
 
 Equivalence proofs
 ------------------
 
-M20 and M32 cannot be killed by any test, because the faulty design computes the same outputs.
+M20, M32 and M38 cannot be killed by any test, because the faulty design computes the same outputs.
 Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold) with the
 copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every row
 whose result starts with ``proved:``, or of the ids given. It first checks that the copy differs
@@ -450,11 +461,15 @@ the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by defa
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 46 s
+     - 33 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 122 s
+     - 107 s
+   * - M38
+     - ``car_lod_level``
+     - combinational, registers matched by name, ``sat`` strategy
+     - 29 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.
@@ -481,6 +496,12 @@ of the partition and could be high in the first cycle. As a check of the method,
 on a copy of the current RTL that carries M32 and also resets ``b2_valid_q`` to one. eqy found
 14 of 154 partitions not equivalent, among them ``tri_good`` and ``malformed``, and failed the
 job.
+
+M38 changes the compare that picks the larger of two exponents from ``>`` to ``>=``. The two
+differ only where the exponents are equal, and either arm then loads the same value. Its job keeps
+the FP32 blocks, the delay line and the log table of ``car_lod_level`` as black boxes and proves
+the registers one cycle deep. As a check of the method, the job was run on a copy with the
+compare turned into ``<``, and eqy failed it.
 
 Waived rows
 -----------

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Equivalence of a routed unit with its RTL. Arguments: module, layout folder, work folder.
 # The register-file macros stay black boxes on both sides, so they are compared at their pins.
 # Both designs start from reset, since synthesis may re-encode a state machine.
 set -u -o pipefail
+
+# Module, layout folder, work folder
 top=$1
 layout=$(realpath "$2")
 work=$3

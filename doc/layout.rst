@@ -186,7 +186,7 @@ area is that of the placed cells, standard cells and macros, without fill.
      - 0
      - 44,087
      - 0
-     - not finished
+     - no answer
    * - ``car_coarse``
      - 209.7
      - 88.0
@@ -239,7 +239,7 @@ area is that of the placed cells, standard cells and macros, without fill.
      - equivalent
 
 The figures are for the RTL of this commit, measured by ``make pnr`` one unit at a time. Every
-unit but the order group meets the pass criteria: every net routed, no router violation, no
+unit but the order group and ``car_setup`` meets the pass criteria: every net routed, no router violation, no
 negative setup or hold slack at WC or BC, and the routed netlist proved equal to the RTL.
 
 Run times and peak memory, with 4 cores for layout:
@@ -267,7 +267,7 @@ Run times and peak memory, with 4 cores for layout:
      - 134,851
      - 33 s, 1.4 GB
      - 498 s, 3.6 GB
-     - over 3,600 s
+     - 3,183 s, 15 GB
    * - ``car_coarse``
      - 79,434
      - 140,073
@@ -330,7 +330,9 @@ Known issues
   LVS were not run.
 - The whole block (``car_top``) is not laid out. ``car_bary`` and ``car_lod`` are expected to
   change, and their rows hold for the RTL of this commit only.
-- The equivalence check starts both designs from one cycle of reset (``rst_ni`` low), because
-  synthesis re-encodes state in ``car_setup`` and the check without reset gave no answer there
-  after 1,638 s. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also passed
+- The equivalence check of ``car_setup`` gave no answer (exit 2), so that unit is not proven.
+  Without the reset it stopped after 1,638 s with no relation found between the registers, and
+  from reset it used up its budget after 3,183 s, with 62,652 registers of the netlist unpaired.
+  The other units start both designs from one cycle of reset (``rst_ni`` low) for the same
+  reason. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also passed
   without the reset.

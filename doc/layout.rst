@@ -239,8 +239,9 @@ area is that of the placed cells, standard cells and macros, without fill.
      - equivalent
 
 The figures are for the RTL of this commit, measured by ``make pnr`` one unit at a time. Every
-unit but the order group and ``car_setup`` meets the pass criteria: every net routed, no router violation, no
-negative setup or hold slack at WC or BC, and the routed netlist proved equal to the RTL.
+unit but the order group and ``car_setup`` meets the pass criteria: every net routed, no router
+violation, no negative setup or hold slack at WC or BC, and the routed netlist proved equal to the
+RTL. ``car_setup`` meets all but the last.
 
 Run times and peak memory, with 4 cores for layout:
 
@@ -333,6 +334,6 @@ Known issues
 - The equivalence check of ``car_setup`` gave no answer (exit 2), so that unit is not proven.
   Without the reset it stopped after 1,638 s with no relation found between the registers, and
   from reset it used up its budget after 3,183 s, with 62,652 registers of the netlist unpaired.
-  The other units start both designs from one cycle of reset (``rst_ni`` low) for the same
-  reason. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also passed
+  Every unit's check starts both designs from one cycle of reset (``rst_ni`` low), since the
+  state that synthesis re-encodes in ``car_setup`` needs it. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also passed
   without the reset.

@@ -319,19 +319,21 @@ Known issues
   a hold time of 50 ps and sits 161 ps behind its clock tree. Hold repair stopped at its buffer
   cap. The worst register-to-register miss is 11.4 ps at BC, from
   ``u_order.u_uv_queue.out_q[0][39]`` to ``u_order.out_data_q[39]``. Setup, routing and the
-  equivalence check pass. - Hold buffers make up about a third of the placed cells of every unit,
-  and two thirds of the order group. The worst hold paths point to two terms of the constraints.
-  The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
-  built, and the minimum input delay of 50 ps is counted from the ideal clock edge, while the
-  registers behind an input sit 130 to 200 ps down their clock tree. In ``car_top`` the sending
-  register has a similar tree delay of its own, so most of the buffers on inputs would not be
-  needed there. Both terms are kept as they are, and the table is measured with them. - The DRC
-  column is the router's own count. The flow's KLayout DRC (``make drc`` of the flow) and LVS were
-  not run. - The whole block (``car_top``) is not laid out. ``car_bary`` and ``car_lod`` are
-  expected to change, and their rows hold for the RTL of this commit only. - The equivalence check
-  of ``car_setup`` gave no answer (exit 2), so that unit is not proven. Without the reset it
-  stopped after 1,638 s with no relation found between the registers, and from reset it used up its
-  budget after 3,183 s, with 62,652 registers of the netlist unpaired. Every unit's check starts
-  both designs from one cycle of reset (``rst_ni`` low), since the state that synthesis re-encodes
-  in ``car_setup`` needs it. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also
-  passed without the reset.
+  equivalence check pass.
+- Hold buffers make up about a third of the placed cells of every unit, and two thirds of the order
+  group. The worst hold paths point to two terms of the constraints. The 50 ps clock uncertainty of
+  the synthesis constraints is kept for hold after the clock tree is built, and the minimum input
+  delay of 50 ps is counted from the ideal clock edge, while the registers behind an input sit 130
+  to 200 ps down their clock tree. In ``car_top`` the sending register has a similar tree delay of
+  its own, so most of the buffers on inputs would not be needed there. Both terms are kept as they
+  are, and the table is measured with them.
+- The DRC column is the router's own count. The flow's KLayout DRC (``make drc`` of the flow) and
+  LVS were not run.
+- The whole block (``car_top``) is not laid out. ``car_bary`` and ``car_lod`` are expected to
+  change, and their rows hold for the RTL of this commit only.
+- The equivalence check of ``car_setup`` gave no answer (exit 2), so that unit is not proven.
+  Without the reset it stopped after 1,638 s with no relation found between the registers, and from
+  reset it used up its budget after 3,183 s, with 62,652 registers of the netlist unpaired. Every
+  unit's check starts both designs from one cycle of reset (``rst_ni`` low), since the state that
+  synthesis re-encodes in ``car_setup`` needs it. The checks of ``car_regs``, ``car_coarse`` and
+  ``car_fine`` also passed without the reset.

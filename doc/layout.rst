@@ -136,12 +136,12 @@ constraints, a fifth of the period, and every port has its own minimum and maxim
 
 There is one timing exception:
 
-- ``set_false_path -from rst_ni -to`` the asynchronous pins of every register. Before placement
-  the reset port drives hundreds of pins with no buffer tree (574 on ``car_fine``), so its
-  recovery and removal figures mean nothing and would only steer synthesis and placement. Placement's design repair builds its
-  buffer tree, and ``syn/reset_timing.tcl`` takes the exception off before clock tree synthesis.
-  From there on recovery and removal are timed and repaired like any other check, so the figures
-  in the table include them. The reset is timed to data pins at every step.
+- ``set_false_path -from rst_ni -to`` the asynchronous pins of every register. Before placement the
+  reset port drives hundreds of pins with no buffer tree (574 on ``car_fine``), so its recovery and
+  removal figures mean nothing and would only steer synthesis and placement. Placement's design
+  repair builds its buffer tree, and ``syn/reset_timing.tcl`` takes the exception off before clock
+  tree synthesis. From there on recovery and removal are timed and repaired like any other check,
+  so the figures in the table include them. The reset is timed to data pins at every step.
 
 Note that the 50 ps uncertainty also applies to hold. Short register-to-register paths then need
 hold buffers, and on the larger units these run to about a third of the cell count.
@@ -186,7 +186,7 @@ area is that of the placed cells, standard cells and macros, without fill.
      - 0
      - 44,087
      - 0
-     - not finished
+     - no answer
    * - ``car_coarse``
      - 209.7
      - 88.0
@@ -239,8 +239,9 @@ area is that of the placed cells, standard cells and macros, without fill.
      - equivalent
 
 The figures are for the RTL of this commit, measured by ``make pnr`` one unit at a time. Every
-unit but the order group meets the pass criteria: every net routed, no router violation, no
-negative setup or hold slack at WC or BC, and the routed netlist proved equal to the RTL.
+unit but the order group and ``car_setup`` meets the pass criteria: every net routed, no router
+violation, no negative setup or hold slack at WC or BC, and the routed netlist proved equal to the
+RTL. ``car_setup`` meets all but the last.
 
 Run times and peak memory, with 4 cores for layout:
 
@@ -267,7 +268,7 @@ Run times and peak memory, with 4 cores for layout:
      - 134,851
      - 33 s, 1.4 GB
      - 498 s, 3.6 GB
-     - over 3,600 s
+     - 3,183 s, 15 GB
    * - ``car_coarse``
      - 79,434
      - 140,073
@@ -314,23 +315,25 @@ Known issues
 - ``car_order_group`` misses hold by 156.5 ps at WC and 119.7 ps at BC, with 245 failing hold
   checks after three runs (the first two stopped at flow errors, fixed since). The worst path runs
   from the input port ``tok_push_data_i[161]`` through one input buffer to ``wdata_in[33]`` of a
-  token FIFO macro (``u_token_fifo.u_ram.g_macros.g_row[0].g_col[2].g_128x64.u_macro``), which
-  has a hold time of 50 ps and sits 161 ps behind its clock tree. Hold repair stopped at its
-  buffer cap. The worst register-to-register miss is 11.4 ps at BC, from
+  token FIFO macro (``u_token_fifo.u_ram.g_macros.g_row[0].g_col[2].g_128x64.u_macro``), which has
+  a hold time of 50 ps and sits 161 ps behind its clock tree. Hold repair stopped at its buffer
+  cap. The worst register-to-register miss is 11.4 ps at BC, from
   ``u_order.u_uv_queue.out_q[0][39]`` to ``u_order.out_data_q[39]``. Setup, routing and the
   equivalence check pass.
-- Hold buffers make up about a third of the placed cells of every unit, and two thirds of the
-  order group. The worst hold paths point to two terms of the constraints. The 50 ps clock uncertainty of the synthesis constraints is
-  kept for hold after the clock tree is built, and the minimum input delay of 50 ps is counted
-  from the ideal clock edge, while the registers behind an input sit 130 to 200 ps down their
-  clock tree. In ``car_top`` the sending register has a similar tree delay of its own, so most
-  of the buffers on inputs would not be needed there. Both terms are kept as they are, and the
-  table is measured with them.
+- Hold buffers make up about a third of the placed cells of every unit, and two thirds of the order
+  group. The worst hold paths point to two terms of the constraints. The 50 ps clock uncertainty of
+  the synthesis constraints is kept for hold after the clock tree is built, and the minimum input
+  delay of 50 ps is counted from the ideal clock edge, while the registers behind an input sit 130
+  to 200 ps down their clock tree. In ``car_top`` the sending register has a similar tree delay of
+  its own, so most of the buffers on inputs would not be needed there. Both terms are kept as they
+  are, and the table is measured with them.
 - The DRC column is the router's own count. The flow's KLayout DRC (``make drc`` of the flow) and
   LVS were not run.
 - The whole block (``car_top``) is not laid out. ``car_bary`` and ``car_lod`` are expected to
   change, and their rows hold for the RTL of this commit only.
-- The equivalence check starts both designs from one cycle of reset (``rst_ni`` low), because
-  synthesis re-encodes state in ``car_setup`` and the check without reset gave no answer there
-  after 1,638 s. The checks of ``car_regs``, ``car_coarse`` and ``car_fine`` also passed
-  without the reset.
+- The equivalence check of ``car_setup`` gave no answer (exit 2), so that unit is not proven.
+  Without the reset it stopped after 1,638 s with no relation found between the registers, and from
+  reset it used up its budget after 3,183 s, with 62,652 registers of the netlist unpaired. Every
+  unit's check starts both designs from one cycle of reset (``rst_ni`` low), since the state that
+  synthesis re-encodes in ``car_setup`` needs it. The checks of ``car_regs``, ``car_coarse`` and
+  ``car_fine`` also passed without the reset.

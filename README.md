@@ -41,10 +41,10 @@ viewport, scissor, sample pattern, error flags and counters.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
-| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
-| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, `memories.rst` (RAM macros), `synthesis.rst`, unit notes, test plan, design review |
+| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), register-file macro models (`dv/models`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
+| `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, `memories.rst`, `synthesis.rst`, `layout.rst`, test plan, design review |
 | `formal/` | proof harnesses |
-| `syn/` | timing constraints |
+| `syn/` | synthesis and layout constraints, the layout config and its scripts, the layout table |
 | `sw/` | register header |
 | `tools/` | every command that names a tool, with versions (`tools/README.rst`) |
 
@@ -57,18 +57,22 @@ make lint test elab coverage formal mutants
 ```
 
 - `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
-- `make test`: every unit and top-level test in `dv/regress.list` under the simulator.
+- `make test`: every unit and top-level test in `dv/regress.list` under the simulator, including
+  smoke, random and token tests with the RAM wrapper on its register-file macro models.
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
   driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
-- `make coverage`, `make formal`, `make mutants`, `make synth`: coverage, proofs, mutation run and
-  synthesis with timing at the slow corner (`doc/synthesis.rst`).
+- `make coverage`, `make formal`, `make mutants`: coverage, proofs and the mutation run.
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator.
+- `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
+  per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
+- `make pnr`: synthesis, layout, equivalence of the routed netlist and the layout table, for every
+  unit in turn (`UNIT=car_lod` for one). It runs outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
-about 18 minutes on 8 cores, most of it coverage.
+about CI_MINUTES minutes on 8 cores, most of it coverage.
 
 ## Measured results
 
@@ -82,41 +86,46 @@ Each figure names the make target that measured it. The requirement is given bes
 | triangles of 64 pixels or more, one uv set | 0.50 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
 | triangles of 64 pixels or more, two uv sets | 0.33 quads a cycle (1x and 4x) | 0.9, known miss | `make top TEST=perf_large` |
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
-| barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,234,393 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
-| LOD within 1/32 of the model | 100% of 1,255,558 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design | WNS -48.5 ps, TNS -305.9 ps, known miss | 2,500 ps clock | `make synth` |
-| area after synthesis, whole design | 141,090 um2, 813,670 cells, 216,969 flops; per unit in `doc/synthesis.rst` | none | `make synth` |
-| whole-design netlist with 52 register-file macros, smoke test from X | passes, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | 98.1% of lines, 98.8% of branches, 28 of 28 cover points, measured before the coarse and fine timing rework | 90%, every cover point | `make coverage` |
-| mutation run, 30 deliberate test bugs | 28 killed and 2 proved equivalent, none waived, after seven rows were retired and redrawn (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
-| proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded; packet order, framing and progress unbounded at queue depths 2 and 4 | none | `make formal` |
+| barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,544,606 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
+| LOD within 1/32 of the model, inside the interface's uv range | 100% of 1,648,608 checked pixels | 99% | `make test` (SB-STAT lines) |
+| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +94.5 ps | 2,500 ps clock | `make synth` |
+| area after synthesis, whole design | 134,337 um2, 881,507 cells, 3,203 flops with reset and 193,646 without | none | `make synth` |
+| layout of every unit at 400 MHz, WC and BC | LAYOUT_SUMMARY | every net routed, no DRC, no negative slack | `make pnr` |
+| equivalence of each routed unit with its RTL | EQ_SUMMARY | every unit proved | `make pnr` |
+| whole-design netlist with 53 register-file macros, from X | smoke and random pass, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
+| line and branch coverage of the RTL over every test | COVERAGE_SUMMARY | 90%, every cover point | `make coverage` |
+| mutation run, 30 deliberate test bugs | 27 killed, 3 proved equivalent, none waived | every row killed, proved or waived (at most two) | `make mutants` |
+| proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
-slot storage. `make netlist-sim` synthesizes with the register-file macros instead
-(`doc/memories.rst`). Layout (`make pnr`) has not been run.
+slot storage. Layout and `make netlist-sim` use the register-file macros (`doc/memories.rst`).
+
+### Synthesis per unit, before and after the reset and datapath rework
+
+Area in um2, cells, and flops with and without asynchronous reset, from `make synth` (whole
+design, balanced goal). "Before" is the design before the valid-bit rework of the datapaths,
+"after" is this commit (`doc/synthesis.rst`).
+
+| unit | before: area, cells, reset flops, other flops | after: area, cells, reset flops, other flops |
+| --- | --- | --- |
+| car_setup | 30,466, 171,754, 6,513, 47,602 | 28,863, 192,850, 512, 44,717 |
+| car_coarse | 11,635, 71,664, 76, 17,983 | 13,560, 88,519, 76, 18,190 |
+| car_fine | 10,470, 65,636, 569, 15,248 | 10,310, 63,208, 569, 15,137 |
+| car_issue | 239, 1,132, 2, 533 | 238, 1,137, 2, 533 |
+| car_bary | 44,479, 247,581, 64,154, 1,402 | 44,906, 293,407, 836, 62,566 |
+| car_lod | 40,233, 231,425, 55,816, 1,959 | 33,588, 224,519, 551, 47,871 |
+| car_order | 1,911, 11,814, 65, 3,612 | 1,904, 11,499, 65, 3,608 |
+| car_regs | 319, 1,627, 565, 0 | 339, 1,812, 566, 0 |
+| token FIFO | 527, 2,870, 26, 1,024 | 524, 2,820, 26, 1,024 |
+| between units | 72, 955, 0, 0 | 105, 1,736, 0, 0 |
+| whole design | 140,349, 806,458, 127,786, 89,363 | 134,337, 881,507, 3,203, 193,646 |
+
+Before the rework the whole design missed the clock under this goal by 116.1 ps.
+
+### Layout per unit
+
+LAYOUT_TABLE
 
 ## Known issues
 
-- `make elab` fails on four warnings that an array read can pass the end of the array, three in
-  `rtl/car_fp_mul.sv` and one in `rtl/car_lod.sv`. They are not waived, because their indexes are
-  being made provably in range.
-- The whole design misses the 400 MHz clock at the slow corner under the balanced synthesis goal
-  by 48.5 ps, on 15 endpoints in `car_setup`, `car_coarse` and `car_lod` (`doc/synthesis.rst`).
-  `car_coarse` and `car_fine` alone meet it.
-
-- With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
-  reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.
-- Analytic LOD saturates when |u| or |v| exceeds about 2^63, because the FP32 derivative
-  constants overflow in setup. Quad-difference LOD and uv are not affected.
-- The uv and LOD bounds of the interface fail for three kinds of finite input, each a known
-  failure in `make test` (`doc/design_review.rst`, rows D1 to D4): u2 - u1 overflowing while
-  the differences from vertex 0 are finite (`uv_anchor_span`), a helper pixel whose du
-  overflows in quad-difference mode (`uv_helper_span`), and differences near or below 2^-106,
-  alone or beside a second set that spans 2^127 (`uv_tiny`).
-- Packet order, framing and progress through the output queues are proved with queues of 2 and
-  4 entries, not at the design's 64 (`formal/car_order.sby`). Credit conservation is proved at 64.
-- The testbench does not place an ERR write-one-to-clear in the same cycle as a new error of that
-  bit, nor a counter read in the same cycle as its event; both collisions are specified but
-  only checked at idle points.
-- Layout and equivalence of the routed netlist have not been run. Of the top-level tests only
-  smoke and random have been run on the synthesized netlist.
+KNOWN_ISSUES

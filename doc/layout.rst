@@ -127,12 +127,23 @@ constraints, a fifth of the period, and every port has its own minimum and maxim
      - value
    * - clock ``core_clk`` on ``clk_i``
      - period 2,500
-   * - clock uncertainty, setup and hold
+   * - virtual clock ``io_clk`` for the port delays
+     - period 2,500, source latency 150
+   * - clock uncertainty, setup and hold, both clocks
      - 50
-   * - input delay, every input but the clock
+   * - input delay, every input but the clock, from ``io_clk``
      - max 500, min 50
-   * - output delay, every output
+   * - output delay, every output, to ``io_clk``
      - max 500, min 0
+
+A unit is laid out alone, but each of its ports meets a register of a neighbouring unit that sits
+down a clock tree like its own. The port delays are therefore given from a virtual clock whose
+source latency of 150 ps stands for that tree, which is about the insertion delay that clock tree
+synthesis gives the units here (161 ps at the token FIFO macros of the order group). This moves the
+minimum and the maximum delays alike, so setup on the ports loses what hold gains. Without it an
+input launched at the ideal edge, and hold repair padded every input to the depth of the local
+tree: the order group then missed hold by 156.5 ps at WC and 119.7 ps at BC on the write data of
+the token FIFO macros after three runs, with two thirds of its cells hold buffers.
 
 There is one timing exception:
 

@@ -133,17 +133,22 @@ constraints, a fifth of the period, and every port has its own minimum and maxim
      - 50
    * - input delay, every input but the clock, from ``io_clk``
      - max 500, min 50
-   * - output delay, every output, to ``io_clk``
+   * - output delay, every output, to ``core_clk``
      - max 500, min 0
 
-A unit is laid out alone, but each of its ports meets a register of a neighbouring unit that sits
-down a clock tree like its own. The port delays are therefore given from a virtual clock whose
-source latency of 150 ps stands for that tree, which is about the insertion delay that clock tree
-synthesis gives the units here (161 ps at the token FIFO macros of the order group). This moves the
-minimum and the maximum delays alike, so setup on the ports loses what hold gains. Without it an
-input launched at the ideal edge, and hold repair padded every input to the depth of the local
-tree: the order group then missed hold by 156.5 ps at WC and 119.7 ps at BC on the write data of
-the token FIFO macros after three runs, with two thirds of its cells hold buffers.
+A unit is laid out alone, but each of its inputs comes from a register of a neighbouring unit that
+sits down a clock tree like its own. The input delays are therefore given from a virtual clock
+whose source latency of 150 ps stands for that tree, which is about the insertion delay that clock
+tree synthesis gives the units here (161 ps at the token FIFO macros of the order group). It moves
+the minimum and the maximum input delay alike, so setup on the inputs loses what hold gains.
+Without it an input launched at the ideal edge, and hold repair padded every input to the depth of
+the local tree: the order group then missed hold by 156.5 ps at WC and 119.7 ps at BC on the write
+data of the token FIFO macros after three runs, with two thirds of its cells hold buffers.
+
+The outputs stay on the core clock. The virtual clock's latency is the same at both corners, so at
+BC, where the real tree is faster, it asked the outputs for hold that a neighbour on an equally fast
+tree does not need. With the outputs on it as well, ``car_coarse`` and ``car_fine`` missed hold at
+BC by 2.7 ps and 0.1 ps.
 
 There is one timing exception:
 

@@ -392,4 +392,4 @@ The synthesis report does not buffer a net with many loads, while the synthesize
 it were buffered. A product that is driven straight from an input port therefore fails in the
 report even where it fits, so the multiplier registers its operands first. Synthesis also
 merges registers whose inputs are equal or complementary, so a register copy cannot split the
-loads of a net. The place and route flow has not been run on these blocks.
+loads of a net. Layout of the units that hold these blocks is in ``layout.rst``.

@@ -213,14 +213,14 @@ whether the cell has an asynchronous reset.
      - 240,075
      - 46
      - 48,586
-   * - earlier, speed (default)
+   * - earlier, speed
      - 0
      - 0
      - 42,894.9
      - 271,039
      - 52,072
      - 1,959
-   * - reworked, speed (default)
+   * - reworked, speed
      - 0
      - 0
      - 38,960.5
@@ -253,7 +253,7 @@ products, 128.4 ps before) and 33,209.6 um^2, and none of its endpoints is among
 ``make synth`` on the whole design, the 100th of which is at 122.1 ps.
 
 The lod slot RAM is above 4,096 bits, so synthesis cuts it to one word and its read path is not
-in these figures. The place and route flow has not been run on this unit.
+in these figures. Layout of this unit is in ``layout.rst``.
 
 With the offset per set and the difference lift, ``make synth SYNTH_TOP=car_lod`` under the
 balanced goal, which is now the script's default, meets the clock (WNS 0, TNS 0) with

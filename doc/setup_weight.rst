@@ -199,9 +199,10 @@ W gamma has no reader after the tile-origin A-hat is formed, so it is not built 
 A-hat cross-check forms it in simulation only, in the cycle the three products of an edge arrive.
 
 The stage is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps) with ``make synth SYNTH_TOP=car_setup_weight``. The synthesis script maps for
-speed, so the netlist is built for a period shorter than the clock and keeps its slack rather than
-trading it into area. The whole setup unit, with this stage inside, is reported in ``setup.rst``.
+ports at 500 ps) with ``make synth SYNTH_TOP=car_setup_weight``. The figures below were taken
+while the synthesis script mapped for speed, so each netlist was built for a period shorter than
+the clock and kept its slack rather than trading it into area. The script now maps under the
+balanced goal, and the synthesis section at the end of this note gives those figures. The whole setup unit, with this stage inside, is reported in ``setup.rst``.
 The flop counts are read from the cell names of the netlist that the target writes. The first
 column is the design before the context store, in which every stage carried the whole record.
 

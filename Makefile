@@ -87,7 +87,7 @@ netlist-sim: $(NETLIST_DIR)/car_top.v
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
-.PHONY: pnr eqcheck layout-table
+.PHONY: pnr equiv layout-table
 
 pnr: $(addprefix pnr-,$(PNR_LIST))
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
@@ -100,9 +100,9 @@ pnr-%: layout-%
 layout-%:
 	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)
 
-eqcheck: $(addprefix eqcheck-,$(PNR_LIST))
+equiv: $(addprefix equiv-,$(PNR_LIST))
 
-eqcheck-%:
+equiv-%:
 	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
 
 layout-table:

@@ -20,7 +20,7 @@ Running
 - ``make pnr``: every unit in turn, then the whole table. ``make -k pnr`` goes on past a unit that
   fails.
 - ``make layout-car_regs``: the layout alone, without the equivalence check.
-- ``make eqcheck UNIT=...``: the equivalence check again on an existing layout.
+- ``make equiv UNIT=...``: the equivalence check again on an existing layout.
 - ``make layout-table``: the table from the reports that exist. A missing report, or a report
   without the expected line, fails it.
 
@@ -165,10 +165,10 @@ hold buffers, and on the larger units these run to about a third of the cell cou
 Results
 -------
 
-The table is printed by ``make pnr`` (``syn/layout_table.py``). Slacks are the worst of every
-path group, reset checks included, with the parasitics that the flow extracts from the routed
-wires at the final step. DRC is the router's count of violations after detailed routing. The
-area is that of the placed cells, standard cells and macros, without fill.
+The table is printed by ``make pnr`` (``syn/layout_table.py``). Slacks are in picoseconds, the
+worst of every path group, reset checks included, with the parasitics that the flow extracts from
+the routed wires at the final step. DRC is the router's count of violations after detailed
+routing. The area is that of the placed cells, standard cells and macros, without fill.
 
 .. list-table::
    :header-rows: 1
@@ -184,172 +184,131 @@ area is that of the placed cells, standard cells and macros, without fill.
      - macros
      - equivalence
    * - ``car_regs``
-     - 708.4
-     - 84.2
-     - 1168.5
-     - 19.0
+     - 607.1
+     - 42.2
+     - 1,021.1
+     - 18.6
      - 0
      - 0
-     - 485
+     - 471
      - 0
      - equivalent
    * - ``car_setup``
-     - 532.9
-     - 69.9
-     - 1069.1
-     - 11.8
+     - 459.9
+     - 52.8
+     - 1,093.5
+     - 12.8
      - 0
      - 0
-     - 44,087
+     - 37,715
      - 0
      - no answer
    * - ``car_coarse``
-     - 209.7
-     - 88.0
-     - 1279.5
-     - 15.3
+     - 450.3
+     - 54.5
+     - 1,381.2
+     - 15.8
      - 0
      - 0
-     - 16,872
+     - 17,705
      - 0
      - equivalent
    * - ``car_fine``
-     - 192.5
-     - 73.1
-     - 1261.0
-     - 16.2
+     - 472.9
+     - 46.2
+     - 1,386.3
+     - 14.5
      - 0
      - 0
-     - 14,898
+     - 13,941
      - 0
      - equivalent
    * - ``car_order_group``
-     - 765.6
-     - **-156.5**
-     - 1213.7
-     - **-119.7**
+     - 894.9
+     - 38.5
+     - 1,145.6
+     - 11.0
      - 0
      - 0
-     - 11,979
+     - 9,592
      - 20
      - equivalent
    * - ``car_bary``
-     - 526.2
-     - 12.1
-     - 1255.6
-     - 6.1
+     - 503.0
+     - 36.2
+     - 1,237.8
+     - 11.7
      - 0
      - 0
-     - 60,400
+     - 59,791
      - 16
      - equivalent
    * - ``car_lod``
-     - 652.1
-     - 30.1
-     - 1320.6
-     - 7.1
+     - 706.8
+     - 36.9
+     - 1,349.1
+     - 7.8
      - 0
      - 0
-     - 53,325
-     - 16
+     - 44,477
+     - 17
      - equivalent
 
-The figures are for the RTL of this commit, measured by ``make pnr`` one unit at a time. Every
-unit but the order group and ``car_setup`` meets the pass criteria: every net routed, no router
-violation, no negative setup or hold slack at WC or BC, and the routed netlist proved equal to the
-RTL. ``car_setup`` meets all but the last.
+The figures are for the RTL and constraints of this commit, measured by ``make pnr`` one unit at a
+time. Every unit meets the pass criteria of every net routed, no router
+violation and no negative setup or hold slack at WC or BC. Six units are proved equal to their RTL.
+The check of ``car_setup`` gave no answer.
 
-Run times and peak memory, with 4 cores for layout:
+Run times and peak memory, with 4 cores for layout, on a machine shared with other jobs, so the
+times are only a guide:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - cells after synthesis
-     - placed cells
-     - hold buffers
      - synthesis
      - layout
      - equivalence
    * - ``car_regs``
-     - 2,112
-     - 3,805
-     - 1,193
-     - 2 s, 0.2 GB
-     - 72 s, 0.4 GB
+     - 1 s, 0.2 GB
+     - 39 s, 0.4 GB
      - 1 s, 0.1 GB
    * - ``car_setup``
-     - 207,642
-     - 361,330
-     - 134,851
-     - 33 s, 1.4 GB
-     - 498 s, 3.6 GB
-     - 3,183 s, 15 GB
+     - 38 s, 1.4 GB
+     - 361 s, 3.5 GB
+     - 1,788 s, 4.2 GB, no answer
    * - ``car_coarse``
-     - 79,434
-     - 140,073
-     - 49,955
-     - 12 s, 0.7 GB
-     - 169 s, 1.7 GB
-     - 84 s, 1.9 GB
+     - 13 s, 0.9 GB
+     - 138 s, 1.7 GB
+     - 59 s, 2.4 GB
    * - ``car_fine``
-     - 69,983
-     - 123,310
-     - 44,191
-     - 13 s, 0.6 GB
-     - 165 s, 1.5 GB
-     - 50 s, 1.2 GB
+     - 8 s, 0.7 GB
+     - 118 s, 1.4 GB
+     - 29 s, 1.4 GB
    * - ``car_order_group``
-     - 12,044
-     - 75,022
-     - 49,077
-     - 3 s, 0.2 GB
-     - 113 s, 1.0 GB
-     - 6 s, 0.3 GB
+     - 2 s, 0.2 GB
+     - 74 s, 0.9 GB
+     - 3 s, 0.3 GB
    * - ``car_bary``
-     - 254,052
-     - 426,269
-     - 142,854
-     - 51 s, 1.8 GB
-     - 666 s, 4.9 GB
-     - 271 s, 4.2 GB
+     - 50 s, 2.2 GB
+     - 484 s, 5.3 GB
+     - 176 s, 4.6 GB
    * - ``car_lod``
-     - 235,212
-     - 376,806
-     - 117,863
-     - 26 s, 1.6 GB
-     - 495 s, 4.4 GB
-     - 168 s, 3.7 GB
-
-Placed cells are the standard cells at the end, taps and hold buffers included, fill excluded.
-Hold buffers are those that hold repair added after clock tree synthesis and after global
-routing. The machine was shared with other jobs during these runs, so the times are only a guide.
+     - 33 s, 1.6 GB
+     - 402 s, 3.9 GB
+     - 111 s, 3.7 GB
 
 Known issues
 ------------
 
-- ``car_order_group`` misses hold by 156.5 ps at WC and 119.7 ps at BC, with 245 failing hold
-  checks after three runs (the first two stopped at flow errors, fixed since). The worst path runs
-  from the input port ``tok_push_data_i[161]`` through one input buffer to ``wdata_in[33]`` of a
-  token FIFO macro (``u_token_fifo.u_ram.g_macros.g_row[0].g_col[2].g_128x64.u_macro``), which has
-  a hold time of 50 ps and sits 161 ps behind its clock tree. Hold repair stopped at its buffer
-  cap. The worst register-to-register miss is 11.4 ps at BC, from
-  ``u_order.u_uv_queue.out_q[0][39]`` to ``u_order.out_data_q[39]``. Setup, routing and the
-  equivalence check pass.
-- Hold buffers make up about a third of the placed cells of every unit, and two thirds of the order
-  group. The worst hold paths point to two terms of the constraints. The 50 ps clock uncertainty of
-  the synthesis constraints is kept for hold after the clock tree is built, and the minimum input
-  delay of 50 ps is counted from the ideal clock edge, while the registers behind an input sit 130
-  to 200 ps down their clock tree. In ``car_top`` the sending register has a similar tree delay of
-  its own, so most of the buffers on inputs would not be needed there. Both terms are kept as they
-  are, and the table is measured with them.
-- The DRC column is the router's own count. The flow's KLayout DRC (``make drc`` of the flow) and
-  LVS were not run.
-- The whole block (``car_top``) is not laid out. ``car_bary`` and ``car_lod`` are expected to
-  change, and their rows hold for the RTL of this commit only.
-- The equivalence check of ``car_setup`` gave no answer (exit 2), so that unit is not proven.
-  Without the reset it stopped after 1,638 s with no relation found between the registers, and from
-  reset it used up its budget after 3,183 s, with 62,652 registers of the netlist unpaired. Every
-  unit's check starts both designs from one cycle of reset (``rst_ni`` low), since the state that
-  synthesis re-encodes in ``car_setup`` needs it. The checks of ``car_regs``, ``car_coarse`` and
-  ``car_fine`` also passed without the reset.
+- The DRC column is the router's own count. The flow's KLayout DRC and LVS were not run.
+- The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
+  Each unit is laid out alone, with the port constraints above standing in for its neighbours.
+- The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
+  built, so short register-to-register paths take many hold buffers.
+- The equivalence check of ``car_setup`` ended without an answer (exit 2) when its budget of
+  1,800 s ran out, with 8,792 registers of the netlist without a partner. Earlier runs on the
+  previous RTL, one without the reset and one from reset with 3,183 s, also ended without an
+  answer. The check reports that the reset leaves the data registers of the valid-bit pipelines
+  unset and that the proof may hold if it chooses their values after reset, which has not been
+  tried. Every other unit's check starts both designs from one cycle of reset and passes.

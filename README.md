@@ -72,7 +72,7 @@ make lint test elab coverage formal mutants
   unit in turn (`UNIT=car_lod` for one). It runs outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
-about CI_MINUTES minutes on 8 cores, most of it coverage.
+about 19 minutes on 8 cores, most of it coverage.
 
 ## Measured results
 
@@ -90,10 +90,10 @@ Each figure names the make target that measured it. The requirement is given bes
 | LOD within 1/32 of the model, inside the interface's uv range | 100% of 1,648,608 checked pixels | 99% | `make test` (SB-STAT lines) |
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +94.5 ps | 2,500 ps clock | `make synth` |
 | area after synthesis, whole design | 134,337 um2, 881,507 cells, 3,203 flops with reset and 193,646 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | LAYOUT_SUMMARY | every net routed, no DRC, no negative slack | `make pnr` |
-| equivalence of each routed unit with its RTL | EQ_SUMMARY | every unit proved | `make pnr` |
+| layout of every unit at 400 MHz, WC and BC | every unit routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +450.3 ps, worst hold +7.8 ps at BC) | every net routed, no DRC, no negative slack | `make pnr` |
+| equivalence of each routed unit with its RTL | six of seven units proved equal; `car_setup` gave no answer within its 1,800 s budget (known issue) | every unit proved | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke and random pass, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | COVERAGE_SUMMARY | 90%, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 3 proved equivalent, none waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
@@ -124,8 +124,51 @@ Before the rework the whole design missed the clock under this goal by 116.1 ps.
 
 ### Layout per unit
 
-LAYOUT_TABLE
+Each unit is laid out alone with the stock OpenROAD flow on ASAP7 at 400 MHz, from one config and
+one set of constraints in `syn/` (`make pnr`, `doc/layout.rst`). The whole block, about 900,000
+cells, is not laid out as one. `car_order_group` is `car_issue`, `car_order` and the token FIFO,
+laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (BC) corners.
+
+| unit | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted | area um2 | macros | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| car_regs | 607.1 | 42.2 | 1,021.1 | 18.6 | 0 | 0 | 471 | 0 | equivalent |
+| car_setup | 459.9 | 52.8 | 1,093.5 | 12.8 | 0 | 0 | 37,715 | 0 | no answer |
+| car_coarse | 450.3 | 54.5 | 1,381.2 | 15.8 | 0 | 0 | 17,705 | 0 | equivalent |
+| car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | 0 | 13,941 | 0 | equivalent |
+| car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | 0 | 9,592 | 20 | equivalent |
+| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | 0 | 59,791 | 16 | equivalent |
+| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | 0 | 44,477 | 17 | equivalent |
 
 ## Known issues
 
-KNOWN_ISSUES
+- With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
+  reaches 0.50 and 0.33 quads a cycle against the 0.9 target. The port width bounds it.
+- Packet order, framing, nothing lost or duplicated and progress through the output queues are
+  proved with queues of 2 and 4 entries, not at the design's 64 (`doc/formal.rst`). Credit
+  conservation and the FIFOs are proved at 64. Two deliberate faults that only slow the output
+  are not caught by the depth-4 proof, and the SVA testbench at full depth catches both.
+- The same-address rule of the RAM wrapper is proved for the FIFOs and output queues, but for the
+  slot RAMs it rests on a simulation assertion.
+- The register-file macro models assume an active-high write mask and an output that holds while
+  the read enable is low, because the macros' Liberty files do not say (`doc/memories.rst`).
+- The netlist simulation checks function only, without timing, and only the smoke and random
+  tests run on it.
+- Synthesis under the balanced goal meets the clock with thin margins that move with unrelated
+  edits. The macro mode of the same synthesis (`make netlist-sim`) misses by 33.5 ps at the corner
+  sums of `car_coarse`, a stage that meets in `make synth` (`doc/synthesis.rst`).
+- `inv_area2` from setup is within 1.5 ulp of the exact 1/(2A), not 1 ulp, in about 2% of
+  triangles (`doc/setup_weight.rst`). The barycentric bound holds with a wide margin.
+- For the triangle-in, malformed, rejected and culled counters the cycle in which a count lands
+  cannot be seen at the ports, so the counter-read collision test sweeps every offset from 0 to 64
+  cycles after the input beat and checks the outcome, not the cycle.
+- The mutation table draws lines, not units, so its 30 rows fall mostly in setup and coarse, and
+  none lies in `car_bary`, the FIFO or the RAM wrapper (`doc/mutants.rst`).
+- The equivalence check of the routed `car_setup` gave no answer within its 1,800 s budget
+  (8,792 registers without a partner), so that unit is not proved equal to its RTL. Earlier
+  attempts without the reset and with a longer budget also ended without an answer. The check
+  reports that the reset leaves the unreset data registers unset and proposes to let it choose
+  their values after reset, which has not been tried. Every other unit is proved. Because of this
+  one open sign-off check the block is not yet tagged as release 1.0.
+- Layout is checked by the router's DRC count only, without the flow's KLayout DRC and LVS, and the
+  whole block is not laid out as one; each unit is laid out alone with its port constraints
+  standing in for its neighbours (`doc/layout.rst`).

@@ -72,7 +72,7 @@ make lint test elab coverage formal mutants
   unit in turn (`UNIT=car_lod` for one). It runs outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
-about 19 minutes on 8 cores, most of it coverage.
+about 15 minutes on 8 cores, most of it coverage.
 
 ## Measured results
 

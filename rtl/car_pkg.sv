@@ -121,6 +121,30 @@ package car_pkg;
     logic                   msaa4x;       // [0]
   } car_token_t;
 
+  // Bin token, a token with reserved_lo set while bin tokens are enabled
+  typedef struct packed {
+    logic [135:0] zero_hi;      // [255:120]
+    logic [7:0]   pass;         // [119:112], pass within the frame
+    logic [15:0]  frame;        // [111:96], low bits of the frame number
+    logic         zero_y1;      // [95]
+    car_pix_t     y1;           // [94:80], exclusive
+    logic         zero_x1;      // [79]
+    car_pix_t     x1;           // [78:64], exclusive
+    logic         zero_y0;      // [63]
+    car_pix_t     y0;           // [62:48]
+    logic         zero_x0;      // [47]
+    car_pix_t     x0;           // [46:32]
+    logic [3:0]   zero_idx;     // [31:28]
+    logic [11:0]  bin;          // [27:16], bin index
+    logic [3:0]   zero_flags;   // [15:12]
+    logic         frame_end;    // [11]
+    logic         empty;        // [10]
+    logic         last_pass;    // [9]
+    logic         first_pass;   // [8]
+    logic         is_bin;       // [7]
+    logic [6:0]   ignored;      // [6:0]
+  } car_bin_token_t;
+
   // DRAW STATE, AS SEEN BY SETUP
   typedef struct packed {
     car_tex_size_t [1:0] tex;

@@ -1,0 +1,16 @@
++incdir+.
+car_pkg.sv
+car_bin_pkg.sv
+car_ram_1r1w.sv
+car_fifo.sv
+car_setup_vertex.sv
+car_setup_edge.sv
+car_bin_regs.sv
+car_bin_bank.sv
+car_bin_front.sv
+car_bin_walk.sv
+car_bin_list.sv
+car_bin_axi_wr.sv
+car_bin_axi_rd.sv
+car_bin_replay.sv
+car_bin_top.sv

@@ -26,7 +26,9 @@ if {$rams eq "macros"} {
 }
 
 set sources {}
-set list_file [open $root/rtl/car.f]
+# The binner and its units come from their own file list.
+set list_name [expr {[string match car_bin* $top] ? "car_bin.f" : "car.f"}]
+set list_file [open $root/rtl/$list_name]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "+incdir+*" $line] || [string match "//*" $line]} { continue }

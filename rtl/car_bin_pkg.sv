@@ -260,7 +260,7 @@ package car_bin_pkg;
     CarBinRegCntTokens  = 12'h134
   } car_bin_reg_addr_e;
 
-  localparam int unsigned CarBinBankStride = 12'h040;
+  localparam int unsigned CarBinBankStride = 32'h40;
   localparam logic [31:0] CarBinIdValue    = 32'h4341_4201;
 
   typedef enum int unsigned {

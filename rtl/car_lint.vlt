@@ -24,3 +24,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"
 // The RAM wrapper's tile counts serve the macro build and the wrapper's testbench.
 lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Rows'"
 lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Cols'"
+// The binner package defines every width and default of the binner; not every unit uses each one.
+lint_off -rule UNUSEDPARAM -file "*/car_bin_pkg.sv"

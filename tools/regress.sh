@@ -13,8 +13,9 @@ run_one() {
   local log="$out/$name.log"
   local flist top args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  if [ "$kind" = top ] || [ "$kind" = macro ]; then
-    args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
+  local dut
+  if testlist_scenario "$kind"; then
+    args="+TEST=$target --two-state=random:$seed --two-state-module $dut"
   fi
   local start=$SECONDS
   timeout "${REGRESS_TIMEOUT:-900}" poppy sim -F "$flist" --top "$top" --seed "$seed" $args $extra \
@@ -28,7 +29,7 @@ run_one() {
   if [ "$verdict" = PASS ] && [ "$known" = known ]; then verdict=XPASS; fi
   printf '%-6s %-32s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - start)) $rc
 }
-export -f run_one testlist_bench
+export -f run_one testlist_bench testlist_scenario
 export out
 
 testlist_entries "$list" >"$out/tests.txt" || exit 1

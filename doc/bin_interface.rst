@@ -247,6 +247,8 @@ that bank is not free the beat waits with ``s_axis_tready_o`` low. Culled, rejec
 packets need no pass.
 
 When a pass opens, the current token is written as token 0 of the pass (with bit 7 cleared).
+When a token opens the pass, token 0 is therefore the token before it, and the new token is
+token 1 and becomes the current token.
 
 Reservation and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,7 +380,7 @@ all other bits zero:
    * - 10
      - empty: the bin has no list in this pass
    * - 11
-     - frame end (the token after the last pass; its bin index and rectangle are zero)
+     - frame end (the token after the last pass)
    * - 27:16
      - bin index
    * - 46:32, 62:48
@@ -389,6 +391,9 @@ all other bits zero:
      - frame number
    * - 119:112
      - pass number within the frame
+
+The frame-end token has bits 7, 9 and 11 set, bits 8 and 10 clear, a zero bin index and
+rectangle, the frame's number and the pass number of the frame's last pass.
 
 A list is sent entry by entry. A state entry makes its token the bin's current token and marks it
 pending. For a triangle entry the replay sends, when a token is pending or when the triangle's
@@ -425,7 +430,8 @@ list therefore never reads more chunks than its pass allocated, and never loops.
 A chunk read beat with a response other than OKAY ends the bin's list before the first entry of
 that beat. A token read with an error ends the bin's list at its state entry. A record read with
 an error drops that triangle: nothing is sent for it, and the token that would have preceded it
-stays pending. Each such beat sets the read-error flag and counts once in ``CNT_RD_ERR``. Entries
+stays pending. Each read (one burst) with at least one such beat sets the read-error flag and
+counts once in ``CNT_RD_ERR``, whatever the number of its error beats. Entries
 before the point where a list ends are sent normally, and the replay goes on with the next bin.
 
 When the replay of a bank ends, the bank is free.
@@ -594,7 +600,7 @@ Unused bits read as zero and ignore writes. Counters are 32 bits and wrap.
      - ``CNT_RD_ERR``
      - RO
      - 0
-     - read beats with a response other than OKAY that the replay acted on
+     - reads with at least one beat whose response is not OKAY
    * - 0x130
      - ``CNT_LIST_ERR``
      - RO

@@ -5,7 +5,7 @@ Caorle-RAST turns a stream of screen-space triangles into a stream of 2x2 pixel 
 coverage, perspective-correct barycentrics, depth and, where a draw asks for them, texture
 coordinates and a mip level of detail. Triangles and state tokens arrive on a 256-bit AXI4-Stream
 and leave, in the same order, on a second 256-bit AXI4-Stream. An APB4 port holds the viewport,
-the scissor rectangle, the 4x sample pattern, error flags and counters.
+the scissor rectangle, the 4x sample pattern, the bin token enable, error flags and counters.
 
 This document fixes everything that can be observed at the ports and registers. A testbench and
 a reference model are written from it alone.
@@ -196,8 +196,8 @@ triangles that follow it. Its ``tlast`` is ignored.
      - ``uv_sets``
      - number of uv sets, 0, 1 or 2; 3 is treated as 2
    * - 7
-     - reserved
-     - ignored
+     - ``is_bin``
+     - 1 marks a bin token while ``bin_en`` is 1, see below; ignored while ``bin_en`` is 0
    * - 11:8
      - ``log2_w0``
      - log2 of the texture width of set 0, in texels
@@ -221,16 +221,114 @@ triangles that follow it. Its ``tlast`` is ignored.
      - ignored by the block, delivered with the token
 
 When a token is accepted the block also takes a snapshot of the committed register set
-(viewport, scissor and sample pattern). The token's fields and that snapshot form the draw state
-of every triangle after it, up to the next token. Until the first token after a reset the draw
-state is all token fields zero with the reset values of the registers.
+(viewport, scissor, sample pattern and ``BIN_CTRL``). The token's fields and that snapshot form
+the draw state of every triangle after it, up to the next token. Until the first token after a
+reset the draw state is all token fields zero with the reset values of the registers. A token
+whose snapshot has ``bin_en`` 1 and whose bit 7 is 1 is a bin token, which changes only part of
+the draw state, as described next. Every other token is an ordinary token.
+
+Bin token
+~~~~~~~~~
+
+A tile binner replays a frame into the block bin by bin and sends a bin token ahead of each
+bin's triangles, so that the block clips them to the bin. The bin token has its own layout
+(``car_bin_token_t`` in ``rtl/car_pkg.sv``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 6:0
+     - zero
+     - ignored
+   * - 7
+     - ``is_bin``
+     - 1
+   * - 8
+     - ``first_pass``
+     - first pass of the frame, ignored
+   * - 9
+     - ``last_pass``
+     - last pass of the frame, ignored
+   * - 10
+     - ``empty``
+     - the bin holds no triangle, ignored
+   * - 11
+     - ``frame_end``
+     - end of the frame, ignored
+   * - 15:12
+     - zero
+     - ignored
+   * - 27:16
+     - ``bin``
+     - bin index, ignored
+   * - 31:28
+     - zero
+     - ignored
+   * - 46:32
+     - ``x0``
+     - left edge of the bin, in pixels
+   * - 47
+     - zero
+     - ignored
+   * - 62:48
+     - ``y0``
+     - top edge of the bin
+   * - 63
+     - zero
+     - ignored
+   * - 78:64
+     - ``x1``
+     - right edge of the bin, exclusive
+   * - 79
+     - zero
+     - ignored
+   * - 94:80
+     - ``y1``
+     - bottom edge of the bin, exclusive
+   * - 95
+     - zero
+     - ignored
+   * - 111:96
+     - ``frame``
+     - low 16 bits of the frame number, ignored
+   * - 119:112
+     - ``pass``
+     - pass number within the frame, ignored
+   * - 255:120
+     - zero
+     - ignored
+
+The block reads bit 7 and the four edges only. The binner sends every bit marked zero as zero.
+
+A bin token sets the bin clip to the pixels [x0, x1 - 1] by [y0, y1 - 1]. When x1 <= x0 or
+y1 <= y0 the bin clip is empty, and every triangle up to the next token is culled. The bin clip
+is held from token to token as follows:
+
+- a bin token loads it,
+- an ordinary token whose snapshot has ``bin_en`` 1 keeps it,
+- a token whose snapshot has ``bin_en`` 0 turns it off.
+
+The bin clip is off after reset. Whether a token is a bin token, and which of these rules
+applies, is decided by the ``bin_en`` of the token's own snapshot, so a commit that completes in
+the cycle in which the token is accepted does not count for it (see Collisions).
+
+A bin token takes the register snapshot like every token, but it does not load the draw modes
+(bits 6:0 and 23:8 of an ordinary token) and does not load the primitive ID counter. The
+triangles after a bin token therefore use the draw modes of the last ordinary token before it,
+the registers of the bin token's own snapshot and the bin token's clip. In every other respect a
+bin token is a token: it ends an open packet as damaged, it leaves on the output as a token
+packet whose ``tdata`` is exactly the token as it arrived, bit 7 included, in stream order, and
+it is counted in ``CNT_TOKENS``.
 
 Primitive IDs and malformed packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block keeps a 32-bit primitive ID counter, zero after reset. A token loads it with
-``prim_base``. A well-formed triangle takes the current value as its ID and increments the
-counter, whether it is later kept, culled or rejected.
+The block keeps a 32-bit primitive ID counter, zero after reset. An ordinary token loads it
+with ``prim_base``, and a bin token leaves it unchanged. A well-formed triangle takes the current
+value as its ID and increments the counter, whether it is later kept, culled or rejected.
 
 A packet is damaged when it does not have exactly three vertex beats with ``tlast`` on the third
 only, or when a token beat arrives between its first beat and its ``tlast``. We handle damage as
@@ -249,7 +347,8 @@ follows:
 For example, with the counter at n, the beats V0 V1 V2 (no ``tlast``) A0 A1 A2 (``tlast`` on
 A2) form one damaged packet of six beats, so the next good triangle gets n+2. The beats V0 V1, a
 token with base m, then V2 with ``tlast``, give a damaged packet that consumes n, the token, and
-a damaged packet that consumes m, so the next good triangle gets m+1.
+a damaged packet that consumes m, so the next good triangle gets m+1. Had that token been a
+bin token, the second damaged packet would consume n+1 and the next good triangle would get n+2.
 
 Coordinates
 -----------
@@ -344,8 +443,9 @@ Bounding box and clipping
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clip rectangle is the viewport, [vp_x0, vp_x0 + vp_w - 1] by [vp_y0, vp_y0 + vp_h - 1],
-intersected, when the scissor is enabled, with [sc_x0, sc_x1 - 1] by [sc_y0, sc_y1 - 1]. Only
-pixels inside the clip rectangle can have covered samples.
+intersected, when the scissor is enabled, with [sc_x0, sc_x1 - 1] by [sc_y0, sc_y1 - 1], and,
+when the bin clip is on, with the bin clip. Only pixels inside the clip rectangle can have
+covered samples.
 
 The triangle's pixel box is [floor(min x / 256), floor(max x / 256)] by the same for y, over the
 three snapped positions. When the pixel box and the clip rectangle have no pixel in common, the
@@ -591,6 +691,11 @@ An access to an address not in the table, or a write to a read-only register, co
      - RW staged
      - 0xE0A0A020
      - [7:0] sx[2], [15:8] sy[2], [23:16] sx[3], [31:24] sy[3]
+   * - 0x02C
+     - ``BIN_CTRL``
+     - RW staged
+     - 0
+     - [0] bin_en, bin tokens enabled
    * - 0x030
      - ``ERR``
      - RW1C
@@ -669,6 +774,24 @@ Collisions
 - Staging writes while a draw is in flight change nothing that the draw uses until the next
   commit and the next token.
 
+Tiled use
+---------
+
+In tiled use a tile binner sits in front of the block. It stores a frame's triangles and tokens
+per bin and replays them bin by bin, each bin after its bin token, while ``bin_en`` is committed
+as 1. With ``bin_en`` 0 the block works in immediate mode and bit 7 of every token is ignored.
+
+Because the binner replays a frame's tokens long after the frame was binned, each replayed token
+takes its snapshot from the set that is committed at replay time. Software must therefore write
+and commit the registers (viewport, scissor, sample pattern and ``BIN_CTRL``) only while the
+binner is idle, with its ``STATUS.busy`` bit zero. A scissor that changes from draw to draw
+within a frame is not supported in tiled use.
+
+A triangle that covers several bins is replayed once for each of them, and each replay sends
+only the quads with covered samples inside its bin. When the bin edges lie on even pixels no quad
+crosses a bin edge. Otherwise a quad on an edge is sent once from each bin, with the coverage of
+that bin's pixels only.
+
 Performance
 -----------
 
@@ -681,7 +804,7 @@ Performance
      - one triangle accepted every three cycles, sustained over 10,000 triangles
    * - triangles of 64 or more pixels, no uv, sink always ready
      - at least 0.9 quads a cycle on the output
-   * - tokens
+   * - tokens, bin tokens included
      - one a cycle at the input
 
 With uv sets enabled a quad packet has two or three beats, so the output port caps the quad rate

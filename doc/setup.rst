@@ -52,11 +52,11 @@ Pipeline
      - handshake, register snapshot taken with every beat
    * - B1
      - exponent shift of x and y with round and sticky bits, then one adder that applies
-       rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle
-       and sample box of a token
+       rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle,
+       sample box and bin clip of a token
    * - B2
-     - packet parser, primitive ID counter, draw state, rejection, token FIFO push, operands of
-       the first gamma product
+     - packet parser, primitive ID counter, draw state and bin clip, rejection, token FIFO push,
+       operands of the first gamma product
    * - T0 to T2
      - alpha, beta, pixel box, box against clip; gamma_i partial products in Ti
    * - T1 to T4
@@ -102,6 +102,16 @@ Tokens travel through the same stages as a kind bit only. Their payload is pushe
 FIFO from B2, and the draw state and register snapshot are applied there, so every beat is
 parsed under the draw state that is in force in stream order. The edge record of a token has
 kind ``CarItemToken`` and all other fields zero.
+
+A bin token (``doc/interface.rst``, Bin token) is decoded in B1 from bit 7 and the ``bin_en`` of
+its snapshot, and its rectangle is turned into inclusive bounds there. The bin clip itself is held
+in B2 beside the draw state, as the full 32768-pixel square while it is off, so that immediate mode
+intersects with a rectangle that changes nothing. The draw state's clip rectangle is intersected
+with it in B2 rather than in B1, because a bin token right ahead of a token can change it. The
+sample box is formed in B1 for the 4x pattern whatever the mode, since a bin token keeps the 4x
+mode of the token before it, and the output register puts in the pixel center for a 1x draw. The
+clip rectangle that reaches coarse and fine therefore already holds the bin clip, so neither
+unit knows about bins.
 
 Timing
 ------
@@ -246,11 +256,17 @@ is written from the interface specification. The directed phases cover:
 - NaN in enabled and disabled uv sets, and bad z and w,
 - every cull mode and winding, zero area, and empty viewport and scissor,
 - the damaged-packet examples,
-- register commits in the same cycle as a token.
+- register commits in the same cycle as a token,
+- bin tokens with the enable on and off, ordinary tokens that keep the bin clip, empty and
+  full-screen bins, the bin's last pixel row and column, tokens back to back, a bin token inside
+  a packet, and the enable committed in the same cycle as a bin token.
 
 The rate phase checks that 300 triangles, 200 tokens and 100 triangle-token pairs are accepted
-without a gap. The random phases add backpressure, token FIFO full, and slow slot frees that fill
-the ring.
+without a gap, and a second one does the same for 100 groups of a bin token, a triangle, an
+ordinary token and a triangle, then 100 bin tokens back to back. The random phases add
+backpressure, token FIFO full, and slow slot frees that fill the ring. Their register sets turn
+the bin enable on at random, and a third of their tokens are built as bin tokens, some with
+random bits in the fields that the block ignores.
 
 Two phases test reset. The first asserts reset at an idle point. The second asserts it while the
 sink stalls and the pipeline is backed up to the input, with at least three records in flight,

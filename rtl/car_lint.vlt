@@ -14,6 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bary.sv" -match "*'value'*"
 // Token decoding reads the draw-mode word and the primitive base; the pass-through field is the shader's.
 lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'b2_token'*"
 lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'token'*"
+// The draw state is formed from the whole snapshot; its bin enable is read beside it, in B2.
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'regs'*"
 // The LOD keeps the integer part and the top fraction bits of the log; the low bits and signs are below its resolution.
 lint_off -rule UNUSEDSIGNAL -file "*/car_lod_level.sv" -match "*'length_*"
 // The slot record's pass-through fields and the item's numeric fields that lod does not read.

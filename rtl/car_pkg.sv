@@ -162,6 +162,7 @@ package car_pkg;
   } car_offset_t;
 
   typedef struct packed {
+    logic                         bin_en;    // bin tokens enabled
     car_offset_t [CarSamples-1:0] pattern;
     logic                         sc_en;
     car_pix_t                     sc_y1;     // exclusive
@@ -410,6 +411,7 @@ package car_pkg;
     CarRegScMax      = 12'h020,
     CarRegSample01   = 12'h024,
     CarRegSample23   = 12'h028,
+    CarRegBinCtrl    = 12'h02c,
     CarRegErr        = 12'h030,
     CarRegIrqEn      = 12'h034,
     CarRegCntTriIn   = 12'h040,
@@ -446,6 +448,7 @@ package car_pkg;
   } car_out_events_t;
 
   localparam car_state_regs_t CarStateRegsReset = '{
+    bin_en:  1'b0,
     pattern: CarPatternDefault,
     sc_en:   1'b0,
     sc_y1:   '0,

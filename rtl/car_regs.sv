@@ -72,7 +72,7 @@ module car_regs
         read_only = 1'b1;
       end
       CarRegCommit, CarRegVpOrigin, CarRegVpSize, CarRegScCtrl, CarRegScMin, CarRegScMax,
-      CarRegSample01, CarRegSample23, CarRegErr, CarRegIrqEn: begin
+      CarRegSample01, CarRegSample23, CarRegBinCtrl, CarRegErr, CarRegIrqEn: begin
       end
       default: begin
         mapped = 1'b0;
@@ -90,6 +90,7 @@ module car_regs
   logic [31:0]     sc_max_word;
   logic [31:0]     sample01_word;
   logic [31:0]     sample23_word;
+  logic [31:0]     bin_ctrl_word;
 
   assign vp_origin_word = {2'b0, staging_q.vp_y0, 2'b0, staging_q.vp_x0};
   assign vp_size_word   = {1'b0, staging_q.vp_h, 1'b0, staging_q.vp_w};
@@ -100,6 +101,7 @@ module car_regs
                            staging_q.pattern[0].y, staging_q.pattern[0].x};
   assign sample23_word  = {staging_q.pattern[3].y, staging_q.pattern[3].x,
                            staging_q.pattern[2].y, staging_q.pattern[2].x};
+  assign bin_ctrl_word  = {31'b0, staging_q.bin_en};
 
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
                                         input logic [31:0] mask);
@@ -117,6 +119,7 @@ module car_regs
   logic [31:0] sc_max_new;
   logic [31:0] sample01_new;
   logic [31:0] sample23_new;
+  logic [31:0] bin_ctrl_new;
 
   assign vp_origin_new = merge(vp_origin_word, pwdata_i, strobe_mask);
   assign vp_size_new   = merge(vp_size_word, pwdata_i, strobe_mask);
@@ -125,6 +128,7 @@ module car_regs
   assign sc_max_new    = merge(sc_max_word, pwdata_i, strobe_mask);
   assign sample01_new  = merge(sample01_word, pwdata_i, strobe_mask);
   assign sample23_new  = merge(sample23_word, pwdata_i, strobe_mask);
+  assign bin_ctrl_new  = merge(bin_ctrl_word, pwdata_i, strobe_mask);
 
   logic commit;
 
@@ -161,6 +165,9 @@ module car_regs
         CarRegSample23: begin
           staging_q.pattern[2] <= sample23_new[15:0];
           staging_q.pattern[3] <= sample23_new[31:16];
+        end
+        CarRegBinCtrl: begin
+          staging_q.bin_en <= bin_ctrl_new[0];
         end
         default: begin
         end
@@ -248,6 +255,7 @@ module car_regs
       CarRegScMax:      read_value = sc_max_word;
       CarRegSample01:   read_value = sample01_word;
       CarRegSample23:   read_value = sample23_word;
+      CarRegBinCtrl:    read_value = bin_ctrl_word;
       CarRegErr:        read_value = {29'b0, err_q};
       CarRegIrqEn:      read_value = {29'b0, irq_en_q};
       CarRegCntTriIn:   read_value = count_q[CntTriIn];
@@ -278,6 +286,7 @@ module car_regs
 
   assign unused_bits = ^{pprot_i, paddr_i[1:0], vp_origin_new[31:30], vp_origin_new[15:14],
                          vp_size_new[31], vp_size_new[15], sc_ctrl_new[31:1], sc_min_new[31],
-                         sc_min_new[15], sc_max_new[31], sc_max_new[15], irq_en_new[31:3]};
+                         sc_min_new[15], sc_max_new[31], sc_max_new[15], bin_ctrl_new[31:1],
+                         irq_en_new[31:3]};
 
 endmodule

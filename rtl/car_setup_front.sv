@@ -35,6 +35,18 @@ module car_setup_front
   typedef logic signed [ClipW-1:0] clip_t;
   typedef logic [BeatIndexW-1:0] beat_index_t;
 
+  // Inclusive pixel bounds, empty when x0 > x1 or y0 > y1
+  typedef struct packed {
+    clip_t y1;
+    clip_t x1;
+    clip_t y0;
+    clip_t x0;
+  } clip_box_t;
+
+  // Bin clip that is off, wider than any viewport, so the intersection leaves the clip as it is
+  localparam clip_t PixMax = clip_t'((1 << CarPixW) - 1);
+  localparam clip_box_t BinOff = '{y1: PixMax, x1: PixMax, y0: '0, x0: '0};
+
   localparam beat_index_t BeatFirst = 2'd0;
   localparam beat_index_t BeatThird = 2'd2;
   localparam logic [1:0] UvSetsMax = 2'd2;
@@ -47,7 +59,7 @@ module car_setup_front
     clip_t                        y0;
     clip_t                        x0;
     car_offset_t [CarSamples-1:0] pattern;
-    car_sbox_t                    sbox;
+    car_sbox_t                    sbox;  // box of the 4x pattern, used only in 4x
   } draw_info_t;
 
   typedef struct packed {
@@ -105,28 +117,37 @@ module car_setup_front
       if (scissor_y1 < info.y1) info.y1 = scissor_y1;
     end
 
-    // Sample box
+    // Sample box of the pattern. A bin token keeps the 4x mode of the token before it, so the
+    // box is formed whatever the mode and the record picks the pixel center in 1x.
     info.pattern = regs.pattern;
-    if (token.msaa4x) begin
-      info.sbox.x0 = regs.pattern[0].x;
-      info.sbox.x1 = regs.pattern[0].x;
-      info.sbox.y0 = regs.pattern[0].y;
-      info.sbox.y1 = regs.pattern[0].y;
-      for (int s = 1; s < CarSamples; s++) begin
-        if (regs.pattern[s].x < info.sbox.x0) info.sbox.x0 = regs.pattern[s].x;
-        if (regs.pattern[s].x > info.sbox.x1) info.sbox.x1 = regs.pattern[s].x;
-        if (regs.pattern[s].y < info.sbox.y0) info.sbox.y0 = regs.pattern[s].y;
-        if (regs.pattern[s].y > info.sbox.y1) info.sbox.y1 = regs.pattern[s].y;
-      end
-    end else begin
-      info.sbox = '{
-          y1: CarPixelCenter.y,
-          y0: CarPixelCenter.y,
-          x1: CarPixelCenter.x,
-          x0: CarPixelCenter.x
-      };
+    info.sbox.x0 = regs.pattern[0].x;
+    info.sbox.x1 = regs.pattern[0].x;
+    info.sbox.y0 = regs.pattern[0].y;
+    info.sbox.y1 = regs.pattern[0].y;
+    for (int s = 1; s < CarSamples; s++) begin
+      if (regs.pattern[s].x < info.sbox.x0) info.sbox.x0 = regs.pattern[s].x;
+      if (regs.pattern[s].x > info.sbox.x1) info.sbox.x1 = regs.pattern[s].x;
+      if (regs.pattern[s].y < info.sbox.y0) info.sbox.y0 = regs.pattern[s].y;
+      if (regs.pattern[s].y > info.sbox.y1) info.sbox.y1 = regs.pattern[s].y;
     end
     return info;
+  endfunction
+
+  function automatic clip_box_t make_bin(car_bin_token_t token);
+    clip_box_t bin;
+    bin.x0 = clip_t'(token.x0);
+    bin.y0 = clip_t'(token.y0);
+    bin.x1 = clip_t'(token.x1) - clip_t'(1);
+    bin.y1 = clip_t'(token.y1) - clip_t'(1);
+    return bin;
+  endfunction
+
+  function automatic clip_t max_clip(clip_t a, clip_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic clip_t min_clip(clip_t a, clip_t b);
+    return (a < b) ? a : b;
   endfunction
 
   localparam draw_info_t DrawReset = make_draw(car_token_t'('0), CarStateRegsReset);
@@ -228,6 +249,12 @@ module car_setup_front
   logic       [CarAxisDataW-1:0] b2_data_q;  // token payload, or the vertex with x and y snapped
   checks_t                       b2_checks_q;
   draw_info_t                    b2_info_q;
+  logic                          b2_bin_en_q;
+  logic                          b2_bin_q;  // bin token
+  clip_box_t                     b2_bin_clip_q;
+  car_bin_token_t                b1_bin_token;
+
+  assign b1_bin_token = car_bin_token_t'(b1_data);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,9 +272,12 @@ module car_setup_front
 
   always_ff @(posedge clk_i) begin
     if (adv && b1_valid_q) begin
-      b2_data_q   <= b1_token_q ? b1_data : b1_vertex;
-      b2_checks_q <= b1_checks;
-      b2_info_q   <= make_draw(car_token_t'(b1_data), b1_regs_q);
+      b2_data_q     <= b1_token_q ? b1_data : b1_vertex;
+      b2_checks_q   <= b1_checks;
+      b2_info_q     <= make_draw(car_token_t'(b1_data), b1_regs_q);
+      b2_bin_en_q   <= b1_regs_q.bin_en;
+      b2_bin_q      <= b1_regs_q.bin_en && b1_bin_token.is_bin;
+      b2_bin_clip_q <= make_bin(b1_bin_token);
     end
   end
 
@@ -268,6 +298,9 @@ module car_setup_front
   car_prim_id_t     prim_q;
   car_prim_id_t     first_id_q;  // ID taken by the packet's first beat of three
   draw_info_t       draw_q;
+  draw_info_t       draw_next;
+  clip_box_t        bin_q;  // bin clip, BinOff while off
+  clip_box_t        bin_next;
   held_vertex_t     held_q                                                      [2];
 
   assign b2_token   = car_token_t'(b2_data_q);
@@ -291,6 +324,27 @@ module car_setup_front
 
   assign tri_keep = tri_good & ~tri_invalid & ~tri_guard;
 
+  // Draw state of a token. The bin clip is applied here rather than in B1, because the token
+  // just ahead can change it.
+  always_comb begin
+    if (!b2_bin_en_q) begin
+      bin_next = BinOff;
+    end else if (b2_bin_q) begin
+      bin_next = b2_bin_clip_q;
+    end else begin
+      bin_next = bin_q;
+    end
+
+    draw_next    = b2_info_q;
+    draw_next.x0 = max_clip(b2_info_q.x0, bin_next.x0);
+    draw_next.y0 = max_clip(b2_info_q.y0, bin_next.y0);
+    draw_next.x1 = min_clip(b2_info_q.x1, bin_next.x1);
+    draw_next.y1 = min_clip(b2_info_q.y1, bin_next.y1);
+    if (b2_bin_q) begin
+      draw_next.draw = draw_q.draw;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pkt_index_q   <= '0;
@@ -299,12 +353,16 @@ module car_setup_front
       prim_q        <= '0;
       first_id_q    <= '0;
       draw_q        <= DrawReset;
+      bin_q         <= BinOff;
     end else if (adv && is_token) begin
       pkt_index_q   <= '0;
       pkt_open_q    <= 1'b0;
       pkt_damaged_q <= pkt_damaged_q | pkt_open_q;
-      prim_q        <= b2_token.prim_base;
-      draw_q        <= b2_info_q;
+      if (!b2_bin_q) begin
+        prim_q <= b2_token.prim_base;
+      end
+      draw_q        <= draw_next;
+      bin_q         <= bin_next;
     end else if (adv && is_vertex) begin
       if (consume_id) begin
         prim_q     <= prim_q + 1'b1;
@@ -489,7 +547,12 @@ module car_setup_front
       };
       record.msaa4x = late_q.info.draw.msaa4x;
       record.pattern = late_q.info.pattern;
-      record.sbox = late_q.info.sbox;
+      record.sbox = late_q.info.draw.msaa4x ? late_q.info.sbox : '{
+          y1: CarPixelCenter.y,
+          y0: CarPixelCenter.y,
+          x1: CarPixelCenter.x,
+          x0: CarPixelCenter.x
+      };
       record.draw = late_q.info.draw;
       record.z = late_q.z;
       record.w = late_q.w;
@@ -563,6 +626,12 @@ module car_setup_front
   `CAR_ASSERT(edge_known_a, edge_valid_o |-> !$isunknown(edge_o))
   `CAR_ASSERT(push_data_known_a, tok_push_o |-> !$isunknown(tok_data_o))
   `CAR_ASSERT(parse_known_a, b2_valid_q |-> !$isunknown({b2_token_q, b2_last_q}))
+  `CAR_ASSERT(bin_token_known_a, is_token |-> !$isunknown({b2_bin_en_q, b2_bin_q}))
+  `CAR_ASSERT(bin_token_keeps_draw_a,
+              adv && is_token && b2_bin_q |=> $stable(draw_q.draw) && $stable(prim_q))
+  `CAR_ASSERT(clip_inside_bin_a, draw_q.x0 >= bin_q.x0 && draw_q.x1 <= bin_q.x1 &&
+                                 draw_q.y0 >= bin_q.y0 && draw_q.y1 <= bin_q.y1)
+  `CAR_ASSERT(bin_off_with_enable_a, adv && is_token && !b2_bin_en_q |=> bin_q == BinOff)
   `CAR_COVER(slot_stall_c, stage_tri[StageLast] && slots_full)
   `CAR_COVER(token_full_stall_c, is_token && tok_full_i)
   `CAR_COVER(malformed_seen_c, adv && malformed)

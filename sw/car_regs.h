@@ -14,6 +14,7 @@
 #define CAR_REG_SC_MAX         0x020u
 #define CAR_REG_SAMPLE01       0x024u
 #define CAR_REG_SAMPLE23       0x028u
+#define CAR_REG_BIN_CTRL       0x02Cu
 #define CAR_REG_ERR            0x030u
 #define CAR_REG_IRQ_EN         0x034u
 #define CAR_REG_CNT_TRI_IN     0x040u
@@ -47,6 +48,9 @@
 #define CAR_SAMPLE01_RESET     0x60E02060u
 #define CAR_SAMPLE23_RESET     0xE0A0A020u
 
+/* BIN_CTRL: tokens with bit 7 set are bin tokens */
+#define CAR_BIN_CTRL_EN        (1u << 0)
+
 /* ERR (write one to clear) and IRQ_EN */
 #define CAR_ERR_MALFORMED      (1u << 0)
 #define CAR_ERR_INVALID        (1u << 1)
@@ -65,6 +69,21 @@
 #define CAR_TOKEN_TEX1(lw, lh) ((((uint32_t)(lw) & 0xFu) << 16) | (((uint32_t)(lh) & 0xFu) << 20))
 #define CAR_TOKEN_WORD_MODES   0u
 #define CAR_TOKEN_WORD_PRIM_BASE 1u
+
+/* Bin token: flags and index, bin corners in pixels (max exclusive), frame and pass */
+#define CAR_TOKEN_BIN          (1u << 7)
+#define CAR_BIN_FIRST_PASS     (1u << 8)
+#define CAR_BIN_LAST_PASS      (1u << 9)
+#define CAR_BIN_EMPTY          (1u << 10)
+#define CAR_BIN_FRAME_END      (1u << 11)
+#define CAR_BIN_INDEX(n)       (((uint32_t)(n) & 0xFFFu) << 16)
+#define CAR_BIN_POINT(x, y)    (((uint32_t)(x) & 0x7FFFu) | (((uint32_t)(y) & 0x7FFFu) << 16))
+#define CAR_BIN_FRAME_PASS(frame, pass) \
+  (((uint32_t)(frame) & 0xFFFFu) | (((uint32_t)(pass) & 0xFFu) << 16))
+#define CAR_BIN_WORD_FLAGS     0u
+#define CAR_BIN_WORD_MIN       1u
+#define CAR_BIN_WORD_MAX       2u
+#define CAR_BIN_WORD_FRAME     3u
 
 /* Output tuser fields */
 #define CAR_BEAT_QUAD          0u

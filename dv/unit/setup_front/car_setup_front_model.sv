@@ -87,8 +87,13 @@ package car_setup_front_model;
 
   class front_model;
     int unsigned             slots;
-    car_token_t              token;
+    car_token_t              token;  // last ordinary token, its draw modes
     car_state_regs_t         snapshot;
+    bit                      bin_on;
+    longint                  bin_x0;
+    longint                  bin_x1;  // inclusive
+    longint                  bin_y0;
+    longint                  bin_y1;
     car_state_regs_t         regs;  // committed set as the driver will present it
     bit              [ 31:0] counter;
     int unsigned             slot_next;
@@ -107,6 +112,7 @@ package car_setup_front_model;
       token     = '0;
       snapshot  = CarStateRegsReset;
       regs      = CarStateRegsReset;
+      bin_on    = 0;
       counter   = 0;
       slot_next = 0;
       packet.delete();
@@ -127,9 +133,21 @@ package car_setup_front_model;
           end_damaged();
           continuation_damaged = 1;
         end
-        token    = car_token_t'(beat.data);
+        // A bin token loads the bin clip and the snapshot only
         snapshot = regs;
-        counter  = token.prim_base;
+        if (snapshot.bin_en && beat.data[7]) begin
+          car_bin_token_t bin;
+          bin    = car_bin_token_t'(beat.data);
+          bin_on = 1;
+          bin_x0 = longint'(bin.x0);
+          bin_y0 = longint'(bin.y0);
+          bin_x1 = longint'(bin.x1) - 1;
+          bin_y1 = longint'(bin.y1) - 1;
+        end else begin
+          token   = car_token_t'(beat.data);
+          counter = token.prim_base;
+          if (!snapshot.bin_en) bin_on = 0;
+        end
         payloads.push_back(beat.data);
         begin
           car_edge_rec_t rec;
@@ -246,6 +264,12 @@ package car_setup_front_model;
         if (snapshot.sc_y0 > cy0) cy0 = snapshot.sc_y0;
         if (longint'(snapshot.sc_x1) - 1 < cx1) cx1 = longint'(snapshot.sc_x1) - 1;
         if (longint'(snapshot.sc_y1) - 1 < cy1) cy1 = longint'(snapshot.sc_y1) - 1;
+      end
+      if (bin_on) begin
+        if (bin_x0 > cx0) cx0 = bin_x0;
+        if (bin_y0 > cy0) cy0 = bin_y0;
+        if (bin_x1 < cx1) cx1 = bin_x1;
+        if (bin_y1 < cy1) cy1 = bin_y1;
       end
       ix0 = bx0 > cx0 ? bx0 : cx0;
       ix1 = bx1 < cx1 ? bx1 : cx1;

@@ -282,21 +282,59 @@ module car_setup_front_tb;
     return v;
   endfunction
 
+  // Bit 7 is random unless bin_bit is 0 or 1
   function automatic bit [255:0] token(int cull = 0, bit front_ccw = 0, bit msaa = 0, int uv = 0,
-                                       bit [31:0] base = 0);
+                                       bit [31:0] base = 0, int bin_bit = -1);
     car_token_t t;
     t             = '0;
     t.passthru    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     t.prim_base   = base;
     t.reserved_hi = 8'($urandom);
     t.tex         = 16'($urandom);
-    t.reserved_lo = 1'($urandom);
+    t.reserved_lo = (bin_bit < 0) ? 1'($urandom) : 1'(bin_bit);
     t.uv_sets     = 2'(uv);
     t.deriv_quad  = 1'($urandom);
     t.front_ccw   = front_ccw;
     t.cull        = car_cull_e'(cull);
     t.msaa4x      = msaa;
     return t;
+  endfunction
+
+  // Bin token with x1 and y1 exclusive; sometimes with junk in the fields the block ignores
+  function automatic bit [255:0] bin_token(int x0, int y0, int x1, int y1);
+    car_bin_token_t t;
+    t            = '0;
+    if ($urandom_range(3) == 0) begin
+      t = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+    t.is_bin     = 1'b1;
+    t.first_pass = 1'($urandom);
+    t.last_pass  = 1'($urandom);
+    t.empty      = 1'($urandom);
+    t.frame_end  = 1'($urandom);
+    t.bin        = 12'($urandom);
+    t.x0         = car_pix_t'(x0);
+    t.y0         = car_pix_t'(y0);
+    t.x1         = car_pix_t'(x1);
+    t.y1         = car_pix_t'(y1);
+    t.frame      = 16'($urandom);
+    t.pass       = 8'($urandom);
+    return t;
+  endfunction
+
+  function automatic bit [255:0] random_bin_token();
+    int x0;
+    int y0;
+    x0 = $urandom_range(2200);
+    y0 = $urandom_range(2200);
+    case ($urandom_range(7))
+      0: return bin_token(x0, y0, x0 - $urandom_range(3), y0 + $urandom_range(1, 300));
+      1: return bin_token(x0, y0, x0 + $urandom_range(1, 300), y0 - $urandom_range(3));
+      2: return bin_token(0, 0, 32767, 32767);
+      3: return bin_token($urandom_range(32767), $urandom_range(32767), $urandom_range(32767),
+                          $urandom_range(32767));
+      default: return bin_token(x0, y0, x0 + $urandom_range(1, 600), y0 + $urandom_range(1, 600));
+    endcase
   endfunction
 
   function automatic void add(bit [255:0] data, bit is_token, bit last, int unsigned gap = 0);
@@ -350,6 +388,7 @@ module car_setup_front_tb;
       default: r.vp_h = 15'($urandom_range(1, 4000));
     endcase
     r.sc_en = ($urandom_range(3) == 0);
+    r.bin_en = ($urandom_range(1) == 0);
     r.sc_x0 = 15'($urandom_range(2000));
     r.sc_y0 = 15'($urandom_range(2000));
     r.sc_x1 = ($urandom_range(7) == 0) ? 15'($urandom_range(2000)) :
@@ -455,6 +494,11 @@ module car_setup_front_tb;
   endfunction
 
   function automatic void add_random_token();
+    if ($urandom_range(2) == 0) begin
+      add_token(random_bin_token());
+      if ($urandom_range(2) == 0) commit_at_last(random_regs());
+      return;
+    end
     add_token(token(
               $urandom_range(
                   3
@@ -664,6 +708,151 @@ module car_setup_front_tb;
     run_phase("snapshot");
   endtask
 
+  task automatic phase_bin();
+    car_state_regs_t off;
+    car_state_regs_t on;
+    car_state_regs_t on_pattern;
+    car_state_regs_t on_scissor;
+    bit [255:0] v;
+    off                   = CarStateRegsReset;
+    on                    = CarStateRegsReset;
+    on.bin_en             = 1;
+    on_pattern            = on;
+    on_pattern.pattern[0] = '{x: 8'd3, y: 8'd250};
+    on_pattern.pattern[3] = '{x: 8'd255, y: 8'd0};
+    on_scissor            = on;
+    on_scissor.sc_en      = 1;
+    on_scissor.sc_x0      = 20;
+    on_scissor.sc_y0      = 0;
+    on_scissor.sc_x1      = 1000;
+    on_scissor.sc_y1      = 12;
+    v                     = vertex(fp(1.0), fp(1.0));
+
+    // Bit 7 with bin tokens off is ignored; the enable committed with this token is not yet seen
+    add_token(token(0, 0, 0, 0, 32'd100, 1));
+    commit_at_last(on);
+    add_tri_xy(100.0, 100.0, 140.0, 100.0, 100.0, 140.0);
+
+    // Ordinary token with the enable on: modes and base load, the bin clip stays off
+    add_token(token(CarCullBack, 0, 1, 1, 32'd200, 0));
+    add_tri_xy(100.0, 100.0, 140.0, 100.0, 100.0, 140.0);
+    commit_at_last(on_pattern);
+
+    // Bin token: the modes, 4x and back culling, stay; the pattern comes from its own snapshot
+    add_token(bin_token(16, 8, 48, 32));
+    add_tri_xy(20.0, 10.0, 40.0, 10.0, 20.0, 30.0);  // inside
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);  // across every edge
+    add_tri_xy(20.0, 10.0, 20.0, 30.0, 40.0, 10.0);  // back-facing, culled
+    add_tri_xy(60.0, 60.0, 90.0, 60.0, 60.0, 90.0);  // outside
+    add_tri_xy(47.5, 31.5, 60.0, 31.5, 47.5, 40.0);  // last pixel column and row
+    add_tri_xy(48.0, 10.0, 60.0, 10.0, 48.0, 30.0);  // first column past the bin
+    add_tri_xy(20.0, 32.0, 40.0, 32.0, 20.0, 50.0);  // first row past the bin
+    add_tri_xy(10.0, 2.0, 15.99, 2.0, 10.0, 7.99);  // above and left
+
+    // Ordinary token with bit 7 low keeps the bin clip
+    add_token(token(0, 0, 0, 2, 32'd300, 0));
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+    add_tri_xy(60.0, 60.0, 90.0, 60.0, 60.0, 90.0);
+
+    // Empty bins
+    add_token(bin_token(50, 8, 50, 32));
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+    add_token(bin_token(0, 40, 32767, 39));
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+    add_token(bin_token(0, 0, 0, 1));
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+    add_token(token(0, 0, 1, 0, 32'd350, 0));
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+
+    // Widest bin, up to the viewport corner
+    add_token(bin_token(0, 0, 32767, 32767));
+    add_tri_xy(16380.0, 16380.0, 16390.0, 16380.0, 16380.0, 16390.0);
+    add_tri_xy(0.0, 0.0, 100.0, 0.0, 0.0, 100.0);
+
+    // Tokens back to back, each one changing the clip of the next
+    add_token(bin_token(100, 100, 200, 200));
+    add_token(token(0, 0, 0, 0, 32'd400, 0));
+    add_tri_xy(90.0, 90.0, 300.0, 90.0, 90.0, 300.0);
+    add_token(bin_token(120, 130, 140, 150));
+    add_token(bin_token(0, 0, 16, 16));
+    add_tri_xy(0.0, 0.0, 300.0, 0.0, 0.0, 300.0);
+    add_token(bin_token(120, 130, 140, 150));
+    add_token(token(0, 1, 1, 1, 32'd450, 0));
+    add_token(token(0, 0, 0, 0, 32'd460, 0));
+    add_tri_xy(0.0, 0.0, 300.0, 0.0, 0.0, 300.0);
+
+    // Scissor and bin together
+    commit_at_last(on_scissor);
+    add_token(bin_token(10, 4, 64, 64));
+    add_tri_xy(0.0, 0.0, 300.0, 0.0, 0.0, 300.0);
+    add_tri_xy(0.0, 0.0, 15.0, 0.0, 0.0, 15.0);
+
+    // A bin token inside a packet damages it and leaves the counter: n + 1 for the rest, then n + 2
+    add_token(token(0, 0, 0, 0, 32'd1000, 0));
+    add(v, 0, 0);
+    add(v, 0, 0);
+    add_token(bin_token(0, 0, 64, 64));
+    add(v, 0, 1);
+    add_tri_xy(1.0, 1.0, 9.0, 1.0, 1.0, 9.0);
+
+    // Enable off at a bin token's handshake: that token is still a bin token, the next is not
+    add_token(bin_token(0, 0, 8, 8));
+    commit_at_last(off);
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+    add_token(token(0, 0, 0, 0, 32'd500, 1));
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+    add_token(bin_token(0, 0, 8, 8));
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+
+    // Enable back on: an ordinary token after it turns nothing on
+    add_token(token(0, 0, 0, 0, 32'd600, 0));
+    commit_at_last(on);
+    add_token(token(0, 0, 0, 0, 32'd700, 0));
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+    add_token(bin_token(4, 4, 8, 8));
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+    commit_at_last(off);
+    add_token(token(0, 0, 0, 0, 32'd800, 0));
+    add_tri_xy(1.0, 1.0, 90.0, 1.0, 1.0, 90.0);
+    run_phase("bin");
+  endtask
+
+  // Input rate with bin tokens: each alone, back to back and between triangles
+  task automatic phase_bin_rate();
+    longint first;
+    longint last_accept;
+    int unsigned beats_sent;
+    car_state_regs_t on;
+    on        = CarStateRegsReset;
+    on.bin_en = 1;
+    sink      = SinkOpen;
+    add_token(token(0, 0, 0, 0, 32'd0, 0));
+    commit_at_last(on);
+    run_phase("bin_rate_setup");
+    repeat (4) @(posedge clk);
+    for (int n = 0; n < 100; n++) begin
+      add_token(bin_token(8 * (n % 4), 8 * (n / 4), 8 * (n % 4) + 8, 8 * (n / 4) + 8));
+      add_tri_xy(3.0, 3.0, 40.5, 3.0, 3.0, 40.5);
+      add_token(token(0, 0, 0, 0, n, 0));
+      add_tri_xy(3.0, 3.0, 4.5, 3.0, 3.0, 4.5);
+    end
+    for (int n = 0; n < 100; n++) add_token(bin_token(n, n, n + 10, n + 10));
+    beats_sent = beats.size();
+    accept_cycles.delete();
+    run_phase("bin_rate");
+    first       = accept_cycles[0];
+    last_accept = accept_cycles[accept_cycles.size()-1];
+    $display("bin rate: %0d beats accepted in %0d cycles", accept_cycles.size(),
+             last_accept - first + 1);
+    if (accept_cycles.size() != beats_sent || last_accept - first + 1 != beats_sent) begin
+      fail("input did not sustain one beat a cycle with bin tokens");
+    end
+    add_token(token(0, 0, 0, 0, 32'd0, 0));
+    commit_at_last(CarStateRegsReset);
+    add_token(token(0, 0, 0, 0, 32'd0, 0));
+    run_phase("bin_rate_end");
+  endtask
+
   // Input rate with an open sink: triangles, tokens and a mix
   task automatic phase_rate();
     longint first;
@@ -789,7 +978,9 @@ module car_setup_front_tb;
     phase_cull();
     phase_malformed();
     phase_snapshot();
+    phase_bin();
     phase_rate();
+    phase_bin_rate();
     phase_random("random_open", SinkOpen, 1500, 0);
     phase_random("random_gaps", SinkOpen, 800, 6);
     phase_random("random_bp", SinkRandom, 1500, 3);

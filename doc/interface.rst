@@ -197,7 +197,7 @@ triangles that follow it. Its ``tlast`` is ignored.
      - number of uv sets, 0, 1 or 2; 3 is treated as 2
    * - 7
      - ``is_bin``
-     - 1 marks a bin token while ``bin_en`` is 1, see below; ignored while ``bin_en`` is 0
+     - 1 for a bin token when ``bin_en`` is 1 (see Bin token), otherwise ignored
    * - 11:8
      - ``log2_w0``
      - log2 of the texture width of set 0, in texels

@@ -159,6 +159,37 @@ pieces. After that split the plain negate of the orientation kept 36.7 ps in the
 (``make synth``) no endpoint of ``car_setup_edge`` or ``car_setup_front`` is then among the 100
 worst, which end at 133.8 ps.
 
+The bin clip adds 129 registers in B2 and a compare and select of 17 bits ahead of the draw
+state. ``make synth SYNTH_TOP=car_setup`` run on the RTL just before and just after that change
+gave the following, both with WNS 0 and TNS 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before the bin clip
+     - with the bin clip
+   * - worst endpoint slack (ps)
+     - 159.7
+     - 197.6
+   * - worst endpoint slack in ``car_setup_front`` (ps)
+     - 204.4
+     - 311.8
+   * - area (um^2)
+     - 28,840.5
+     - 28,927.8
+   * - cells
+     - 195,664
+     - 197,027
+   * - registers
+     - 45,150
+     - 45,279
+
+Both worst endpoints are in the weighting stage. The worst endpoints of ``car_setup_front`` are in
+``car_setup_edge`` and start at ``tok_full_i``, and none of the new B2 logic is among the 100
+worst. The synthesis tool's own layout estimate gave 140 ps and 7 ps to spare, both times on the
+orientation negate of E in T7, which the change does not touch.
+
 The figures below were taken before the weighting stage and the FP32 blocks were reworked, when
 the default goal mapped for speed. That goal builds the netlist for a period shorter than the
 clock and keeps its slack rather than trading it into area. Flop counts are read from the cell

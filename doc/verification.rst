@@ -24,9 +24,9 @@ expected output items, one per token and one per kept triangle that covers at le
    * - ``reset()``
      - counters, error flags, the primitive ID counter, the parser, the draw state and the
        committed register set return to their reset values, and the expected queue is emptied
-   * - ``commit(regs)``
+   * - ``commit(regs, bin_en)``
      - the committed register set becomes ``regs`` (a viewport size above 16384 is stored as
-       16384); tokens accepted later snapshot it
+       16384) with the ``BIN_CTRL`` enable ``bin_en``; tokens accepted later snapshot it
    * - ``push_beat(data, token, last)``
      - one accepted input beat, in acceptance order
    * - ``clear_err(mask)``
@@ -37,6 +37,12 @@ expected output items, one per token and one per kept triangle that covers at le
 
 The testbench calls ``push_beat`` before ``commit`` for the same clock edge, so a token accepted
 in the cycle in which a commit completes takes the old set.
+
+A token whose snapshot has the enable set and whose bit 7 is set is a bin token. It takes the
+snapshot and loads the bin clip from its edges, and leaves the draw modes and the primitive ID
+counter as they were. Any other token loads both, keeps the bin clip when its snapshot has the
+enable set and turns it off when not. The bin clip is intersected with the viewport and the
+scissor in the box test. ``bin_tokens`` counts the bin tokens taken.
 
 Triangles are handled in this order: parsing and primitive IDs, rejection (invalid vertex before
 guard band), snapping, orientation and zero area, facing, the pixel box against the clip
@@ -194,6 +200,12 @@ in ``$error``. It covers:
   fan of eight triangles around a pixel center in 1x and 4x, where no sample is covered twice
   and the shared vertex is covered once,
 - the damaged-packet examples of the specification and the primitive IDs that follow them,
+- bin tokens: bit 7 ignored with the enable off, a bin token keeping the draw modes and the ID
+  counter, the box and the coverage cut at each bin edge, boxes just outside and touching the
+  bin, empty clips with x1 = x0 and y1 < y0, the clip kept across an ordinary token, the bin,
+  viewport and scissor intersected, a commit alone leaving the clip and the next token with the
+  enable off clearing it, the damaged-packet example with a bin token (next good ID n + 2), a
+  token item for every token, and the reset,
 - a perspective-correct triangle with w = (1, 2, 4), where b = (40, 6, 3)/49, depth, u, v, the
   analytic derivatives and both LOD modes are compared with values derived by hand, and the 4x
   evaluation position and the S fallback,

@@ -23,6 +23,16 @@ class car_ref_model;
   protected car_state_regs_t committed_q;
   protected int unsigned     prim_counter_q;
 
+  // Bin tokens: the committed enable, the snapshot's enable and the bin clip
+  protected bit              committed_bin_en_q;
+  protected bit              snapshot_bin_en_q;
+  protected bit              bin_clip_on_q;
+  protected longint          bin_x0_q;
+  protected longint          bin_y0_q;
+  protected longint          bin_x1_q;  // inclusive
+  protected longint          bin_y1_q;
+  int unsigned               bin_tokens;
+
   // Parser
   protected int unsigned     beats_q;
   protected bit              damaged_q;
@@ -52,14 +62,23 @@ class car_ref_model;
     snapshot_q     = CarStateRegsReset;
     committed_q    = CarStateRegsReset;
     prim_counter_q = 0;
+    committed_bin_en_q = 1'b0;
+    snapshot_bin_en_q  = 1'b0;
+    bin_clip_on_q      = 1'b0;
+    bin_x0_q           = 0;
+    bin_y0_q           = 0;
+    bin_x1_q           = -1;
+    bin_y1_q           = -1;
+    bin_tokens         = 0;
     beats_q        = 0;
     damaged_q      = 1'b0;
     last_prim      = null;
     last_fate      = "";
   endfunction
 
-  function void commit(car_state_regs_t committed);
-    committed_q = committed;
+  function void commit(car_state_regs_t committed, bit bin_en = 1'b0);
+    committed_q        = committed;
+    committed_bin_en_q = bin_en;
     if (int'(committed_q.vp_w) > CarVpSizeMax) committed_q.vp_w = CarVpSizeW'(CarVpSizeMax);
     if (int'(committed_q.vp_h) > CarVpSizeMax) committed_q.vp_h = CarVpSizeW'(CarVpSizeMax);
   endfunction
@@ -78,6 +97,24 @@ class car_ref_model;
 
   function int unsigned prim_counter();
     return prim_counter_q;
+  endfunction
+
+  function bit bin_clip_on();
+    return bin_clip_on_q;
+  endfunction
+
+  // Bin clip in pixels, inclusive; empty when x1 < x0 or y1 < y0
+  function void bin_clip(output longint x0, output longint y0, output longint x1,
+                         output longint y1);
+    x0 = bin_x0_q;
+    y0 = bin_y0_q;
+    x1 = bin_x1_q;
+    y1 = bin_y1_q;
+  endfunction
+
+  // Draw modes and ID counter of the last ordinary token
+  function logic [63:0] draw_token();
+    return token_q;
   endfunction
 
   function int unsigned count_pending();
@@ -123,11 +160,26 @@ class car_ref_model;
     if (verbosity > 0) $display("REF damaged packet of %0d beats", beats);
   endfunction
 
+  // A bin token takes the snapshot and the clip only; the draw modes and the ID counter stay.
   protected function void take_token(logic [255:0] data);
     car_ref_item item;
-    token_q        = data[63:0];
-    snapshot_q     = committed_q;
-    prim_counter_q = data[63:32];
+    snapshot_q        = committed_q;
+    snapshot_bin_en_q = committed_bin_en_q;
+    if (snapshot_bin_en_q && data[7]) begin
+      bin_clip_on_q = 1'b1;
+      bin_x0_q      = longint'(data[46:32]);
+      bin_y0_q      = longint'(data[62:48]);
+      bin_x1_q      = longint'(data[78:64]) - 1;
+      bin_y1_q      = longint'(data[94:80]) - 1;
+      bin_tokens++;
+      if (verbosity > 0) begin
+        $display("REF bin token [%0d, %0d] by [%0d, %0d]", bin_x0_q, bin_x1_q, bin_y0_q, bin_y1_q);
+      end
+    end else begin
+      token_q        = data[63:0];
+      prim_counter_q = data[63:32];
+      if (!snapshot_bin_en_q) bin_clip_on_q = 1'b0;
+    end
     item           = new();
     item.kind      = CarRefItemToken;
     item.payload   = data;
@@ -237,6 +289,12 @@ class car_ref_model;
       clip_y0 = car_ref_max(clip_y0, longint'(snapshot_q.sc_y0));
       clip_x1 = car_ref_min(clip_x1, longint'(snapshot_q.sc_x1) - 1);
       clip_y1 = car_ref_min(clip_y1, longint'(snapshot_q.sc_y1) - 1);
+    end
+    if (bin_clip_on_q) begin
+      clip_x0 = car_ref_max(clip_x0, bin_x0_q);
+      clip_y0 = car_ref_max(clip_y0, bin_y0_q);
+      clip_x1 = car_ref_min(clip_x1, bin_x1_q);
+      clip_y1 = car_ref_min(clip_y1, bin_y1_q);
     end
     min_x = car_ref_min(prim.x[0], car_ref_min(prim.x[1], prim.x[2]));
     max_x = car_ref_max(prim.x[0], car_ref_max(prim.x[1], prim.x[2]));

@@ -1086,6 +1086,128 @@ module car_ref_selftest_tb;
     expect_fail(19, "lost token");
   endtask
 
+  // BIN TOKENS
+  function automatic logic [255:0] bin_token(int x0, int y0, int x1, int y1, int bin = 0,
+                                             logic [3:0] flags = '0);
+    logic [255:0] data = '0;
+    data[7]     = 1'b1;
+    data[11:8]  = flags;
+    data[27:16] = 12'(bin);
+    data[46:32] = 15'(x0);
+    data[62:48] = 15'(y0);
+    data[78:64] = 15'(x1);
+    data[94:80] = 15'(y1);
+    return data;
+  endfunction
+
+  task automatic test_bin_tokens();
+    car_ref_model    model = new();
+    car_state_regs_t regs = CarStateRegsReset;
+    bit [15:0]       quads[int];
+    logic [255:0]    data;
+    int unsigned     n;
+
+    // Enable off: bit 7 is ignored and the token loads modes and IDs
+    model.push_beat(bin_token(0, 0, 4, 4) | token(.base(40), .msaa4x(1)), 1'b1, 1'b0);
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "kept" && model.last_prim.prim_id == 40 && model.last_prim.msaa4x,
+          "bit 7 ignored while bin_en is 0");
+    check(!model.bin_clip_on() && model.bin_tokens == 0, "no bin clip while bin_en is 0");
+
+    // Enable committed: a bin token clips, keeps the modes and the ID counter
+    model.commit(regs, 1'b1);
+    model.push_beat(token(.base(100), .uv_sets(1)), 1'b1, 1'b0);
+    model.push_beat(bin_token(16, 8, 32, 24, 3, 4'b0011), 1'b1, 1'b0);
+    check(model.bin_clip_on() && model.bin_tokens == 1, "bin token turns the clip on");
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "kept" && model.last_prim.prim_id == 100 && model.last_prim.nuv == 1,
+          "bin token keeps the draw modes and the ID counter");
+    check(model.last_prim.box_x0 == 16 && model.last_prim.box_x1 == 30
+            && model.last_prim.box_y0 == 10 && model.last_prim.box_y1 == 23,
+          "box clipped to the bin");
+    tri3(model, vtx(10, 10), vtx(40, 10), vtx(10, 40));
+    newest_quads(model, quads);
+    check(pixel_covered(quads, 16, 11, 0) && !pixel_covered(quads, 15, 11, 0)
+            && !pixel_covered(quads, 12, 11, 0), "coverage stops at the bin's left edge");
+    check(pixel_covered(quads, 17, 23, 0) && !pixel_covered(quads, 17, 24, 0)
+            && pixel_covered(quads, 31, 12, 0) && !pixel_covered(quads, 32, 12, 0),
+          "coverage stops at the bin's exclusive edges");
+
+    // Box outside the bin is culled and counted; the ID is still consumed
+    n = model.cnt_culled;
+    tri3(model, vtx(40, 10), vtx(60, 10), vtx(40, 30));
+    check(model.last_fate == "culled empty box" && model.cnt_culled == n + 1
+            && model.last_prim.prim_id == 102, "triangle outside the bin");
+    tri3(model, vtx(31.9, 30), vtx(40, 30), vtx(35, 40));
+    check(model.last_fate == "culled empty box", "box right of the bin, touching x1");
+    tri3(model, vtx(31.5, 23.5), vtx(40, 23.5), vtx(35, 40));
+    check(model.last_fate != "culled empty box" && model.last_prim.box_x1 == 31
+            && model.last_prim.box_y1 == 23, "box touching the bin's last pixel");
+
+    // Empty clips
+    model.push_beat(bin_token(20, 8, 20, 24), 1'b1, 1'b0);
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 105, "x1 = x0 is empty");
+    model.push_beat(bin_token(20, 30, 40, 12), 1'b1, 1'b0);
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "culled empty box", "y1 < y0 is empty");
+
+    // An ordinary token with bin_en on keeps the clip, bit 7 clear or not a bin token
+    model.push_beat(bin_token(0, 0, 8, 8), 1'b1, 1'b0);
+    model.push_beat(token(.base(200)), 1'b1, 1'b0);
+    check(model.bin_clip_on(), "ordinary token keeps the clip while bin_en is 1");
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 200,
+          "clip kept across an ordinary token, which loads the ID counter");
+
+    // The bin rectangle intersects the viewport and the scissor
+    regs.vp_x0 = 4;
+    regs.vp_w  = 10;
+    regs.sc_en = 1'b1;
+    regs.sc_x0 = 0;
+    regs.sc_y0 = 6;
+    regs.sc_x1 = 100;
+    regs.sc_y1 = 100;
+    model.commit(regs, 1'b1);
+    model.push_beat(bin_token(0, 0, 32, 32), 1'b1, 1'b0);
+    tri3(model, vtx(0, 0), vtx(30, 0), vtx(0, 30));
+    check(model.last_prim.box_x0 == 4 && model.last_prim.box_x1 == 13 && model.last_prim.box_y0 == 6
+            && model.last_prim.box_y1 == 30, "bin, viewport and scissor intersected");
+    regs = CarStateRegsReset;
+
+    // A token whose snapshot has bin_en 0 turns the clip off; the commit alone does not
+    model.commit(regs, 1'b0);
+    check(model.bin_clip_on(), "commit alone leaves the clip");
+    data = token(.base(300));
+    data[7] = 1'b1;
+    model.push_beat(data, 1'b1, 1'b0);
+    check(!model.bin_clip_on(), "token with bin_en 0 turns the clip off");
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_fate == "kept" && model.last_prim.prim_id == 300
+            && model.last_prim.box_x1 == 30, "immediate mode after the clip is off");
+
+    // Damaged packet split by a bin token: the tail consumes n + 1
+    model.commit(regs, 1'b1);
+    model.push_beat(token(.base(400)), 1'b1, 1'b0);
+    model.push_beat(vtx(0, 0), 1'b0, 1'b0);
+    model.push_beat(vtx(8, 0), 1'b0, 1'b0);
+    model.push_beat(bin_token(0, 0, 64, 64), 1'b1, 1'b0);
+    model.push_beat(vtx(0, 8), 1'b0, 1'b1);
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(model.last_prim.prim_id == 402, "bin token inside a packet: next good gets n + 2");
+
+    // Every token leaves with its payload, bin tokens included
+    n = 0;
+    foreach (model.expected[i]) if (model.expected[i].kind == CarRefItemToken) n++;
+    check(n == model.cnt_tokens && n == 11, "every token expected at the output");
+
+    // Reset turns the clip and the enable off
+    model.reset();
+    model.push_beat(bin_token(0, 0, 4, 4) | token(.base(7)), 1'b1, 1'b0);
+    tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
+    check(!model.bin_clip_on() && model.last_prim.prim_id == 7, "reset clears bin_en and the clip");
+  endtask
+
   initial begin
     test_reset_values();
     test_snap();
@@ -1095,6 +1217,7 @@ module car_ref_selftest_tb;
     test_fan(1'b0);
     test_fan(1'b1);
     test_malformed();
+    test_bin_tokens();
     test_bary();
     test_large_uv();
     test_uv_range();

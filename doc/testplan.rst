@@ -289,6 +289,89 @@ simulator, but tests with parallel threads can interleave differently.
      - 1000 tokens back to back, sink always ready.
      - Prints ``PERF tokens``; fails below one token a cycle at the input.
 
+Bin tokens
+----------
+
+A tile binner replays each bin behind a bin token, and the block clips the bin's triangles to
+the bin rectangle while the committed ``BIN_CTRL`` enable is set. The model keeps the enable of
+the committed set and of each token's snapshot, and the bin clip, and applies the rules of the
+interface specification (section "Bin token"): a bin token loads the clip and takes the
+snapshot but keeps the draw modes and the ID counter, an ordinary token under an enabled
+snapshot keeps the clip, and any token under a disabled snapshot turns it off. The staging
+tracker follows ``BIN_CTRL`` like the other staged registers and passes the committed enable to
+``model.commit``.
+
+The monitor keeps its own record of the clip as seen at the output. It notes for every accepted
+token whether it is a bin token, from the enable committed before that edge, and takes the record
+when the token packet leaves. Every covered pixel of a quad that leaves while the clip is on must
+lie inside the rectangle of the last bin token before it. This check runs in every test.
+
+Bin tokens are built in two ways. A binner-like token has every field that the block ignores at
+zero apart from the flags, the bin index, the frame and the pass, which are random. A noisy token
+has random bits everywhere except bit 7 and the four edges, so the check also covers the bits that
+the specification marks as zero and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - test
+     - stimulus
+     - direct checks beyond the common ones
+   * - ``bin_mesh``
+     - Closed meshes and fans in 1x and 4x (default and random pattern), each replayed bin by bin
+       over a grid with bins of 16 by 16, 16 by 8, 11 by 5, 32 by 16, 16 by 32 and 7 by 9 pixels,
+       with its origin on odd pixels in all but the first. Three replays: every triangle to every bin behind the bin
+       token alone, so the IDs run on across bins; only the triangles whose box touches the bin,
+       each behind an ordinary token with its immediate-mode ID where the IDs are not
+       consecutive, as the binner sends them; and the second with the same bin token repeated or
+       an ordinary token inserted between triangles.
+     - Closed-mesh invariant over all bins of a mesh, so a sample on a bin edge is covered exactly
+       once; cover of quads under a bin clip.
+   * - ``bin_clip``
+     - A triangle under a bin over it, a one-pixel bin, bins with x1 = x0 and y1 < y0, and a bin
+       over the whole screen; then 80 bins of random position and size (one in five empty), each
+       with two to five random triangles around its edges, half of them noisy, with ordinary
+       tokens among them, under the full viewport and under a viewport and scissor that cut the
+       bins.
+     - Rendered or not per directed case, one quad for the one-pixel bin, the same quads under
+       the screen bin as under the triangle's bin; the model's bin token count equals the
+       monitor's; cover of empty bins.
+   * - ``bin_ids``
+     - An ordinary token with 4x and two uv sets, then triangles before, between and after bin
+       tokens (two bin tokens back to back among them), an ordinary token under a narrow bin, and
+       the interface's damaged-packet example with a bin token in place of the token.
+     - IDs 7000 to 7006 rendered in sequence, the triangle outside the narrow bin culled, the
+       ordinary token loads its ID, two uv beats per quad throughout, and the next good triangle
+       after the split packet gets n + 2.
+   * - ``bin_off``
+     - Enable off: 30 random tokens with bit 7 random and a rectangle of at most 3 by 3 pixels in
+       the bin token's edge fields, each followed by four triangles, and a mesh behind a token
+       with bit 7 set.
+     - Every triangle rendered with its token's ID, the closed-mesh invariant, no token taken as
+       a bin token.
+   * - ``bin_ordinary``
+     - Enable on: 60 tokens with every bit random, so that bit 7 decides their kind, half of the
+       bin tokens with a rectangle near the triangles, each followed by two to eight triangles,
+       under bursty backpressure.
+     - Scoreboard; cover of both token kinds and of quads under a bin clip.
+   * - ``bin_enable``
+     - ``BIN_CTRL`` staged but not committed, committed between tokens, and cleared by a commit
+       while the clip is on; then eight commits of a changed enable timed to complete at the edge
+       that accepts a bin token, alternately enabling and disabling.
+     - Quad counts show that the clip changes only at a token and by that token's own snapshot;
+       at a same-edge commit the token is a bin token exactly when the enable was set before the
+       write (otherwise it loads its edge fields as the ID base); cover of same-edge commits.
+   * - ``bin_random``
+     - The ``random`` item mix with a bin token as 8 % of the items, while ``BIN_CTRL`` writes with
+       random strobes, staging writes and commits run in parallel.
+     - Scoreboard and the common checks; cover of bin tokens.
+   * - ``perf_bin_tokens``
+     - 1000 noisy bin tokens back to back with the enable on, sink always ready.
+     - Prints ``PERF bin_tokens``; fails below one token a cycle at the input.
+
+The ``regs`` test also checks the reset value, unused bits and byte strobe of ``BIN_CTRL``.
+
 Performance measurements
 ------------------------
 

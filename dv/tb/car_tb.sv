@@ -84,8 +84,10 @@ module car_tb;
   logic [31:0] stage_sc_max;
   logic [31:0] stage_sample01;
   logic [31:0] stage_sample23;
+  logic [31:0] stage_bin_ctrl;
   logic [31:0] irq_en_q;
   car_state_regs_t committed_q;
+  bit          committed_bin_en;
 
   function automatic void stage_reset();
     stage_vp_origin = 32'h0000_0000;
@@ -95,8 +97,10 @@ module car_tb;
     stage_sc_max    = 32'h0000_0000;
     stage_sample01  = 32'h60e0_2060;
     stage_sample23  = 32'he0a0_a020;
+    stage_bin_ctrl  = 32'h0000_0000;
     irq_en_q        = 32'h0;
     committed_q     = stage_set();
+    committed_bin_en = 1'b0;
   endfunction
 
   function automatic car_state_regs_t stage_set();
@@ -134,8 +138,8 @@ module car_tb;
   function automatic bit reg_mapped(logic [11:0] addr);
     case ({addr[11:2], 2'b00})
       CarRegId, CarRegStatus, CarRegCommit, CarRegVpOrigin, CarRegVpSize, CarRegScCtrl,
-      CarRegScMin, CarRegScMax, CarRegSample01, CarRegSample23, CarRegErr, CarRegIrqEn,
-      CarRegCntTriIn, CarRegCntCulled, CarRegCntReject, CarRegCntMalform, CarRegCntQuads,
+      CarRegScMin, CarRegScMax, CarRegSample01, CarRegSample23, CarTbRegBinCtrl, CarRegErr,
+      CarRegIrqEn, CarRegCntTriIn, CarRegCntCulled, CarRegCntReject, CarRegCntMalform, CarRegCntQuads,
       CarRegCntTokens: return 1'b1;
       default: return 1'b0;
     endcase
@@ -163,6 +167,7 @@ module car_tb;
       CarRegScMax:    value = stage_sc_max;
       CarRegSample01: value = stage_sample01;
       CarRegSample23: value = stage_sample23;
+      CarTbRegBinCtrl: value = stage_bin_ctrl;
       CarRegIrqEn:    value = irq_en_q;
       default:        return 1'b0;
     endcase
@@ -199,12 +204,14 @@ module car_tb;
       CarRegScMax:    stage_sc_max = merge(stage_sc_max, pwdata_i, pstrb_i) & 32'h7fff_7fff;
       CarRegSample01: stage_sample01 = merge(stage_sample01, pwdata_i, pstrb_i);
       CarRegSample23: stage_sample23 = merge(stage_sample23, pwdata_i, pstrb_i);
+      CarTbRegBinCtrl: stage_bin_ctrl = merge(stage_bin_ctrl, pwdata_i, pstrb_i) & 32'h0000_0001;
       CarRegIrqEn:    irq_en_q = merge(irq_en_q, pwdata_i, pstrb_i) & 32'h0000_0007;
       CarRegErr:      if (pstrb_i[0]) model.clear_err(pwdata_i[2:0]);
       CarRegCommit: begin
         if (pstrb_i[0] && pwdata_i[0]) begin
-          committed_q = stage_set();
-          model.commit(committed_q);
+          committed_q      = stage_set();
+          committed_bin_en = stage_bin_ctrl[0];
+          model.commit(committed_q, committed_bin_en);
           last_commit_cycle = cycle;
         end
       end
@@ -345,6 +352,7 @@ module car_tb;
   int unsigned reset_cycle_checked;
   int unsigned prim_quads[longint];     // quad packets seen per primitive ID
   bit          prim_front[longint];
+  int unsigned prim_uv_beats[longint];
   longint      last_prim = -1;
   bit          clip_check;
   int          clip_x0;
@@ -358,6 +366,65 @@ module car_tb;
   logic [CarOutUserW-1:0]  prev_user;
   logic                    prev_last;
   int unsigned uv_pending;
+
+  // Bin clip seen from the output: one entry per accepted token, taken when its packet leaves
+  typedef struct {
+    bit bin_token;
+    bit bin_en;
+    int x0;
+    int y0;
+    int x1;  // exclusive
+    int y1;
+  } car_tb_token_clip_t;
+
+  car_tb_token_clip_t token_clip_q[$];
+  car_tb_token_clip_t out_clip;
+  bit          out_clip_on;
+  int unsigned bin_tokens_in;
+  int unsigned bin_tokens_out;
+  int unsigned bin_quads;
+  int unsigned bin_outside;
+
+  function automatic void token_accepted(logic [255:0] data);
+    car_tb_token_clip_t entry;
+    entry.bin_en    = committed_bin_en;
+    entry.bin_token = committed_bin_en && data[7];
+    entry.x0        = int'(data[46:32]);
+    entry.y0        = int'(data[62:48]);
+    entry.x1        = int'(data[78:64]);
+    entry.y1        = int'(data[94:80]);
+    if (entry.bin_token) bin_tokens_in++;
+    token_clip_q.push_back(entry);
+  endfunction
+
+  function automatic void token_left();
+    car_tb_token_clip_t entry;
+    if (token_clip_q.size() == 0) return;
+    entry = token_clip_q.pop_front();
+    if (entry.bin_token) begin
+      out_clip    = entry;
+      out_clip_on = 1'b1;
+      bin_tokens_out++;
+    end else if (!entry.bin_en) begin
+      out_clip_on = 1'b0;
+    end
+  endfunction
+
+  function automatic void bin_clip_quad(int qx, int qy, logic [15:0] mask);
+    if (!out_clip_on) return;
+    bin_quads++;
+    for (int p = 0; p < 4; p++) begin
+      int px = 2 * qx + p % 2;
+      int py = 2 * qy + p / 2;
+      if (mask[4*p +: 4] != 0 && (px < out_clip.x0 || px >= out_clip.x1 || py < out_clip.y0 || py >= out_clip.y1)) begin
+        bin_outside++;
+        if (bin_outside <= 5) begin
+          tb_fail($sformatf("covered pixel (%0d,%0d) outside the bin clip [%0d, %0d) by [%0d, %0d)", px, py,
+                            out_clip.x0, out_clip.x1, out_clip.y0, out_clip.y1));
+        end
+      end
+    end
+  endfunction
 
   task automatic perf_clear();
     in_beats         = 0;
@@ -399,15 +466,19 @@ module car_tb;
           end
         end
         mesh_check.quad(m_axis_tuser_o);
+        bin_clip_quad(int'(m_axis_tuser_o[15:2]), int'(m_axis_tuser_o[29:16]), mask);
       end
       2'd1: begin
         if (uv_pending == 0) tb_fail("uv beat without a quad beat");
+        if (prim_uv_beats.exists(last_prim)) prim_uv_beats[last_prim]++;
+        else prim_uv_beats[last_prim] = 1;
         uv_pending = m_axis_tlast_o ? 0 : 1;
       end
       2'd2: begin
         if (uv_pending != 0) tb_fail("token beat inside a quad packet");
         if (m_axis_tlast_o !== 1'b1) tb_fail("token beat without tlast");
         out_tokens++;
+        token_left();
       end
       default: tb_fail($sformatf("output beat of kind %0d", kind));
     endcase
@@ -422,7 +493,10 @@ module car_tb;
         in_beats++;
         if (first_in_cycle < 0) first_in_cycle = cycle;
         last_in_cycle = cycle;
-        if (s_axis_tuser_i[0]) last_token_cycle = cycle;
+        if (s_axis_tuser_i[0]) begin
+          last_token_cycle = cycle;
+          token_accepted(s_axis_tdata_i);
+        end
         if (in_first_after_reset < 0) in_first_after_reset = cycle - reset_rise_cycle;
       end
 
@@ -489,6 +563,8 @@ module car_tb;
     stage_reset();
     uv_pending = 0;
     prev_valid = 1'b0;
+    token_clip_q.delete();
+    out_clip_on = 1'b0;
     #0.2;
     if (rst_ni === 1'b0) begin
       if (s_axis_tready_o !== 1'b0 || m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0 || irq_o !== 1'b0) begin
@@ -684,6 +760,14 @@ module car_tb;
       "perf_single":       test_perf_single();
       "perf_large":        test_perf_large();
       "perf_tokens":       test_perf_tokens();
+      "bin_mesh":          test_bin_mesh();
+      "bin_clip":          test_bin_clip();
+      "bin_ids":           test_bin_ids();
+      "bin_off":           test_bin_off();
+      "bin_ordinary":      test_bin_ordinary();
+      "bin_enable":        test_bin_enable();
+      "bin_random":        test_bin_random();
+      "perf_bin_tokens":   test_perf_bin_tokens();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

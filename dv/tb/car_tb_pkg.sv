@@ -2,6 +2,9 @@ package car_tb_pkg;
 
   import car_pkg::*;
 
+  // BIN_CTRL, [0] bin_en, staged
+  localparam logic [CarApbAddrW-1:0] CarTbRegBinCtrl = 12'h02c;
+
   // ERROR COUNT
   int unsigned tb_errors;
 
@@ -155,6 +158,22 @@ package car_tb_pkg;
     return data;
   endfunction
 
+  // Bin token in the binner's layout; with noise, every field that the block ignores is random
+  function automatic logic [255:0] bin_token_data(int x0, int y0, int x1, int y1, bit noise = 1'b0);
+    logic [255:0] data = noise ? rng.bits256() : '0;
+    if (!noise) begin
+      data[11:8]   = 4'(rng.range(0, 15));
+      data[27:16]  = 12'(rng.range(0, 4095));
+      data[119:96] = 24'(rng.u32());
+    end
+    data[7]     = 1'b1;
+    data[46:32] = 15'(x0);
+    data[62:48] = 15'(y0);
+    data[78:64] = 15'(x1);
+    data[94:80] = 15'(y1);
+    return data;
+  endfunction
+
   function automatic logic [255:0] vertex_data(car_tb_vtx_t vertex);
     return {fp32(vertex.v1), fp32(vertex.u1), fp32(vertex.v0), fp32(vertex.u0),
             fp32(vertex.w), fp32(vertex.z), fp32(vertex.y), fp32(vertex.x)};
@@ -190,6 +209,11 @@ package car_tb_pkg;
 
     function void token(car_tb_draw_t draw, bit last = 1'b1);
       raw(token_data(draw), 1'b1, last);
+      tokens++;
+    endfunction
+
+    function void bin_token(int x0, int y0, int x1, int y1, bit noise = 1'b0);
+      raw(bin_token_data(x0, y0, x1, y1, noise), 1'b1, 1'b1);
       tokens++;
     endfunction
 

@@ -698,7 +698,7 @@ endtask
 task automatic test_regs();
   logic [31:0] value;
   bit          error;
-  logic [11:0] unmapped[6] = '{12'h00c, 12'h02c, 12'h038, 12'h03c, 12'h058, 12'hffc};
+  logic [11:0] unmapped[6] = '{12'h00c, 12'h05c, 12'h038, 12'h03c, 12'h058, 12'hffc};
 
   // Reset values
   check_reg(CarRegId, 32'h4341_5201, "ID");
@@ -711,6 +711,7 @@ task automatic test_regs();
   check_reg(CarRegScMax, 32'h0, "SC_MAX");
   check_reg(CarRegSample01, 32'h60e0_2060, "SAMPLE01");
   check_reg(CarRegSample23, 32'he0a0_a020, "SAMPLE23");
+  check_reg(CarTbRegBinCtrl, 32'h0, "BIN_CTRL");
   check_reg(CarRegErr, 32'h0, "ERR");
   check_reg(CarRegIrqEn, 32'h0, "IRQ_EN");
   for (int a = 12'h040; a <= 12'h054; a += 4) check_reg(12'(a), 32'h0, "counter");
@@ -733,6 +734,12 @@ task automatic test_regs();
   check_reg(CarRegScMax, 32'h0034_0078, "SC_MAX lanes 0 and 2");
   apb_write(CarRegIrqEn, 32'hffff_fff8);
   check_reg(CarRegIrqEn, 32'h0, "IRQ_EN upper bits");
+  apb_write(CarTbRegBinCtrl, 32'hffff_ffff);
+  check_reg(CarTbRegBinCtrl, 32'h1, "BIN_CTRL all ones");
+  apb_write(CarTbRegBinCtrl, 32'h0, 4'b1110);
+  check_reg(CarTbRegBinCtrl, 32'h1, "BIN_CTRL without strobe 0");
+  apb_write(CarTbRegBinCtrl, 32'hffff_fffe);
+  check_reg(CarTbRegBinCtrl, 32'h0, "BIN_CTRL even");
   for (int n = 0; n < 40; n++) begin
     logic [11:0] addr = 12'(rng.range(4, 10) * 4);
     apb_write(addr, rng.u32(), 4'(rng.range(0, 15)));
@@ -1799,5 +1806,471 @@ task automatic test_perf_large();
         end
       end
     end
+  end
+endtask
+
+// BIN TOKENS
+
+task automatic set_bin_en(bit enable);
+  apb_write(CarTbRegBinCtrl, {31'd0, enable});
+  apb_commit();
+endtask
+
+// Ordinary token with bit 7 clear, so that it is never a bin token
+task automatic plain_token(car_tb_draw_t draw);
+  logic [255:0] data = token_data(draw);
+  data[7] = 1'b0;
+  front.raw(data, 1'b1, 1'b1);
+  front.tokens++;
+endtask
+
+// Pixel box of a triangle from its vertex beats
+function automatic void beats_box(car_tb_beat_t beats[$], int first, output int x0, output int y0,
+                                  output int x1, output int y1);
+  x0 = 1 << 30;
+  y0 = 1 << 30;
+  x1 = -(1 << 30);
+  y1 = -(1 << 30);
+  for (int i = first; i < first + 3; i++) begin
+    int px = int'(car_ref_snap(car_ref_fp_flush(beats[i].data[31:0])) >>> 8);
+    int py = int'(car_ref_snap(car_ref_fp_flush(beats[i].data[63:32])) >>> 8);
+    if (px < x0) x0 = px;
+    if (px > x1) x1 = px;
+    if (py < y0) y0 = py;
+    if (py > y1) y1 = py;
+  end
+endfunction
+
+// A closed mesh replayed bin by bin over a grid of bin_w by bin_h pixels at (org_x, org_y).
+// Mode 0 sends every triangle to every bin behind the bin token alone, so the IDs run on across
+// bins. Mode 1 sends the triangles whose box touches the bin, each behind an ordinary token that
+// restores its immediate-mode ID where the bin's IDs are not consecutive, as the binner does.
+// Mode 2 adds tokens between the triangles of mode 1: the bin token again, or an ordinary token
+// with the next ID.
+task automatic bin_mesh_run(string name, int x0, int y0, int x1, int y1, int nx, int ny, int jitter,
+                            bit four, car_tb_draw_t draw, int org_x, int org_y, int bin_w, int bin_h,
+                            int mode, bit fan_shape = 1'b0);
+  car_front    scratch = new();
+  int          count;
+  int          box_x0[$];
+  int          box_y0[$];
+  int          box_x1[$];
+  int          box_y1[$];
+  int          bin_count = 0;
+  int unsigned base = draw.prim_base;
+  drain();
+  mesh_check.start(x0, y0, x1, y1, four, committed_q);
+  if (fan_shape) fan(scratch, x0, y0, x1, y1, (x0 + x1) / 2 + 37, (y0 + y1) / 2 - 11, nx);
+  else mesh(scratch, x0, y0, x1, y1, nx, ny, jitter);
+  count = scratch.beats.size() / 3;
+  for (int k = 0; k < count; k++) begin
+    int bx0, by0, bx1, by1;
+    beats_box(scratch.beats, 3 * k, bx0, by0, bx1, by1);
+    box_x0.push_back(bx0);
+    box_y0.push_back(by0);
+    box_x1.push_back(bx1);
+    box_y1.push_back(by1);
+  end
+
+  plain_token(draw);
+  for (int ry = org_y; ry <= y1 / 256 + 1; ry += bin_h) begin
+    for (int rx = org_x; rx <= x1 / 256 + 1; rx += bin_w) begin
+      logic [255:0] bin_data = bin_token_data(rx, ry, rx + bin_w, ry + bin_h, rng.chance(50));
+      int           prev = -2;
+      front.raw(bin_data, 1'b1, 1'b1);
+      bin_count++;
+      for (int k = 0; k < count; k++) begin
+        bit touches = box_x0[k] < rx + bin_w && box_x1[k] >= rx && box_y0[k] < ry + bin_h && box_y1[k] >= ry;
+        if (mode != 0 && !touches) continue;
+        if (mode == 2 && prev >= 0 && rng.chance(25)) begin
+          if (rng.chance(50)) front.raw(bin_data, 1'b1, 1'b1);
+          else prev = -2;
+        end
+        if (mode != 0 && k != prev + 1) begin
+          draw.prim_base = base + k;
+          plain_token(draw);
+        end
+        for (int i = 0; i < 3; i++) front.beats.push_back(scratch.beats[3 * k + i]);
+        prev = k;
+      end
+    end
+  end
+  drain();
+  $display("TB: %s replayed in %0d bins of %0d by %0d pixels, mode %0d", name, bin_count, bin_w, bin_h, mode);
+  mesh_errors += mesh_check.check(name);
+endtask
+
+task automatic test_bin_mesh();
+  car_tb_draw_t draw = draw_default();
+  int           sx[4];
+  int           sy[4];
+  set_bin_en(1'b1);
+  draw.uv_sets   = 2'(rng.range(0, 2));
+  draw.prim_base = 32'd1000;
+  bin_mesh_run("bin_mesh_1x_all", 40 * 256 + 37, 20 * 256 + 200, 104 * 256 + 5, 60 * 256 + 99, 8, 6, 300, 1'b0,
+               draw, 32, 16, 16, 16, 0);
+  sink_mode = 1;
+  drv_mode  = 1;
+  bin_mesh_run("bin_mesh_1x_odd", 200 * 256 + 11, 30 * 256, 262 * 256 + 250, 71 * 256 + 3, 12, 8, 200, 1'b0,
+               draw, 195, 27, 16, 8, 1);
+  bin_mesh_run("bin_mesh_1x_tokens", 300 * 256 + 100, 100 * 256 + 7, 345 * 256 + 3, 140 * 256 + 90, 10, 9, 150,
+               1'b0, draw, 293, 99, 11, 5, 2);
+  bin_mesh_run("bin_fan_1x", 400 * 256 + 13, 30 * 256 + 99, 431 * 256 + 1, 62 * 256 + 7, 5, 0, 0, 1'b0, draw,
+               397, 29, 16, 16, 1, 1'b1);
+
+  // 4x with the default pattern, then with a random one
+  draw.msaa4x  = 1'b1;
+  draw.uv_sets = 2'(rng.range(0, 2));
+  sink_mode = 2;
+  bin_mesh_run("bin_mesh_4x_default", 64 * 256 + 3, 32 * 256 + 77, 128 * 256 + 210, 80 * 256 + 1, 10, 8, 300, 1'b1,
+               draw, 61, 31, 32, 16, 1);
+  for (int s = 0; s < 4; s++) begin
+    sx[s] = rng.range(0, 255);
+    sy[s] = rng.range(0, 255);
+  end
+  set_pattern(sx, sy);
+  apb_commit();
+  bin_mesh_run("bin_mesh_4x_pattern", 500 * 256 + 100, 300 * 256 + 20, 540 * 256 + 100, 330 * 256 + 20, 12, 9, 60,
+               1'b1, draw, 497, 299, 16, 32, 2);
+  bin_mesh_run("bin_fan_4x", 600 * 256 + 128, 40 * 256 + 50, 622 * 256 + 7, 61 * 256, 4, 0, 0, 1'b1, draw, 601,
+               41, 7, 9, 0, 1'b1);
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+  if (bin_quads == 0 || bin_tokens_out == 0) tb_fail("cover: no quad under a bin clip");
+endtask
+
+// Bins of random position and size, empty ones among them, under a full and a small viewport
+task automatic test_bin_clip();
+  car_tb_draw_t draw = draw_default();
+  int unsigned  empty = 0;
+  set_bin_en(1'b1);
+  draw.prim_base = 32'd5000;
+  draw.uv_sets   = 2'd1;
+  plain_token(draw);
+
+  // One-pixel bin, empty bins and a bin over the whole screen, with their IDs
+  front.bin_token(0, 0, 512, 512);
+  front.triangle(vtx_px(0.0, 0.0), vtx_px(100.0, 0.0), vtx_px(0.0, 100.0));
+  front.bin_token(30, 30, 31, 31);
+  front.triangle(vtx_px(0.0, 0.0), vtx_px(100.0, 0.0), vtx_px(0.0, 100.0));
+  front.bin_token(100, 0, 100, 512, 1'b1);
+  front.triangle(vtx_px(0.0, 0.0), vtx_px(100.0, 0.0), vtx_px(0.0, 100.0));
+  front.bin_token(0, 300, 512, 299, 1'b1);
+  front.triangle(vtx_px(0.0, 0.0), vtx_px(100.0, 0.0), vtx_px(0.0, 100.0));
+  front.bin_token(0, 0, 32767, 32767, 1'b1);
+  front.triangle(vtx_px(0.0, 0.0), vtx_px(100.0, 0.0), vtx_px(0.0, 100.0));
+  drain();
+  expect_rendered(5000, 1'b1, "bin over the triangle");
+  expect_rendered(5001, 1'b1, "one-pixel bin");
+  if (prim_rendered(5001) && prim_quads[5001] != 1) tb_fail($sformatf("one-pixel bin: %0d quads", prim_quads[5001]));
+  expect_rendered(5002, 1'b0, "bin with x1 = x0");
+  expect_rendered(5003, 1'b0, "bin with y1 < y0");
+  expect_rendered(5004, 1'b1, "bin over the screen");
+  if (prim_rendered(5000) && prim_rendered(5004) && prim_quads[5000] != prim_quads[5004]) begin
+    tb_fail("bin over the screen: quads differ from the bin over the triangle");
+  end
+
+  // Random bins, the bin edges near the triangles
+  sink_mode = 1;
+  drv_mode  = 1;
+  for (int pass = 0; pass < 2; pass++) begin
+    if (pass == 1) begin
+      drain();
+      set_viewport(60, 40, 300, 200);
+      set_scissor(1'b1, 80, 30, 340, 220);
+      apb_commit();
+    end
+    for (int n = 0; n < scaled(40); n++) begin
+      int x0 = rng.range(0, 400);
+      int y0 = rng.range(0, 300);
+      int x1 = x0 + rng.range(1, 80);
+      int y1 = y0 + rng.range(1, 80);
+      int triangles = rng.range(2, 5);
+      case (rng.range(0, 9))
+        0: x1 = x0 - rng.range(0, 5);
+        1: y1 = y0 - rng.range(0, 5);
+        default: ;
+      endcase
+      if (x1 <= x0 || y1 <= y0) empty++;
+      if (x1 < 0) x1 = 0;
+      if (y1 < 0) y1 = 0;
+      front.bin_token(x0, y0, x1, y1, rng.chance(50));
+      for (int t = 0; t < triangles; t++) begin
+        random_tri(front, x0 - 20 + rng.range(0, 40), y0 - 20 + rng.range(0, 40), 60, rng.uniform(2.0, 900.0), 8);
+      end
+      if (rng.chance(20)) begin
+        draw = draw_default();
+        draw.msaa4x    = rng.chance(50);
+        draw.uv_sets   = 2'(rng.range(0, 2));
+        draw.prim_base = rng.u32();
+        plain_token(draw);
+      end
+    end
+  end
+  drain();
+  set_viewport(0, 0, 16384, 16384);
+  set_scissor(1'b0, 0, 0, 0, 0);
+  apb_commit();
+  $display("TB: %0d bin tokens, %0d empty, %0d quads under a bin clip", bin_tokens_out, empty, bin_quads);
+  if (model.bin_tokens != bin_tokens_in) tb_fail($sformatf("model took %0d bin tokens, testbench %0d", model.bin_tokens, bin_tokens_in));
+  if (empty == 0 || bin_quads == 0) tb_fail("cover: no empty bin or no quad under a bin clip");
+endtask
+
+// Primitive IDs and draw modes across bin tokens, and a bin token inside a packet
+task automatic test_bin_ids();
+  car_tb_draw_t draw = draw_default();
+  set_bin_en(1'b1);
+  draw.prim_base = 32'd7000;
+  draw.msaa4x    = 1'b1;
+  draw.uv_sets   = 2'd2;
+  plain_token(draw);
+  plain_tri(20, 20);
+  plain_tri(40, 20);
+  plain_tri(60, 20);
+  front.bin_token(0, 0, 256, 256, 1'b1);
+  plain_tri(20, 40);
+  plain_tri(40, 40);
+  front.bin_token(0, 0, 128, 128, 1'b1);
+  front.bin_token(0, 0, 256, 256, 1'b1);
+  plain_tri(60, 40);
+
+  // An ordinary token keeps the clip of x below 50 and loads the ID counter
+  front.bin_token(0, 0, 50, 256, 1'b1);
+  plain_tri(20, 60);
+  draw.prim_base = 32'd7100;
+  plain_token(draw);
+  plain_tri(20, 80);
+  plain_tri(70, 80);
+
+  // V0 V1, a bin token, then V2 with tlast: the tail consumes n + 1
+  vbeat(1'b0);
+  vbeat(1'b0);
+  front.bin_token(0, 0, 256, 256, 1'b1);
+  vbeat(1'b1);
+  plain_tri(30, 100);
+  drain();
+  for (int id = 7000; id <= 7006; id++) expect_rendered(id, 1'b1, "IDs across bin tokens");
+  expect_rendered(7007, 1'b0, "IDs across bin tokens");
+  expect_rendered(7100, 1'b1, "ordinary token under a bin clip");
+  expect_rendered(7101, 1'b0, "clip kept across an ordinary token");
+  expect_rendered(7104, 1'b1, "bin token inside a packet");
+  for (int id = 7000; id <= 7006; id++) begin
+    if (prim_rendered(id) && prim_uv_beats[id] != 2 * prim_quads[id]) begin
+      tb_fail($sformatf("primitive %0d: %0d uv beats for %0d quads, the bin tokens changed the draw modes", id,
+                        prim_uv_beats[id], prim_quads[id]));
+    end
+  end
+  expect_err(3'b001, "bin token inside a packet");
+endtask
+
+// Enable off: bit 7 is random on every token and changes nothing
+task automatic test_bin_off();
+  int unsigned set_tokens = 0;
+  int          prim;
+  if (rng.chance(50)) set_bin_en(1'b0);
+  sink_mode = 1;
+  drv_mode  = 1;
+  for (int d = 0; d < scaled(30); d++) begin
+    car_tb_draw_t draw = draw_random();
+    logic [255:0] data;
+    draw.cull      = 2'd0;
+    draw.prim_base = 32'(20000 + 100 * d);
+    data = token_data(draw);
+    data[7]     = rng.chance(50);
+    data[94:64] = {1'b0, 15'(rng.range(0, 3)), 1'b0, 15'(rng.range(0, 3))};
+    set_tokens += data[7];
+    front.raw(data, 1'b1, 1'b1);
+    for (int n = 0; n < 4; n++) plain_tri(rng.range(0, 800), rng.range(0, 600));
+  end
+  drain();
+  for (int d = 0; d < scaled(30); d++) begin
+    for (int n = 0; n < 4; n++) expect_rendered(20000 + 100 * d + n, 1'b1, "enable off");
+  end
+  begin
+    car_tb_draw_t draw = draw_default();
+    logic [255:0] data = token_data(draw);
+    data[7] = 1'b1;
+    front.raw(data, 1'b1, 1'b1);
+    mesh_run("bin_off_mesh", 40 * 256 + 37, 20 * 256 + 200, 136 * 256 + 5, 84 * 256 + 99, 12, 8, 300, 1'b0);
+  end
+  if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
+  if (set_tokens == 0) tb_fail("cover: no token with bit 7 set");
+  if (model.bin_tokens != 0 || bin_tokens_in != 0) tb_fail("a token was taken as a bin token with the enable off");
+endtask
+
+// Enable on: every token has random bits, so bit 7 decides between a bin token and an
+// ordinary one. Half of the bin tokens get a rectangle near the triangles.
+task automatic test_bin_ordinary();
+  int unsigned ordinary = 0;
+  set_bin_en(1'b1);
+  sink_mode = 2;
+  drv_mode  = 1;
+  for (int d = 0; d < scaled(60); d++) begin
+    car_tb_draw_t draw = draw_random();
+    logic [255:0] data;
+    if (rng.chance(60)) draw.cull = 2'd0;
+    data = token_data(draw);
+    if (data[7] && rng.chance(50)) begin
+      int x0 = rng.range(0, 700);
+      int y0 = rng.range(0, 500);
+      data[46:32] = 15'(x0);
+      data[62:48] = 15'(y0);
+      data[78:64] = 15'(x0 + rng.range(0, 300));
+      data[94:80] = 15'(y0 + rng.range(0, 300));
+    end
+    if (!data[7]) ordinary++;
+    front.raw(data, 1'b1, 1'b1);
+    random_triangles(rng.range(2, 8), 400);
+  end
+  drain();
+  $display("TB: %0d ordinary tokens and %0d bin tokens with the enable on, %0d quads under a bin clip", ordinary,
+           bin_tokens_in, bin_quads);
+  if (ordinary == 0 || bin_tokens_in == 0 || bin_quads == 0) tb_fail("cover: ordinary and bin tokens both needed");
+endtask
+
+// Commit and token handshake at the same edge, with any token payload
+task automatic commit_with_data(logic [255:0] data);
+  bit taken;
+  drain();
+  drv_enable = 1'b0;
+  @(posedge clk_i);
+  psel_i    <= 1'b1;
+  penable_i <= 1'b0;
+  pwrite_i  <= 1'b1;
+  paddr_i   <= CarRegCommit;
+  pwdata_i  <= 32'h1;
+  pstrb_i   <= 4'hf;
+  @(posedge clk_i);
+  penable_i       <= 1'b1;
+  s_axis_tvalid_i <= 1'b1;
+  s_axis_tdata_i  <= data;
+  s_axis_tuser_i  <= 1'b1;
+  s_axis_tlast_i  <= 1'b1;
+  @(negedge clk_i);
+  taken = s_axis_tready_o;
+  @(posedge clk_i);
+  psel_i    <= 1'b0;
+  penable_i <= 1'b0;
+  while (!taken) begin
+    @(negedge clk_i);
+    taken = s_axis_tready_o;
+    @(posedge clk_i);
+  end
+  s_axis_tvalid_i <= 1'b0;
+  drv_enable = 1'b1;
+  #0.1;
+endtask
+
+// Commits of BIN_CTRL: the clip changes only at a token, by the enable of its own snapshot
+task automatic test_bin_enable();
+  car_tb_draw_t draw = draw_default();
+  logic [255:0] data;
+  sink_mode = 0;
+
+  // Staged only, then committed without a token
+  apb_write(CarTbRegBinCtrl, 32'h1);
+  front.bin_token(0, 0, 8, 8);
+  plain_tri(20, 20);
+  drain();
+  apb_commit();
+  plain_tri(20, 20);
+  front.bin_token(0, 0, 24, 24);
+  plain_tri(20, 20);
+  drain();
+  expect_rendered(0, 1'b1, "staged enable");
+  expect_rendered(1, 1'b1, "committed enable before a token");
+  expect_rendered(2, 1'b1, "bin token after the commit");
+  if (prim_quads[0] != prim_quads[1] || prim_quads[2] >= prim_quads[1]) begin
+    tb_fail($sformatf("enable commit: %0d, %0d and %0d quads", prim_quads[0], prim_quads[1], prim_quads[2]));
+  end
+
+  // Disabled by a commit: the clip holds until the next token, which turns it off
+  set_bin_en(1'b0);
+  plain_tri(20, 20);
+  draw.prim_base = 32'd10;
+  front.raw(token_data(draw) | 256'h80, 1'b1, 1'b1);
+  plain_tri(20, 20);
+  drain();
+  expect_rendered(3, 1'b1, "clip after the disabling commit");
+  expect_rendered(10, 1'b1, "token after the disabling commit");
+  if (prim_quads[3] != prim_quads[2] || prim_quads[10] != prim_quads[0]) begin
+    tb_fail($sformatf("disable commit: %0d and %0d quads, expected %0d and %0d", prim_quads[3], prim_quads[10],
+                      prim_quads[2], prim_quads[0]));
+  end
+
+  // Same-edge commits: the token takes the enable committed before the write. Its x0 and y0
+  // double as the ID base where it is an ordinary token.
+  for (int n = 0; n < 8; n++) begin
+    int unsigned collisions = commit_token_collisions;
+    bit          enable_before = n % 2 == 1;
+    int          x0 = 40 + n;
+    bit          was_bin;
+    set_bin_en(enable_before);
+    draw.prim_base = 32'(100 * n + 100);
+    plain_token(draw);
+    drain();
+    apb_write(CarTbRegBinCtrl, {31'd0, !enable_before});
+    data = bin_token_data(x0, 1, x0 + 4, 6);
+    commit_with_data(data);
+    collisions = commit_token_collisions - collisions;
+    was_bin = collisions != 0 ? enable_before : !enable_before;
+    plain_tri(x0 - 4, 0);
+    drain();
+    if (was_bin) expect_rendered(100 * n + 100, 1'b1, "same-edge commit, bin token");
+    else expect_rendered(x0 + 65536, 1'b1, "same-edge commit, ordinary token");
+  end
+  if (commit_token_collisions == 0) tb_fail("cover: no BIN_CTRL commit in the same cycle as a token");
+  $display("TB: %0d commit and token collisions", commit_token_collisions);
+  set_bin_en(1'b0);
+endtask
+
+// The random mix with bin tokens, enable commits and token bit 7 random
+task automatic test_bin_random();
+  int items = scaled(1200);
+  fork
+    begin
+      for (int n = 0; n < items; n++) begin
+        if (rng.chance(8)) begin
+          int x0 = rng.range(0, 800);
+          int y0 = rng.range(0, 600);
+          front.bin_token(x0, y0, x0 + rng.range(-4, 400), y0 + rng.range(-4, 300), rng.chance(50));
+        end else begin
+          random_item();
+        end
+        if (n % 50 == 0) begin
+          sink_mode = rng.range(0, 2);
+          drv_mode  = rng.range(0, 2);
+        end
+        while (front.beats.size() > 60) @(posedge clk_i);
+      end
+    end
+    begin
+      for (int n = 0; n < scaled(120); n++) begin
+        case (rng.range(0, 3))
+          0: apb_write(CarTbRegBinCtrl, rng.u32(), 4'(rng.range(0, 15)));
+          1: random_staging_write();
+          default: apb_commit();
+        endcase
+        wait_cycles(rng.range(0, 80));
+      end
+    end
+  join
+  sink_mode = 1;
+  drain();
+  $display("TB: %0d bin tokens, %0d quads under a bin clip", bin_tokens_in, bin_quads);
+  if (bin_tokens_in == 0) tb_fail("cover: no bin token");
+endtask
+
+task automatic test_perf_bin_tokens();
+  sink_mode = 0;
+  drv_mode  = 0;
+  set_bin_en(1'b1);
+  drain();
+  perf_clear();
+  for (int n = 0; n < scaled(1000); n++) front.bin_token(rng.range(0, 1000), rng.range(0, 1000), rng.range(0, 1000), rng.range(0, 1000), 1'b1);
+  drain();
+  begin
+    real cycles = real'(last_in_cycle - first_in_cycle + 1);
+    $display("PERF bin_tokens tokens_per_cycle=%0.4f", real'(in_beats) / cycles);
+    if (real'(in_beats) / cycles < 1.0) tb_fail("perf_bin_tokens: below one bin token a cycle at the input");
   end
 endtask

@@ -364,7 +364,8 @@ the specification marks as zero and ignored.
        write (otherwise it loads its edge fields as the ID base); cover of same-edge commits.
    * - ``bin_random``
      - The ``random`` item mix with a bin token as 8 % of the items, while ``BIN_CTRL`` writes with
-       random strobes, staging writes and commits run in parallel.
+       random strobes (the enable set in 70 % of them), staging writes and commits run in
+       parallel until the last item is queued.
      - Scoreboard and the common checks; cover of bin tokens.
    * - ``perf_bin_tokens``
      - 1000 noisy bin tokens back to back with the enable on, sink always ready.

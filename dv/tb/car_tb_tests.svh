@@ -1858,6 +1858,7 @@ task automatic bin_mesh_run(string name, int x0, int y0, int x1, int y1, int nx,
   int          box_y1[$];
   int          bin_count = 0;
   int unsigned base = draw.prim_base;
+  if (org_x > x0 / 256 - 1 || org_y > y0 / 256 - 1) tb_fail($sformatf("%s: bin grid starts inside the mesh", name));
   drain();
   mesh_check.start(x0, y0, x1, y1, four, committed_q);
   if (fan_shape) fan(scratch, x0, y0, x1, y1, (x0 + x1) / 2 + 37, (y0 + y1) / 2 - 11, nx);
@@ -1932,8 +1933,8 @@ task automatic test_bin_mesh();
   apb_commit();
   bin_mesh_run("bin_mesh_4x_pattern", 500 * 256 + 100, 300 * 256 + 20, 540 * 256 + 100, 330 * 256 + 20, 12, 9, 60,
                1'b1, draw, 497, 299, 16, 32, 2);
-  bin_mesh_run("bin_fan_4x", 600 * 256 + 128, 40 * 256 + 50, 622 * 256 + 7, 61 * 256, 4, 0, 0, 1'b1, draw, 601,
-               41, 7, 9, 0, 1'b1);
+  bin_mesh_run("bin_fan_4x", 600 * 256 + 128, 40 * 256 + 50, 622 * 256 + 7, 61 * 256, 4, 0, 0, 1'b1, draw, 597,
+               37, 7, 9, 0, 1'b1);
   if (mesh_errors != 0) tb_fail($sformatf("%0d mesh coverage errors", mesh_errors));
   if (bin_quads == 0 || bin_tokens_out == 0) tb_fail("cover: no quad under a bin clip");
 endtask
@@ -2226,6 +2227,7 @@ endtask
 // The random mix with bin tokens, enable commits and token bit 7 random
 task automatic test_bin_random();
   int items = scaled(1200);
+  bit items_done = 1'b0;
   fork
     begin
       for (int n = 0; n < items; n++) begin
@@ -2242,11 +2244,12 @@ task automatic test_bin_random();
         end
         while (front.beats.size() > 60) @(posedge clk_i);
       end
+      items_done = 1'b1;
     end
     begin
-      for (int n = 0; n < scaled(120); n++) begin
+      while (!items_done) begin
         case (rng.range(0, 3))
-          0: apb_write(CarTbRegBinCtrl, rng.u32(), 4'(rng.range(0, 15)));
+          0: apb_write(CarTbRegBinCtrl, {rng.u32() >> 1, rng.chance(70)}, 4'(rng.range(0, 15)));
           1: random_staging_write();
           default: apb_commit();
         endcase

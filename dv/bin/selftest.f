@@ -1,0 +1,5 @@
++incdir+.
++incdir+../ref
+car_bin_mem_model.sv
+car_bin_ref_pkg.sv
+car_bin_ref_selftest.sv

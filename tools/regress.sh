@@ -11,10 +11,10 @@ mkdir -p "$out"
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
   local log="$out/$name.log"
-  local flist top args=""
+  local flist top dut args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  if [ "$kind" = top ] || [ "$kind" = macro ]; then
-    args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
+  if [ -n "$dut" ]; then
+    args="+TEST=$target --two-state=random:$seed --two-state-module $dut"
   fi
   local start=$SECONDS
   timeout "${REGRESS_TIMEOUT:-900}" poppy sim -F "$flist" --top "$top" --seed "$seed" $args $extra \

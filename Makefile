@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants
+.PHONY: all lint test elab unit vunit top vtop bin vbin clean synth tools-check coverage formal mutants
 
 all: lint test elab
 
@@ -58,6 +58,17 @@ vtop:
 	mkdir -p $(BUILD)/vl_top
 	$(call vl_build,$(TB_F),$(TB_TOP),$(BUILD)/vl_top)
 	$(call vl_run,$(BUILD)/vl_top,$(TB_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+# One binner top-level test
+BIN_TB_F := dv/bin/files.f
+
+bin:
+	$(call sim_run,$(BIN_TB_F),car_bin_tb,+TEST=$(TEST) $(PLUSARGS))
+
+vbin:
+	mkdir -p $(BUILD)/vl_bin
+	$(call vl_build,$(BIN_TB_F),car_bin_tb,$(BUILD)/vl_bin)
+	$(call vl_run,$(BUILD)/vl_bin,car_bin_tb,+TEST=$(TEST) $(PLUSARGS))
 
 clean:
 	rm -rf $(BUILD)

@@ -619,7 +619,13 @@ module car_bin_mem_model
         beat.data = m_axi_wdata_i;
         beat.strb = m_axi_wstrb_i;
         beat.last = m_axi_wlast_i;
-        if ($isunknown({beat.data, beat.strb, beat.last})) fail("W beat with unknown bits");
+        if ($isunknown({beat.strb, beat.last})) fail("W beat with unknown strobes or wlast");
+        for (int lane = 0; lane < 32; lane++) begin
+          if (beat.strb[lane] === 1'b1 && $isunknown(beat.data[8*lane +: 8])) begin
+            fail($sformatf("W beat with unknown bits in strobed byte %0d", lane));
+            break;
+          end
+        end
         w_q.push_back(beat);
       end
       if (m_axi_arvalid_i === 1'b1 && m_axi_arready_o) begin

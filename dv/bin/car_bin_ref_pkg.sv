@@ -290,6 +290,7 @@ package car_bin_ref_pkg;
     bit           first;
     bit           last;
     bit           overflow;
+    string        cause;      // what did not fit: record, token or pool
     bit           ended;
     car_bin_cfg   cfg;
     logic [255:0] rec_beats[$];   // three per record
@@ -304,6 +305,7 @@ package car_bin_ref_pkg;
 
     // Replay outcome, from the image
     bit           replayed;
+    int unsigned  undefined;      // triangles reached before any state entry
     int unsigned  rd_err;
     int unsigned  list_err;
 
@@ -566,8 +568,9 @@ package car_bin_ref_pkg;
     // chains and tail fills must come from check_image on the unplanted image.
     function void replay(car_bin_mem_store store, ref car_bin_beat_t out[$]);
       int n = cfg.bin_count();
-      rd_err   = 0;
-      list_err = 0;
+      rd_err    = 0;
+      list_err  = 0;
+      undefined = 0;
       for (int bin = 0; bin < n; bin++) begin
         bit has_list = lists.exists(bin);
         push(out, bin_token(bin, !has_list), 1'b1, 1'b1, bin, index);
@@ -605,7 +608,7 @@ package car_bin_ref_pkg;
         logic [63:0] entry;
         bit          is_tail = chunk == tail;
 
-        // A faulted chunk beat ends the list errors_before its first entry
+        // A faulted chunk beat ends the list before its first entry
         if (store.read_resp(addr & ~64'sd31) != 2'b00) begin
           rd_err++;
           return;
@@ -629,7 +632,7 @@ package car_bin_ref_pkg;
             if (faults != 0) begin
               rd_err += faults;
             end else begin
-              if (!have_token) $display("ERROR REF: pass %0d bin %0d: triangle entry errors_before any state entry", index, bin);
+              if (!have_token) undefined++;
               if (pending || !have_prev || id != prev_id + 1) begin
                 logic [255:0] data = token;
                 data[63:32] = id;
@@ -715,6 +718,8 @@ package car_bin_ref_pkg;
     logic [255:0] vertex[3];
 
     car_bin_tri  last_tri;
+    int          max_listed;      // most bins listed for one triangle
+    int unsigned kept_unlisted;   // kept triangles listed in no bin
     int          verbosity;
 
     function new();
@@ -753,6 +758,8 @@ package car_bin_ref_pkg;
       beats         = 0;
       damaged       = 1'b0;
       last_tri      = null;
+      max_listed    = 0;
+      kept_unlisted = 0;
     endfunction
 
     // A commit copies the staging set; an inconsistent one sets the configuration flag
@@ -838,6 +845,7 @@ package car_bin_ref_pkg;
       prim_counter = data[63:32];
       need_pass();
       if (open.tokens.size() + 1 > open.cfg.tok_cap[open.bank]) begin
+        open.cause = "token";
         end_pass(1'b1);
         need_pass();
       end
@@ -882,11 +890,14 @@ package car_bin_ref_pkg;
       endcase
       need_pass();
       if (!fits(prim)) begin
+        open.cause = longint'(open.records) + 1 > open.cfg.rec_cap[open.bank] ? "record" : "pool";
         end_pass(1'b1);
         need_pass();
         if (!fits(prim)) $display("ERROR REF: triangle %0d does not fit an empty pass", prim.prim_id);
       end
       open.add_triangle(prim);
+      if (prim.listed.size() > max_listed) max_listed = prim.listed.size();
+      if (prim.listed.size() == 0) kept_unlisted++;
       if (verbosity > 0) begin
         $display("REF pass %0d record %0d primitive %0d: %0d bins listed of %0d", open.index,
                  open.records - 1, prim.prim_id, prim.listed.size(), prim.box_bins());

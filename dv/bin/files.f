@@ -1,0 +1,8 @@
+-F ../../rtl/car_bin.f
++incdir+.
++incdir+../ref
+../tb/car_tb_pkg.sv
+car_bin_mem_model.sv
+car_bin_ref_pkg.sv
+car_bin_tb_pkg.sv
+car_bin_tb.sv

@@ -35,6 +35,8 @@ package car_bin_mem_pkg;
     longint tokens;
     longint chunk_top;
 
+    car_bin_mem_pass prev;      // the bank's previous pass
+    int          chunk_beats[int];  // expected length of each chunk read, where the testbench knows it
     bit          complete;
     longint      bytes_written;
     int unsigned writes_open;   // accepted AW without a B handshake
@@ -175,6 +177,7 @@ package car_bin_mem_pkg;
       pass.pool_cap  = pool_cap;
       if (bank_pass[bank] >= 0 && passes.exists(bank_pass[bank])) begin
         car_bin_mem_pass prev = passes[bank_pass[bank]];
+        pass.prev = prev;
         if (!prev.complete) fail($sformatf("pass %0d opens in bank %0d before pass %0d wrote all its bytes (%0d of %0d)",
                                            index, bank, prev.index, prev.bytes_written, prev.bytes_expected));
       end
@@ -286,6 +289,8 @@ module car_bin_mem_model
   int     ready_pct = 60;          // random mode, each of AW, W, AR
   int     valid_pct = 70;          // random mode, B and R
   bit     interleave = 1'b1;       // read beats of the two IDs may interleave
+  bit     aw_waits_w;              // AW taken only once all its W beats are in
+  bit     w_waits_aw;              // W taken only for a burst whose AW is in
   bit     check_enable = 1'b1;
   longint cycle;
 
@@ -409,8 +414,9 @@ module car_bin_mem_model
     if (pass.complete) begin
       fail($sformatf("write 0x%010h to bank %0d after pass %0d wrote all its bytes", addr, pass.bank, pass.index));
     end
-    if (pass.reads_open != 0) begin
-      fail($sformatf("write 0x%010h to bank %0d while %0d reads of it are open", addr, pass.bank, pass.reads_open));
+    if (pass.prev != null && pass.prev.reads_open != 0) begin
+      fail($sformatf("write 0x%010h to bank %0d while %0d reads of pass %0d are open", addr, pass.bank,
+                     pass.prev.reads_open, pass.prev.index));
     end
     case (region)
       CarBinMemRegionRecord: begin
@@ -469,6 +475,9 @@ module car_bin_mem_model
         end
         if (pass.closed && offset / 512 >= pass.chunk_top) begin
           fail($sformatf("chunk read 0x%010h: chunk %0d, top %0d", addr, offset / 512, pass.chunk_top));
+        end else if (pass.chunk_beats.exists(int'(offset / 512)) && pass.chunk_beats[int'(offset / 512)] != beats) begin
+          fail($sformatf("chunk read 0x%010h: chunk %0d read as %0d beats, expected %0d", addr, offset / 512, beats,
+                         pass.chunk_beats[int'(offset / 512)]));
         end
       end
       default: fail($sformatf("read 0x%010h outside the regions of bank %0d", addr, pass.bank));
@@ -724,11 +733,27 @@ module car_bin_mem_model
         end
       end
 
-      m_axi_awready_o <= open_now(0, ready_pct);
-      m_axi_wready_o  <= open_now(1, ready_pct);
+      m_axi_awready_o <= open_now(0, ready_pct) && (!aw_waits_w || aw_data_in());
+      m_axi_wready_o  <= open_now(1, ready_pct) && (!w_waits_aw || w_claimed());
       m_axi_arready_o <= open_now(2, ready_pct);
     end
   end
+
+  // W beats already in beyond those of the accepted AWs cover the waiting AW
+  function automatic int w_unclaimed();
+    int claimed = 0;
+    foreach (aw_q[i]) claimed += aw_q[i].beats;
+    return w_q.size() - claimed;
+  endfunction
+
+  function automatic bit aw_data_in();
+    return m_axi_awvalid_i === 1'b1 && !m_axi_awready_o && w_unclaimed() >= int'(m_axi_awlen_i) + 1;
+  endfunction
+
+  // An accepted AW still waits for W beats
+  function automatic bit w_claimed();
+    return w_unclaimed() < 0;
+  endfunction
 
   // A burst in progress keeps the R channel unless interleaving is allowed in this mode
   function automatic bit interleave_now();

@@ -469,6 +469,7 @@ module car_bin_tb;
         foreach (errors[i]) if (i < 10) bin_fail(errors[i]);
       end
       if (plant_pct > 0 && rng.chance(plant_pct)) plant(pass);
+      else expect_chunk_reads(pass);
       if (read_fault_pct > 0 && rng.chance(read_fault_pct)) read_fault(pass);
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
@@ -478,6 +479,17 @@ module car_bin_tb;
       passes_checked++;
     end
   end
+
+  // Length of every chunk read of an intact pass: 16 beats, or the beats of the tail's entries
+  function automatic void expect_chunk_reads(car_bin_pass pass);
+    car_bin_mem_pass mem_pass = mem.store.passes[pass.index];
+    foreach (pass.lists[b]) begin
+      foreach (pass.lists[b].chain[i]) begin
+        mem_pass.chunk_beats[pass.lists[b].chain[i]] =
+            (i == pass.lists[b].chain.size() - 1) ? (pass.lists[b].fill + 3) / 4 : 16;
+      end
+    end
+  endfunction
 
   // MONITORS
   longint reset_rise_cycle = -100;
@@ -706,6 +718,8 @@ module car_bin_tb;
     void'($value$plusargs("SCALE=%d", scale_pct));
     rng = new(64'(seed));
     mem.set_mode(1, 64'(seed) + 64'd77);
+    if ($test$plusargs("AW_WAITS_W")) mem.aw_waits_w = 1'b1;
+    if ($test$plusargs("W_WAITS_AW")) mem.w_waits_aw = 1'b1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400_000 + 20_000 * longint'(scale_pct);
     drv_mode  = rng.range(0, 2);
     sink_mode = rng.range(0, 2);

@@ -46,7 +46,7 @@ task automatic random_tris(int count, int size);
   for (int k = 0; k < count; k++) random_tri_in(gx0(), gy0(), gx1(), gy1(), rng.range(1, size));
 endtask
 
-// Random bin sizes and a grid of at most max_bins bin_list at a random origin
+// Random bin sizes and a grid of at most max_bins bins at a random origin
 function automatic car_bin_cfg random_grid(int max_bins, longint rec_cap = 4096, longint tok_cap = 512);
   int bw_code = rng.range(0, 4);
   int bh_code = rng.range(0, 4);
@@ -67,7 +67,7 @@ task automatic mem_mode_from_args();
 endtask
 
 // PLANTED CORRUPTION
-// Chosen bin_list of a pass get one corrupt or changed entry each, between its writes and its reads.
+// Chosen bins of a pass get one corrupt or changed entry each, between its writes and its reads.
 int unsigned plants_done;
 
 function automatic void plant_entry(car_bin_pass pass, int chunk, int slot, logic [63:0] entry);
@@ -77,12 +77,12 @@ function automatic void plant_entry(car_bin_pass pass, int chunk, int slot, logi
 endfunction
 
 function automatic void plant(car_bin_pass pass);
-  int bin_list[$];
+  int listed_bins[$];
   int count = rng.range(1, 3);
-  foreach (pass.lists[b]) bin_list.push_back(b);
-  for (int k = 0; k < count && bin_list.size() > 0; k++) begin
-    int          pick = rng.range(0, bin_list.size() - 1);
-    int          bin = bin_list[pick];
+  foreach (pass.lists[b]) listed_bins.push_back(b);
+  for (int k = 0; k < count && listed_bins.size() > 0; k++) begin
+    int          pick = rng.range(0, listed_bins.size() - 1);
+    int          bin = listed_bins[pick];
     car_bin_list list = pass.lists[bin];
     int          last_chunk = list.chain.size() - 1;
     int          ci = rng.range(0, last_chunk);
@@ -90,7 +90,7 @@ function automatic void plant(car_bin_pass pass);
     int          slot = rng.range(0, ci == last_chunk ? list.fill - 1 : 62);
     int          top = pass.chunk_top();
     logic [63:0] old = mem.store.read_entry(pass.entry_addr(chunk, slot));
-    bin_list.delete(pick);
+    listed_bins.delete(pick);
     case (rng.range(0, 7))
       0: plant_entry(pass, chunk, slot, {4'(rng.chance(50) ? 0 : rng.range(5, 15)), 60'(rng.next())});
       1: plant_entry(pass, chunk, slot, {CarBinKindTri, 4'd0, 24'(pass.records + rng.range(0, 3)), 32'(rng.u32())});
@@ -137,17 +137,17 @@ function automatic void read_fault(car_bin_pass pass);
   int   count = rng.range(1, 3);
   logic [1:0] resp;
   longint addr;
-  int   bin_list[$];
-  foreach (pass.lists[b]) bin_list.push_back(b);
+  int   listed_bins[$];
+  foreach (pass.lists[b]) listed_bins.push_back(b);
   for (int k = 0; k < count; k++) begin
     resp = rng.chance(50) ? 2'b10 : 2'b11;
     case (rng.range(0, 2))
       0: addr = pass.rec_addr(rng.range(0, pass.records > 0 ? pass.records - 1 : 0)) + 32 * rng.range(0, 2);
       1: addr = pass.tok_addr(rng.range(0, pass.tokens_used() - 1));
       default: begin
-        if (bin_list.size() == 0) continue;
+        if (listed_bins.size() == 0) continue;
         begin
-          car_bin_list list = pass.lists[bin_list[rng.range(0, bin_list.size() - 1)]];
+          car_bin_list list = pass.lists[listed_bins[rng.range(0, listed_bins.size() - 1)]];
           addr = pass.entry_addr(list.chain[rng.range(0, list.chain.size() - 1)], 4 * rng.range(0, 15));
         end
       end
@@ -405,7 +405,22 @@ task automatic test_frames();
   end
 endtask
 
-// A triangle over all 4,096 bin_list
+// A commit while a frame is open takes effect at the next frame
+task automatic test_commit_mid_frame();
+  car_bin_cfg first = random_grid(200);
+  car_bin_cfg second = random_grid(200);
+  configure(first);
+  front.token(draw_plain(rng.u32()));
+  random_tris(scaled(30), 100);
+  while (!front_idle()) @(posedge clk_i);
+  write_cfg(second);
+  random_tris(scaled(20), 100);
+  front.frame_end();
+  random_tris(scaled(30), 100);
+  front.frame_end();
+endtask
+
+// A triangle over all 4,096 bins
 task automatic test_all_bins();
   configure(grid(rng.range(0, 100), rng.range(0, 100), 1024, 1024, 0, 0, 64, 8, 300));
   front.token(draw_plain(rng.u32()));
@@ -542,6 +557,9 @@ function automatic void check_goal(string name);
                              "culled, rejected and unlisted kept triangles");
     "bin_sizes":        goal(model.cnt_frames == 25, "25 frames");
     "frames":           goal(model.cnt_frames > 1, "several frames");
+    "commit_mid_frame": goal(model.all[0].frame == 0 && model.all[model.pass_count - 1].frame == 1 &&
+                             model.all[0].cfg.rec_base[0] != model.all[model.pass_count - 1].cfg.rec_base[0],
+                             "frames under two configurations");
     default: ;
   endcase
 endfunction
@@ -567,6 +585,7 @@ task automatic run_test(string name);
     "long_list":        test_long_list();
     "frames":           test_frames();
     "all_bins":         test_all_bins();
+    "commit_mid_frame": test_commit_mid_frame();
     "random":           test_random();
     "write_faults":     test_write_faults();
     "read_faults":      test_read_faults();

@@ -11,9 +11,10 @@ mkdir -p "$out"
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
   local log="$out/$name.log"
-  local flist top dut args=""
+  local flist top args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  if [ -n "$dut" ]; then
+  local dut
+  if testlist_scenario "$kind"; then
     args="+TEST=$target --two-state=random:$seed --two-state-module $dut"
   fi
   local start=$SECONDS
@@ -28,7 +29,7 @@ run_one() {
   if [ "$verdict" = PASS ] && [ "$known" = known ]; then verdict=XPASS; fi
   printf '%-6s %-32s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - start)) $rc
 }
-export -f run_one testlist_bench
+export -f run_one testlist_bench testlist_scenario
 export out
 
 testlist_entries "$list" >"$out/tests.txt" || exit 1

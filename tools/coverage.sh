@@ -9,10 +9,10 @@ jobs=${REGRESS_JOBS:-$(nproc)}
 mkdir -p "$out/data"
 status=0
 
-# The model self-test exercises no RTL, so coverage leaves it out.
+# The model self-tests exercise no RTL, so coverage leaves them out.
 build_one() {
   local kind=$1 target=$2 flist top dir="$out/build_unit_$2" opt=-O1
-  [ "$kind" = ref ] && return 0
+  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"
@@ -28,7 +28,7 @@ build_one() {
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
   local flist top dir="$out/build_unit_$3" args=""
-  [ "$kind" = ref ] && return 0
+  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
   testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"

@@ -3,7 +3,7 @@
 testlist_entries() {
   awk '
     /^[[:space:]]*(#|$)/ { next }
-    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|sys)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|binref|sys)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
     { print }
     END { exit bad }' "$1"
 }
@@ -16,6 +16,7 @@ testlist_bench() {
     top)  flist="dv/tb/files.f"; top="car_tb" ;;
     macro) flist="dv/tb/macros.f"; top="car_tb" ;;
     bin)  flist="dv/bin/files.f"; top="car_bin_tb" ;;
+    binref) flist="dv/bin/$2.f"; top="car_bin_ref_$2_tb" ;;
     sys)  flist="dv/sys/files.f"; top="car_sys_tb" ;;
     *)    return 1 ;;
   esac

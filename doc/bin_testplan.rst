@@ -142,6 +142,10 @@ Tests
    * - ``commit_mid_frame``
      - A new configuration committed while a frame is open, used by the next frame.
      - frames under two configurations
+   * - ``reset_mid``
+     - Three frames, a reset of 1 to 20 cycles at a random point among them, then a new
+       configuration and a clean frame. The memory model is reset with the block.
+     -
    * - ``all_bins``
      - 1024 by 1024 grid of 16-pixel bins and a triangle over all 4,096 bins.
      - 4,096 bins listed for one triangle

@@ -149,7 +149,8 @@ Not checked
 - Timing promises: busy lag, the 8-cycle commit check, the one-cycle ``irq_o`` response, the
   collision rules of ``ERR`` and counter reads, and the performance table.
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
-- A reset in the middle of traffic.
+- The block's state right after a reset in the middle of traffic beyond the output low and the
+  cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
 - Counter, frame number and pass number wrap.
 - Tiled use with the rasterizer.
 - The order of record and token reads, and whether the replay reads a record or token more than

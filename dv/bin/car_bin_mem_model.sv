@@ -224,6 +224,14 @@ package car_bin_mem_pkg;
       return null;
     endfunction
 
+    // A reset of the block and the memory system forgets the passes but keeps the contents
+    function void reset_passes();
+      passes.delete();
+      completed.delete();
+      bank_pass[0] = -1;
+      bank_pass[1] = -1;
+    endfunction
+
     // Planted corruption: only between the end of a pass's writes and its first read
     function void plant(int index, longint addr, logic [7:0] value);
       car_bin_mem_pass pass = passes[index];
@@ -586,12 +594,9 @@ module car_bin_mem_model
       aw_waiting = 1'b0;
       w_waiting  = 1'b0;
       ar_waiting = 1'b0;
-      for (int bank = 0; bank < 2; bank++) begin
-        if (store.bank_pass[bank] >= 0) begin
-          store.passes[store.bank_pass[bank]].writes_open = 0;
-          store.passes[store.bank_pass[bank]].reads_open  = 0;
-        end
-      end
+      store.reset_passes();
+      write_faults = 0;
+      read_faults  = 0;
     end else begin
       cycle++;
 

@@ -309,7 +309,9 @@ module car_bin_tb;
     bit present;
     take    = s_axis_tvalid_i && s_axis_tready_o === 1'b1 && rst_ni;
     present = 1'b0;
-    if (!(s_axis_tvalid_i && !take)) begin
+    if (rst_ni !== 1'b1) begin
+      s_axis_tvalid_i <= 1'b0;
+    end else if (!(s_axis_tvalid_i && !take)) begin
       case (drv_mode)
         1: present = !rng.chance(drv_gap_pct);
         2: begin
@@ -575,10 +577,15 @@ module car_bin_tb;
     end
   end
 
+  // A reset discards every pass in flight, here and in the memory model
   always @(negedge rst_ni) begin
     model.reset();
     stage_reset();
     prev_valid = 1'b0;
+    pass_by_index.delete();
+    expected.delete();
+    expected_ready.delete();
+    sb_pass = 0;
   end
 
   always @(posedge rst_ni) reset_rise_cycle = cycle;

@@ -420,6 +420,23 @@ task automatic test_commit_mid_frame();
   front.frame_end();
 endtask
 
+// A reset in the middle of traffic, then a clean frame; the input beats not yet sent are dropped
+task automatic test_reset_mid();
+  configure(random_grid(300));
+  for (int f = 0; f < 3; f++) begin
+    front.token(draw_plain(rng.u32()));
+    random_tris(scaled(60), 100);
+    front.frame_end();
+  end
+  wait_cycles(rng.range(200, 3000));
+  front.beats.delete();
+  do_reset(rng.range(1, 20));
+  configure(random_grid(300));
+  front.token(draw_plain(rng.u32()));
+  random_tris(scaled(30), 100);
+  front.frame_end();
+endtask
+
 // A triangle over all 4,096 bins
 task automatic test_all_bins();
   configure(grid(rng.range(0, 100), rng.range(0, 100), 1024, 1024, 0, 0, 64, 8, 300));
@@ -586,6 +603,7 @@ task automatic run_test(string name);
     "frames":           test_frames();
     "all_bins":         test_all_bins();
     "commit_mid_frame": test_commit_mid_frame();
+    "reset_mid":        test_reset_mid();
     "random":           test_random();
     "write_faults":     test_write_faults();
     "read_faults":      test_read_faults();

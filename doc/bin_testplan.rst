@@ -88,8 +88,9 @@ Tests
      - stimulus
      - goal checked at the end
    * - ``smoke``
-     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, fixed memory timing.
-       ``STATUS`` reads 0x2 after reset and 0 after the commit.
+     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, fixed memory timing. The
+       first token waits at the input from reset: ``STATUS`` reads 0x2 before the commit, the token
+       is taken at most 8 cycles after the commit completes, and ``STATUS`` bit 1 is then zero.
      -
    * - ``mesh``
      - A jittered mesh over the grid and beyond, random bin sizes and grid.

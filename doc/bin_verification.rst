@@ -146,8 +146,9 @@ the specification are low in reset.
 Not checked
 -----------
 
-- Timing promises: busy lag, the 8-cycle commit check, the one-cycle ``irq_o`` response, the
-  collision rules of ``ERR`` and counter reads, and the performance table.
+- Timing promises: busy lag, the one-cycle ``irq_o`` response, the collision rules of ``ERR``
+  and counter reads, and the performance table. The 8-cycle commit check is measured in
+  ``smoke`` only.
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
 - The block's state right after a reset in the middle of traffic beyond the output low and the
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.

@@ -501,6 +501,7 @@ module car_bin_tb;
   logic [0:0]   prev_user;
   logic         prev_last;
   longint last_activity;
+  longint first_accept_cycle = -1;   // first input beat after the last reset
 
   function automatic void output_beat();
     car_bin_beat_t beat;
@@ -531,6 +532,7 @@ module car_bin_tb;
       if (s_axis_tvalid_i && s_axis_tready_o === 1'b1) begin
         model.push_beat(s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i);
         last_activity = cycle;
+        if (first_accept_cycle < 0) first_accept_cycle = cycle;
       end
       if (psel_i && penable_i && pready_o === 1'b1) apb_complete();
       pass_events();
@@ -588,7 +590,10 @@ module car_bin_tb;
     sb_pass = 0;
   end
 
-  always @(posedge rst_ni) reset_rise_cycle = cycle;
+  always @(posedge rst_ni) begin
+    reset_rise_cycle   = cycle;
+    first_accept_cycle = -1;
+  end
 
   // WATCHDOG
   longint watchdog_limit = 2_000_000;

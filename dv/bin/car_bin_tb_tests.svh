@@ -159,13 +159,21 @@ endfunction
 
 // SMOKE
 task automatic test_smoke();
+  logic [31:0] status;
   if (!$test$plusargs("MEM=")) mem.set_mode(0, 64'd5);
   drv_mode  = 0;
   sink_mode = 0;
   check_reg(RegStatus, 32'h2, "STATUS after reset");
-  configure(grid(0, 0, 128, 96, 1, 1));
-  check_reg(RegStatus, 32'h0, "STATUS after a consistent commit");
+
+  // The first beat waits for the commit and is taken at most 8 cycles after it
   front.token(draw_plain(10));
+  configure(grid(0, 0, 128, 96, 1, 1));
+  if (first_accept_cycle <= last_commit_cycle || first_accept_cycle > last_commit_cycle + 8) begin
+    bin_fail($sformatf("first input beat taken in cycle %0d, the commit completed in cycle %0d", first_accept_cycle,
+                       last_commit_cycle));
+  end
+  apb_read(RegStatus, status);
+  if (status[1] !== 1'b0) bin_fail($sformatf("STATUS 0x%08h: input still held by the configuration", status));
   front.tri_px(2.0, 2.0, 20.0, 3.0, 4.0, 25.0);
   front.tri_px(40.5, 10.25, 90.0, 12.0, 60.0, 70.75);
   front.token(draw_plain(50));

@@ -167,7 +167,9 @@ Tests
      - planted entries and list errors
    * - ``regs``
      - 200 random APB accesses over the whole address space, an inconsistent commit, clearing
-       the configuration flag, then a frame.
+       the configuration flag, then a frame with a damaged packet. Once idle, ten ``IRQ_EN``
+       writes and an ``ERR`` clear: ``irq_o`` keeps its value in the cycle of the write and takes
+       the new one a cycle later.
      -
 
 The regression runs these with fixed seeds, ``mesh`` also with bursty memory, with 100-cycle

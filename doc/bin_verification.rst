@@ -146,9 +146,9 @@ the specification are low in reset.
 Not checked
 -----------
 
-- Timing promises: busy lag, the one-cycle ``irq_o`` response, the collision rules of ``ERR``
-  and counter reads, and the performance table. The 8-cycle commit check is measured in
-  ``smoke`` only.
+- Timing promises: busy lag, the collision rules of ``ERR`` and counter reads, and the
+  performance table. The 8-cycle commit check is measured in ``smoke`` only, and the one-cycle
+  response of ``irq_o`` to ``IRQ_EN`` and ``ERR`` writes in ``regs`` only.
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
 - The block's state right after a reset in the middle of traffic beyond the output low and the
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.

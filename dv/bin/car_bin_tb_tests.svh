@@ -546,8 +546,27 @@ task automatic test_regs();
   configure(random_grid(200));
   front.token(draw_plain(rng.u32()));
   random_tris(20, 50);
+  front.raw(vertex_data(vtx_sub(gx0(), gy0())), 2'b00, 1'b1);
   front.frame_end();
+
+  // irq_o follows IRQ_EN and ERR clears one cycle after the write
+  drain();
+  for (int k = 0; k < 12; k++) begin
+    bit irq_before;
+    bit irq_after;
+    if (k == 11) apb_write(RegErr, {25'd0, model.err});
+    else apb_write(RegIrqEn, {25'd0, 7'(rng.range(0, 127))});
+    irq_after  = |(model.err & irq_en_q[6:0]);
+    irq_before = irq_o;
+    @(posedge clk_i);
+    #0.1;
+    if (irq_o !== irq_after) bin_fail($sformatf("irq_o %b one cycle after the write, expected %b", irq_o, irq_after));
+    if (k > 0 && k < 11 && irq_before !== last_irq) bin_fail("irq_o changed in the cycle of the IRQ_EN write");
+    last_irq = irq_after;
+  end
 endtask
+
+bit last_irq;
 
 // TEST GOALS
 // Each test also checks that it reached the case that it was written for.

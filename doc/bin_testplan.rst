@@ -173,8 +173,8 @@ Tests
      -
 
 The regression runs these with fixed seeds, ``mesh`` also with bursty memory, with 100-cycle
-reads and with ``+W_WAITS_AW``, and ``random`` with four seeds, one with bursty memory and one
-with ``+AW_WAITS_W``.
+reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
+``random`` with seven seeds under every memory mode, one of them with ``+AW_WAITS_W``.
 
 Known issues
 ------------

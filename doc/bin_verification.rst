@@ -43,8 +43,7 @@ four. Reservation follows the specification exactly: a triangle fits when R + 1 
 record capacity and C + B is within the pool capacity less N, where C is the exact count of
 continuation chunks that earlier entries of the pass allocated. A token fits when T + 1 is
 within the token capacity. A pass opened by a token holds the previous current token as token 0
-and the new token as token 1, which is what the rule that every pass has room for two tokens
-implies.
+and the new token as token 1.
 
 Chunk numbering is not fixed by the specification, so the model never predicts where a
 continuation chunk lies. It only knows how many the pass allocates, (n - 1) / 63 for a list of n
@@ -76,8 +75,9 @@ It follows the replay rules entry by entry: bin tokens with their flags, rectang
 pass numbers, state entries that make a token pending, a token with the triangle's primitive ID
 whenever a token is pending or the ID is not one more than the last sent, and the three record
 beats. The list checks and read errors end a list exactly as specified and count in
-``CNT_LIST_ERR`` and ``CNT_RD_ERR``. Each faulted beat of a record read counts once, so the tests
-fault one beat of a record at a time (see the ambiguities below).
+``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A read with any faulted beat counts once, whether it reads
+a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 4) for the
+list's tail chunk, and counts even where the list ends before its faulted beat.
 
 Memory model
 ------------
@@ -160,10 +160,6 @@ Not checked
 Ambiguities in the specification
 --------------------------------
 
-- The frame-end bin token: bit 8 and the pass number are not given. The scoreboard ignores both
-  on that token and checks every other bit.
-- A record read with more than one faulted beat: "each such beat counts once" can be read per
-  beat or per read. The tests fault one beat per record, where both readings agree.
 - The bin's current token before any state entry is not defined. It can only arise from
   corruption, and the planted corruption never creates it (the testbench fails if it does).
 - A two-beat entry burst with one beat of no strobes is allowed by the model.

@@ -274,7 +274,6 @@ package car_bin_ref_pkg;
   // EXPECTED OUTPUT BEAT
   typedef struct {
     logic [255:0] data;
-    logic [255:0] care;   // bits that must match
     logic         token;
     logic         last;
     int           bin;
@@ -556,7 +555,6 @@ package car_bin_ref_pkg;
                               input bit last_beat, input int bin, input int pass_index);
       car_bin_beat_t beat;
       beat.data  = data;
-      beat.care  = '1;
       beat.token = token;
       beat.last  = last_beat;
       beat.bin   = bin;
@@ -584,11 +582,18 @@ package car_bin_ref_pkg;
         data[111:96]  = 16'(frame);
         data[119:112] = 8'(number);
         push(out, data, 1'b1, 1'b1, -1, index);
-        // Bit 8 and the pass number of the frame-end token are not fixed by the specification
-        out[$].care[8]       = 1'b0;
-        out[$].care[119:112] = '0;
       end
       replayed = 1'b1;
+    endfunction
+
+    // A chunk read with any faulted beat counts once, wherever the list ends
+    function void chunk_read(car_bin_mem_store store, int chunk, int beats);
+      for (int k = 0; k < beats; k++) begin
+        if (store.read_resp(entry_addr(chunk, 4 * k)) != 2'b00) begin
+          rd_err++;
+          return;
+        end
+      end
     endfunction
 
     function void replay_list(car_bin_mem_store store, int bin, ref car_bin_beat_t out[$]);
@@ -603,16 +608,14 @@ package car_bin_ref_pkg;
       bit           pending = 1'b0;
       bit           have_prev = 1'b0;
       int unsigned  prev_id = 0;
+      chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
       forever begin
         longint      addr = entry_addr(chunk, slot);
         logic [63:0] entry;
         bit          is_tail = chunk == tail;
 
         // A faulted chunk beat ends the list before its first entry
-        if (store.read_resp(addr & ~64'sd31) != 2'b00) begin
-          rd_err++;
-          return;
-        end
+        if (store.read_resp(addr & ~64'sd31) != 2'b00) return;
         entry = store.read_entry(addr);
         if (is_tail && slot == list.fill - 1 && entry[63:60] != CarBinKindEnd) begin
           list_err++;
@@ -630,7 +633,7 @@ package car_bin_ref_pkg;
             end
             for (int k = 0; k < 3; k++) if (store.read_resp(rec_addr(record) + 32 * k) != 2'b00) faults++;
             if (faults != 0) begin
-              rd_err += faults;
+              rd_err++;
             end else begin
               if (!have_token) undefined++;
               if (pending || !have_prev || id != prev_id + 1) begin
@@ -667,6 +670,7 @@ package car_bin_ref_pkg;
             end
             chunk = target;
             slot  = -1;
+            chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
           end
           default: begin
             list_err++;

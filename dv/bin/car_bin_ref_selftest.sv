@@ -386,8 +386,7 @@ module car_bin_ref_selftest_tb;
     check(beats[0].data[10] == 1'b0 && beats[12].data[10] == 1'b1, "empty flag");
     check(beats[0].data[8] && beats[0].data[9], "single pass is first and last");
     check_int(beats[12].data[27:16], 1, "bin index of the second bin token");
-    check(beats[$].data[11] && beats[$].data[9] && beats[$].data[27:16] == 0 && beats[$].data[94:32] == 0,
-          "frame-end token");
+    check(beats[$].data == {136'd0, 8'd0, 16'd0, 80'd0, 16'h0a80}, $sformatf("frame-end token 0x%064h", beats[$].data));
     check_int(model.cnt_rd_err + model.cnt_list_err, 0, "no replay errors");
 
     // Rectangle of cut bins
@@ -413,7 +412,7 @@ module car_bin_ref_selftest_tb;
     string            errors[$];
     void'(pass.check_image(store, errors));
     if (slot >= 0) store.write_entry(pass.entry_addr(0, slot), entry);
-    if (fault_addr >= 0) store.add_fault(fault_addr, fault_addr + 32, 1'b0, 2'b10);
+    if (fault_addr >= 0) store.add_fault(fault_addr, fault_addr + (name == "two faulted record beats" ? 64 : 32), 1'b0, 2'b10);
     model.replay_pass(pass, store, beats);
     check(shape(beats) == {expected, {15{"B"}}, "E"}, {name, ": shape ", shape(beats)});
     check_int(model.cnt_rd_err, rd_err, {name, ": read errors"});
@@ -436,6 +435,9 @@ module car_bin_ref_selftest_tb;
     replay_fault("chunk beat fault", -1, '0, pass.entry_addr(0, 0), "B", 1, 0);
     replay_fault("second chunk beat fault", -1, '0, pass.entry_addr(0, 4), "BT5VVVVVVT9VVV", 1, 0);
     replay_fault("token fault", -1, '0, pass.tok_addr(1), "B", 1, 0);
+    replay_fault("fault after an early end", 2, CarBinEndEntry, pass.entry_addr(0, 4), "BT5VVV", 1, 0);
+    replay_fault("fault after a list error", 1, 64'h0, pass.entry_addr(0, 4), "B", 1, 1);
+    replay_fault("two faulted record beats", -1, '0, pass.rec_addr(1), "BT5VVVT9VVV", 1, 0);
   endtask
 
   // Links of a two-chunk list: chunk 0 holds 63 entries and the link to chunk 16
@@ -514,9 +516,12 @@ module car_bin_ref_selftest_tb;
     test_image_check();
     test_empty_frame();
     $display("Self-test: %0d checks, %0d failed", checks, failures);
-    if (failures > 0) $fatal(1, "self-test failed");
-    $display("TEST PASSED");
-    $finish;
+    if (failures > 0) begin
+      $fatal(1, "self-test failed");
+    end else begin
+      $display("TEST PASSED");
+      $finish;
+    end
   end
 
 endmodule

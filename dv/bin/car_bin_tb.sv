@@ -513,7 +513,7 @@ module car_bin_tb;
       return;
     end
     beat = expected[sb_pass].pop_front();
-    if (((m_axis_tdata_o ^ beat.data) & beat.care) !== '0 || m_axis_tuser_o !== beat.token ||
+    if (m_axis_tdata_o !== beat.data || m_axis_tuser_o !== beat.token ||
         m_axis_tlast_o !== beat.last) begin
       out_mismatches++;
       if (out_mismatches <= 20) begin
@@ -711,8 +711,9 @@ module car_bin_tb;
     if (bin_errors == 0 && mem.store.errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED %s: %0d testbench errors, %0d memory errors", test_name, bin_errors, mem.store.errors);
     end
-    $fatal(1, "TEST FAILED %s: %0d testbench errors, %0d memory errors", test_name, bin_errors, mem.store.errors);
   endtask
 
   function automatic int scaled(int count);

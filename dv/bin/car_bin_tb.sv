@@ -693,7 +693,10 @@ module car_bin_tb;
              mem.store.errors, mem.writes, mem.reads, mem.write_faults, mem.read_faults);
   endfunction
 
+  bit poll_enable;   // a test's register poller runs while set
+
   task automatic finish_test();
+    poll_enable = 1'b0;
     drain();
     check_registers();
     if (m_axis_tvalid_o === 1'b1) bin_fail("output beat pending after the drain");

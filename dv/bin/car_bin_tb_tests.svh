@@ -66,6 +66,49 @@ task automatic mem_mode_from_args();
   if ($value$plusargs("MEM=%d", mode)) mem.set_mode(mode, 64'(mode) * 64'd1001 + rng.next());
 endtask
 
+// REGISTERS DURING TRAFFIC
+// STATUS holds bank codes 0 to 5 and no other bits; every counter only grows, and one that input
+// packets cause never passes the model, which counts at the input.
+task automatic poll_registers();
+  logic [31:0] last[int];
+  logic [31:0] value;
+  logic [31:0] limit;
+  int          offset;
+  while (poll_enable) begin
+    wait_cycles(rng.range(20, 300));
+    apb_read(RegStatus, value);
+    if ((value & ~32'h0000_0773) != 0 || value[6:4] > 5 || value[10:8] > 5) begin
+      bin_fail($sformatf("STATUS 0x%08h has a bit or bank code outside the register", value));
+    end
+    offset = 4 * rng.range(0, 13);
+    apb_read(RegCntTriIn + 12'(offset), value);
+    if (last.exists(offset) && value < last[offset]) begin
+      bin_fail($sformatf("counter 0x%03h went back from %0d to %0d", RegCntTriIn + offset, last[offset], value));
+    end
+    last[offset] = value;
+    case (offset)
+      'h00: limit = model.cnt_tri_in;
+      'h08: limit = model.cnt_culled;
+      'h0c: limit = model.cnt_rejected;
+      'h10: limit = model.cnt_malformed;
+      'h1c: limit = model.cnt_passes;
+      'h20: limit = model.cnt_overflow;
+      'h24: limit = model.cnt_frames;
+      'h34: limit = model.cnt_tokens;
+      default: limit = '1;
+    endcase
+    if (value > limit) bin_fail($sformatf("counter 0x%03h reads %0d, above the %0d the input has caused",
+                                          RegCntTriIn + offset, value, limit));
+  end
+endtask
+
+task automatic start_polling();
+  poll_enable = 1'b1;
+  fork
+    poll_registers();
+  join_none
+endtask
+
 // PLANTED CORRUPTION
 // Chosen bins of a pass get one corrupt or changed entry each, between its writes and its reads.
 int unsigned plants_done;
@@ -300,6 +343,7 @@ endtask
 // Tokens between draws, culling that leaves gaps in the IDs, and pass-through payloads
 task automatic test_tokens();
   configure(random_grid(150));
+  start_polling();
   for (int draw = 0; draw < scaled(40); draw++) begin
     car_tb_draw_t state = draw_random();
     state.uv_sets = 2'(rng.range(0, 3));
@@ -314,6 +358,7 @@ endtask
 // DAMAGED PACKETS
 task automatic test_malformed();
   configure(random_grid(100));
+  start_polling();
   front.token(draw_plain(rng.u32()));
   for (int k = 0; k < scaled(80); k++) begin
     case (rng.range(0, 5))
@@ -347,6 +392,7 @@ endtask
 
 task automatic test_overflow_tokens();
   configure(random_grid(64, 4096, rng.range(2, 6)));
+  start_polling();
   for (int k = 0; k < scaled(80); k++) begin
     if (rng.chance(50)) front.token(draw_plain(rng.u32()));
     else random_tri_in(gx0(), gy0(), gx1(), gy1(), rng.range(1, 40));
@@ -400,6 +446,7 @@ endtask
 // Back-to-back frames without waiting, empty and token-only frames among them
 task automatic test_frames();
   configure(random_grid(120));
+  start_polling();
   for (int f = 0; f < scaled(12); f++) begin
     case (rng.range(0, 3))
       0: ;
@@ -463,6 +510,7 @@ task automatic test_random();
                                 rng.chance(30) ? rng.range(2, 8) : 512);
   if (rng.chance(30)) layout(cfg, cfg.rec_cap[0], cfg.tok_cap[0], 2 * cfg.bin_count() + rng.range(0, 64));
   configure(cfg);
+  start_polling();
   for (int f = 0; f < rng.range(1, 4); f++) begin
     for (int k = 0; k < scaled(rng.range(10, 100)); k++) begin
       case (rng.range(0, 9))
@@ -523,6 +571,8 @@ endtask
 // REGISTERS
 // Read-back of every staged register under byte strobes, errors of unmapped and read-only
 // addresses, an inconsistent commit, then a frame under a consistent one
+bit last_irq;
+
 task automatic test_regs();
   logic [31:0] value;
   car_bin_cfg  bad;
@@ -565,8 +615,6 @@ task automatic test_regs();
     last_irq = irq_after;
   end
 endtask
-
-bit last_irq;
 
 // TEST GOALS
 // Each test also checks that it reached the case that it was written for.

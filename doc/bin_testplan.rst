@@ -68,6 +68,9 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
    * - scoreboard
      - Compares every output beat, in pass order, with the expected output of the pass due. A
        beat of a pass whose writes are not complete is an error.
+   * - register poller
+     - In ``random``, ``frames``, ``tokens``, ``malformed`` and ``overflow_tokens``, reads
+       ``STATUS`` and a random counter every 20 to 300 cycles while traffic runs.
    * - watchdog
      - Fails after 50,000 cycles without a handshake on any stream or memory channel while
        work is left, or at the cycle limit.

@@ -138,6 +138,11 @@ compares them with the model. ``CNT_WR_ERR`` and the write flag are taken from t
 non-OKAY write responses that the memory model sent. ``irq_o`` must equal any ``ERR`` bit with
 its ``IRQ_EN`` bit.
 
+While traffic runs, some tests poll ``STATUS`` and the counters. ``STATUS`` may hold only bank
+codes 0 to 5, busy and the configuration bit. A counter must never go back, and a counter of
+input events (triangles in, culled, rejected, damaged, passes, overflows, frames, tokens) must
+never pass the model's value, since the model counts when the beat is accepted.
+
 At every edge the monitor also checks that ``m_axis_tvalid_o`` holds with a stable payload while
 stalled, that no handshake output is unknown, that ``bready`` and ``rready`` are high from cycle
 2, that an APB access completes without wait states from cycle 2, and that the outputs named in

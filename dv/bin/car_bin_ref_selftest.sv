@@ -196,6 +196,66 @@ module car_bin_ref_selftest_tb;
     check_int(model.cnt_listed, 6 + 6 + 3 + 6 + 16, "CNT_LISTED");
   endtask
 
+  // Random triangles on a cut grid: the listed set against each edge's maximum over the square,
+  // taken at the corner that the edge's gradient points to, and every bin holding a point of the
+  // triangle listed
+  task automatic test_listed_random();
+    car_bin_cfg       cfg = grid_cfg(64, 8, 64);
+    car_bin_ref_model model;
+    int unsigned      state = 32'h1234_5678;
+    int               kept = 0;
+    cfg.x0      = 37;
+    cfg.y0      = 11;
+    cfg.w       = 150;
+    cfg.h       = 70;
+    cfg.bw_code = 1;
+    cfg.bh_code = 0;
+    model = new_model(cfg);
+    for (int k = 0; k < 300; k++) begin
+      real     px[3];
+      real     py[3];
+      bit      listed[int];
+      for (int v = 0; v < 3; v++) begin
+        state = state * 1103515245 + 12345;
+        px[v] = 20.0 + real'(state % 200000) / 1000.0;
+        state = state * 1103515245 + 12345;
+        py[v] = 0.0 + real'(state % 100000) / 1000.0;
+      end
+      tri3(model, vtx(px[0], py[0]), vtx(px[1], py[1]), vtx(px[2], py[2]));
+      if (model.last_tri.fate != CarBinKept) continue;
+      kept++;
+      foreach (model.last_tri.listed[i]) listed[model.last_tri.listed[i]] = 1'b1;
+      for (int by = model.last_tri.by0; by <= model.last_tri.by1; by++) begin
+        for (int bx = model.last_tri.bx0; bx <= model.last_tri.bx1; bx++) begin
+          longint xl = 256 * (37 + 32 * bx);
+          longint yt = 256 * (11 + 16 * by);
+          longint xr = xl + 256 * 32 - 1;
+          longint yb = yt + 256 * 16 - 1;
+          bit     expect_listed = 1'b1;
+          bit     holds_point = 1'b0;
+          for (int i = 0; i < 3; i++) begin
+            longint a = model.last_tri.alpha[i];
+            longint b = model.last_tri.beta[i];
+            if (a * (a > 0 ? xr : xl) + b * (b > 0 ? yb : yt) + model.last_tri.gamma[i] < 0) expect_listed = 1'b0;
+          end
+          for (longint sy = yt; sy <= yb; sy += 512) begin
+            for (longint sx = xl; sx <= xr; sx += 512) begin
+              bit all = 1'b1;
+              for (int i = 0; i < 3; i++) if (model.last_tri.edge_value(i, sx, sy) < 0) all = 1'b0;
+              if (all) holds_point = 1'b1;
+            end
+          end
+          check(listed.exists(by * cfg.nx() + bx) == expect_listed,
+                $sformatf("random triangle %0d bin (%0d,%0d): listed %b, edge maxima say %b", k, bx, by,
+                          listed.exists(by * cfg.nx() + bx), expect_listed));
+          if (holds_point) check(listed.exists(by * cfg.nx() + bx), $sformatf("random triangle %0d bin (%0d,%0d) holds a point", k, bx, by));
+        end
+      end
+    end
+    check(kept > 100, $sformatf("random triangles kept: %0d", kept));
+    check(cfg.consistent(), "random triangle grid consistent");
+  endtask
+
   // CULLING AND REJECTION
   task automatic test_cull();
     car_bin_cfg       cfg = grid_cfg();
@@ -506,6 +566,7 @@ module car_bin_ref_selftest_tb;
   initial begin
     test_consistency();
     test_listed();
+    test_listed_random();
     test_cull();
     test_passes();
     test_pool();

@@ -724,6 +724,7 @@ package car_bin_ref_pkg;
     car_bin_tri  last_tri;
     int          max_listed;      // most bins listed for one triangle
     int unsigned kept_unlisted;   // kept triangles listed in no bin
+    int unsigned unfit;           // triangles that fit no pass, only under an inconsistent set
     int          verbosity;
 
     function new();
@@ -764,6 +765,7 @@ package car_bin_ref_pkg;
       last_tri      = null;
       max_listed    = 0;
       kept_unlisted = 0;
+      unfit         = 0;
     endfunction
 
     // A commit copies the staging set; an inconsistent one sets the configuration flag
@@ -897,7 +899,10 @@ package car_bin_ref_pkg;
         open.cause = longint'(open.records) + 1 > open.cfg.rec_cap[open.bank] ? "record" : "pool";
         end_pass(1'b1);
         need_pass();
-        if (!fits(prim)) $display("ERROR REF: triangle %0d does not fit an empty pass", prim.prim_id);
+        if (!fits(prim)) begin
+          unfit++;
+          $display("ERROR REF: triangle %0d does not fit an empty pass", prim.prim_id);
+        end
       end
       open.add_triangle(prim);
       if (prim.listed.size() > max_listed) max_listed = prim.listed.size();

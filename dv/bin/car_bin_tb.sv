@@ -709,6 +709,7 @@ module car_bin_tb;
       if (!expected_ready.exists(index)) bin_fail($sformatf("pass %0d never completed its writes", index));
     end
     if (model.pass_count == 0) bin_fail("the test made no pass");
+    if (model.unfit != 0) bin_fail($sformatf("%0d triangles accepted under an inconsistent configuration", model.unfit));
     check_goal(test_name);
     report();
     if (bin_errors == 0 && mem.store.errors == 0) begin

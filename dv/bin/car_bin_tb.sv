@@ -473,6 +473,7 @@ module car_bin_tb;
       if (plant_pct > 0 && rng.chance(plant_pct)) plant(pass);
       else expect_chunk_reads(pass);
       if (read_fault_pct > 0 && rng.chance(read_fault_pct)) read_fault(pass);
+      pass_hook(pass);
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
       expected[index] = beats;
@@ -535,6 +536,7 @@ module car_bin_tb;
         if (first_accept_cycle < 0) first_accept_cycle = cycle;
       end
       if (psel_i && penable_i && pready_o === 1'b1) apb_complete();
+      if (bvalid && bready === 1'b1 && bresp != 2'b00) model.err[CarBinErrWrite] = 1'b1;
       pass_events();
 
       // First cycles after reset
@@ -660,8 +662,7 @@ module car_bin_tb;
   // Counters, ERR, STATUS and irq_o against the model once the block is idle
   task automatic check_registers();
     logic [31:0] status;
-    model.cnt_wr_err = 0;
-    model.write_faults(mem.write_faults);
+    model.cnt_wr_err = mem.write_faults;
     check_reg(RegCntTriIn + 12'h00, model.cnt_tri_in, "CNT_TRI_IN");
     check_reg(RegCntTriIn + 12'h04, model.cnt_listed, "CNT_LISTED");
     check_reg(RegCntTriIn + 12'h08, model.cnt_culled, "CNT_CULLED");
@@ -711,6 +712,7 @@ module car_bin_tb;
     if (model.pass_count == 0) bin_fail("the test made no pass");
     if (model.unfit != 0) bin_fail($sformatf("%0d triangles accepted under an inconsistent configuration", model.unfit));
     check_goal(test_name);
+    finish_extra(test_name);
     report();
     if (bin_errors == 0 && mem.store.errors == 0) begin
       $display("TEST PASSED");
@@ -726,10 +728,12 @@ module car_bin_tb;
   endfunction
 
   `include "car_bin_tb_tests.svh"
+  `include "car_bin_tests_err.svh"
 
   // TEST SELECTION
   initial begin
     int unsigned seed;
+    bit          extra_test;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
     void'($value$plusargs("SCALE=%d", scale_pct));
@@ -743,7 +747,8 @@ module car_bin_tb;
     $display("TB: test %s seed %0d scale %0d%% driver %0d sink %0d", test_name, seed, scale_pct, drv_mode, sink_mode);
     stage_reset();
     do_reset();
-    run_test(test_name);
+    run_test_extra(test_name, extra_test);
+    if (!extra_test) run_test(test_name);
     finish_test();
   end
 

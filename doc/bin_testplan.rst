@@ -91,7 +91,8 @@ Tests
      - stimulus
      - goal checked at the end
    * - ``smoke``
-     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, fixed memory timing. The
+     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, input and sink never
+       stalling. The
        first token waits at the input from reset: ``STATUS`` reads 0x2 before the commit, the token
        is taken at most 8 cycles after the commit completes, and ``STATUS`` bit 1 is then zero.
      -

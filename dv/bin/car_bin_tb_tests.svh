@@ -203,7 +203,6 @@ endfunction
 // SMOKE
 task automatic test_smoke();
   logic [31:0] status;
-  if (!$test$plusargs("MEM=")) mem.set_mode(0, 64'd5);
   drv_mode  = 0;
   sink_mode = 0;
   check_reg(RegStatus, 32'h2, "STATUS after reset");

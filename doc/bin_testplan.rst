@@ -92,9 +92,9 @@ Tests
      - goal checked at the end
    * - ``smoke``
      - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, input and sink never
-       stalling. The
-       first token waits at the input from reset: ``STATUS`` reads 0x2 before the commit, the token
-       is taken at most 8 cycles after the commit completes, and ``STATUS`` bit 1 is then zero.
+       stalling. The first token waits at the input from reset: ``STATUS`` reads 0x2 before the
+       commit, the token is taken at most 8 cycles after the commit completes, and ``STATUS`` bit
+       1 is then zero.
      -
    * - ``mesh``
      - A jittered mesh over the grid and beyond, random bin sizes and grid.

@@ -176,7 +176,7 @@ Tests
        the new one a cycle later.
      -
 
-The regression runs these with fixed seeds, ``mesh`` also with bursty memory, with 100-cycle
+The regression runs these with fixed seeds under the names ``binner_<test>``, ``mesh`` also with bursty memory, with 100-cycle
 reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
 ``random`` with seven seeds under every memory mode, one of them with ``+AW_WAITS_W``.
 

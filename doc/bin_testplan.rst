@@ -91,9 +91,10 @@ Tests
      - stimulus
      - goal checked at the end
    * - ``smoke``
-     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, fixed memory timing. The
-       first token waits at the input from reset: ``STATUS`` reads 0x2 before the commit, the token
-       is taken at most 8 cycles after the commit completes, and ``STATUS`` bit 1 is then zero.
+     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, input and sink never
+       stalling. The first token waits at the input from reset: ``STATUS`` reads 0x2 before the
+       commit, the token is taken at most 8 cycles after the commit completes, and ``STATUS`` bit
+       1 is then zero.
      -
    * - ``mesh``
      - A jittered mesh over the grid and beyond, random bin sizes and grid.
@@ -175,7 +176,7 @@ Tests
        the new one a cycle later.
      -
 
-The regression runs these with fixed seeds, ``mesh`` also with bursty memory, with 100-cycle
+The regression runs these with fixed seeds under the names ``binner_<test>``, ``mesh`` also with bursty memory, with 100-cycle
 reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
 ``random`` with seven seeds under every memory mode, one of them with ``+AW_WAITS_W``.
 

@@ -185,3 +185,152 @@ Known issues
 
 The RTL of the binner's units had not landed when these tests were written; the results of the
 runs against it are kept with the integration notes.
+
+Error, configuration, reset and performance tests
+-------------------------------------------------
+
+These tests are in ``dv/bin/car_bin_tests_err.svh`` and use the same testbench, model and
+memory model. Most of them run in segments. Each segment ends with a checkpoint: a drain, the
+comparison of every counter, ``ERR``, ``STATUS`` and ``irq_o`` with the model, a check that the
+segment set its own error flag, and then a write of ones to ``ERR``, which must read zero after
+it. A flag that a segment should set is therefore seen set and cleared once per segment, and the
+counters are compared at every segment boundary rather than only at the end.
+
+Two additions to the testbench serve them. The write-error flag of the model is set at every
+write response other than OKAY, in the same block that applies ``ERR`` writes, so that a flag
+cleared by software comes back only with a new error. A hook runs for every pass between its
+image check and the computation of its expected output, where the read and corruption tests add
+their read faults and planted entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - test
+     - stimulus
+     - checked at each checkpoint
+   * - ``err_input``
+     - Four segments of one frame each. Damaged packets of 1 or 2 beats, of 4 to 8 beats, three
+       beats without ``tlast``, a token inside a packet and a frame end inside a packet. Triangles
+       with NaN or infinity in one field (some in a texture field that the token's uv sets leave
+       unused, which is no error), a zero, negative, subnormal or -1 ``w``. Triangles with one
+       vertex one subpixel outside the guard band, exactly on its edge, or at 10^12 pixels. Then
+       all of these mixed, with primitive IDs crossing 2^32. Kept triangles between the errors
+       carry the IDs that the errors consumed to the output.
+     - the malformed, invalid-vertex and guard-band flags, ``CNT_MALFORMED``, ``CNT_REJECTED``,
+       the IDs in the output
+   * - ``err_write``
+     - Error responses (SLVERR and DECERR, some with the data dropped) on both banks, two frames
+       per kind: records (one whole burst, and one burst by its third beat), tokens (token 0 and
+       token 2), list lines (a line of bin 0's head chunk and the first line of the pass's only
+       continuation chunk), end entries (bin 0's end entry alone in slot 8, the last bin's in
+       slot 63). Then a frame without faults.
+     - write flag and ``CNT_WR_ERR`` per kind, replay of what memory holds
+   * - ``err_read``
+     - Two long lists in bins 0 and NX - 1 of row 0 that take continuation chunks in turn, other
+       triangles around them. Two frames per kind: one beat of a head chunk read, and one or two
+       beats of a continuation chunk read; one beat of one record and two beats of another; a
+       token that a state entry uses, sometimes token 0 too. Then a frame without faults.
+     - read flag, ``CNT_RD_ERR`` counted once per read, the list ended or the triangle dropped
+   * - ``err_corrupt``
+     - The same lists, longer, two frames per kind, one planted entry per pass: a link beyond the
+       pool capacity, a record index not below R (sometimes 2^24 - 1), a token index not below
+       T, an unknown kind (0 or 5 to 15), a link back to the head chunk or to a chunk in
+       [N, current], a link past the list's tail to a chunk below C_top, the end entry replaced
+       by a valid entry, a link in slots 0 to 62, and a valid entry in place of a link.
+     - list flag, ``CNT_LIST_ERR``, the list ended at the planted entry, no read outside R, T
+       and C_top (memory model)
+   * - ``err_config``
+     - A frame, then eleven inconsistent commits between frames: overlapping regions, record,
+       token and pool bases off their alignment, more than 4,096 bins, a pool of fewer than 2N
+       chunks, W or H zero, a bin size code of 5 to 7, W or H above 16,384, a record capacity of
+       zero or a token capacity below two, and a pool that ends above 2^40. The next frame's
+       beats wait 50 to 400 cycles, the flag is cleared, and a consistent set is committed. Last,
+       an inconsistent commit in the middle of a frame.
+     - configuration flag, ``STATUS`` = 0x2 while held, no beat taken while held, the first beat
+       taken within 8 cycles after the consistent commit, the frame in flight ends under its copy
+   * - ``reset_states``
+     - Eight resets of 1 to 20 cycles, each in its own traffic: with a bank free and the other
+       busy, binning (slow input), flushing (a triangle over 4,096 bins), draining (800-cycle
+       write responses), ready and replaying (stalled sink), in the middle of a write burst and in
+       the middle of a read burst (random memory timing). Bank states are found by reading
+       ``STATUS``, bursts by a beat without ``wlast`` or ``rlast``; the memory model is reset
+       with the block.
+     - an ``ID`` read whose access phase is in cycle 1 (one wait state) or in cycle 2 completes
+       in cycle 2 exactly, ``STATUS`` = 0x2, no beat taken before a commit, the first beat within
+       8 cycles after it, then a correct frame
+   * - ``cfg_change``
+     - A frame with a record capacity of 6 under random input gaps; a new grid and new regions
+       are committed once two passes have overflowed, while its input continues, then a frame
+       under the new set. A frame replaying into a stalled sink, a third set committed while
+       ``STATUS`` shows a bank replaying, and a frame under it.
+     - a pass of the overflowing frame opened after the commit still has the old set, the last
+       frame has the new one; output and memory checks follow each frame's copy
+
+The performance tests print one line ``PERF <figure> <value>`` each and fail when the value is
+beyond the specification's limit. Memory never stalls in them (fixed timing, 2-cycle write
+responses), the sink is always ready and the input is sent back to back. Cycles are rising edges
+of ``clk_i`` counted in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 54 12
+
+   * - test
+     - figure
+     - stimulus and measure
+     - limit
+   * - ``perf_bin_mesh``
+     - ``bin_mesh_cycles_per_triangle``
+     - A 20 by 16 grid of 16-pixel bins, a mesh of 2 by 2 cells inside each bin (2,560
+       triangles, each listed in one bin), after a token that is taken first. Edges from the first
+       accepted vertex beat to the last, both included, divided by the triangles.
+     - at most 3.4
+   * - ``perf_bin_wide``
+     - ``bin_wide_listed_bins_per_cycle``
+     - A 32 by 32 grid of 16-pixel bins and 24 triangles over the whole grid, each listed in all
+       1,024 bins (the model's count). The listed bins of every triangle but the last, divided by
+       the edges between the acceptance of the first triangle's last beat and that of the last
+       triangle's. The input is held back by the binning, so the buffering in front of it
+       cancels at both ends.
+     - at least 0.9
+   * - ``perf_replay``
+     - ``replay_beats_per_cycle``
+     - A 16 by 8 grid of 32-pixel bins, a jittered mesh of 2,000 triangles over it, one pass,
+       read latency 100 cycles. Output beats of the pass divided by the edges from its first
+       output beat to its last, both included.
+     - at least 0.9
+   * - ``perf_flush``
+     - ``flush_cycles_per_bin``
+     - A 1024 by 1024 grid of 16-pixel bins and a triangle listed in all 4,096 bins; the frame
+       end is sent 16,384 cycles after the triangle was taken, so that the binning is over. The
+       edges from the pass's first W beat after the frame end to its last W beat, both included,
+       divided by 4,096. This leaves out the cycles from the frame end to the first write and the
+       write response latency.
+     - at most 1.0
+   * - ``perf_overlap``
+     - ``overlap_input_share``
+     - A mesh frame of 600 triangles in one pass, then, once its first output beat has left, a
+       frame of 60 triangles that fits one pass in the free bank. The share of the second frame's
+       input beats taken before the first frame's frame-end token.
+     - all of them (1.0)
+
+``make bin TEST=<test>`` runs one of them; the regression lines are ``binner_<test>``, with
+``err_write`` and ``err_read`` also under bursty memory.
+
+Limits of these tests
+~~~~~~~~~~~~~~~~~~~~~
+
+- The bank states of ``reset_states`` are read through ``STATUS``, so the reset comes three to
+  five cycles after the read that saw the state. Short states can be missed; the test fails
+  when a state is not seen within 40,000 cycles rather than reset elsewhere.
+- ``perf_flush`` starts its count at the first write after the frame end, so a long fixed delay
+  before the flush writes is not measured. The fixed 16,384-cycle wait assumes that binning the
+  4,096 bins of the triangle takes less, which ``perf_bin_wide`` bounds at its limit.
+- ``perf_bin_wide`` is a steady-state figure; it assumes the same buffering in front of the
+  binning at its first and last triangle.
+- The figures of ``perf_overlap`` and ``perf_flush`` rely on the reading given in their rows; the
+  specification names the cases but not the ports at which they are measured.
+- The tests were run only against a behavioural stand-in of the block, built from the reference
+  model for the purpose of debugging the testbench, which issues no reads and so never reaches
+  the read-burst reset. Results against the RTL are kept with the integration notes.

@@ -1,0 +1,7 @@
++incdir+../../../rtl
+../../../rtl/car_pkg.sv
+../../../rtl/car_bin_pkg.sv
+../../../rtl/car_ram_1r1w.sv
+../../../rtl/car_fifo.sv
+../../../rtl/car_bin_walk.sv
+car_bin_walk_tb.sv

@@ -1,0 +1,532 @@
+// Bin walk: lists the bins of each triangle's bin box, one candidate bin a cycle.
+module car_bin_walk
+  import car_pkg::*;
+  import car_bin_pkg::*;
+#(
+    parameter int unsigned OutDepth = 4
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         tri_valid_i,
+    output logic         tri_ready_o,
+    input  car_bin_tri_t tri_i,
+    output logic         ref_valid_o,
+    input  logic         ref_ready_i,
+    output car_bin_ref_t ref_o,
+    output logic         unlisted_valid_o,
+    output car_bin_num_t unlisted_o,
+    output logic         busy_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned LowW = CarBinEdgeW / 2;
+  localparam int unsigned HighW = CarBinEdgeW - LowW;
+  localparam int unsigned ShiftBase = CarSubpixBits;
+
+  // Edge value at a bin's best corner, with the carry out of its low half held for one step, so
+  // no add in the loop is wider than 26 bits. Its value is (high + carry) 2^26 + low.
+  typedef struct packed {
+    logic [HighW-1:0] high;
+    logic [LowW-1:0]  low;
+    logic             carry;
+  } walk_f_t;
+
+  typedef enum logic [2:0] {
+    MoveDone     = 3'd0,
+    MoveLeft     = 3'd1,
+    MoveRight    = 3'd2,
+    MoveJump     = 3'd3,  // back to the bin right of the row's start
+    MoveRowNear  = 3'd4,  // below the current bin
+    MoveRowSaved = 3'd5   // below the saved bin
+  } move_e;
+
+  // Fields a triangle keeps for its whole walk
+  typedef struct packed {
+    car_bin_item_e          kind;
+    logic                   bank;
+    logic                   last_pass;
+    car_bin_rec_t           record;
+    car_prim_id_t           prim_id;
+    car_bin_tok_t           token;
+    car_bin_coord_t         bx0;
+    car_bin_coord_t         by0;
+    car_bin_coord_t         bx1;
+    car_bin_coord_t         by1;
+    car_bin_num_t           box_bins;
+    car_bin_idx_t           columns;
+    car_bin_edge_t [2:0]    step_x;  // alpha 256 BW
+    car_bin_edge_t [2:0]    step_y;  // beta 256 BH
+    logic [2:0]             worse_left;  // alpha >= 0
+    logic [2:0]             worse_right;  // alpha <= 0
+  } walk_tri_t;
+
+  function automatic walk_f_t f_load(car_bin_edge_t value);
+    walk_f_t f;
+    f.high  = value[CarBinEdgeW-1:LowW];
+    f.low   = value[LowW-1:0];
+    f.carry = 1'b0;
+    return f;
+  endfunction
+
+  // A subtract passes the inverted step with carry_in set
+  function automatic walk_f_t f_add(walk_f_t f, car_bin_edge_t step, logic carry_in);
+    walk_f_t         sum;
+    logic   [LowW:0] low;
+    low       = {1'b0, f.low} + {1'b0, step[LowW-1:0]} + (LowW + 1)'(carry_in);
+    sum.high  = f.high + step[CarBinEdgeW-1:LowW] + HighW'(f.carry);
+    sum.low   = low[LowW-1:0];
+    sum.carry = low[LowW];
+    return sum;
+  endfunction
+
+  // The held carry changes the sign only when it ripples through the whole high half.
+  function automatic logic f_negative(logic [HighW-1:0] high, logic carry);
+    return high[HighW-1] ^ (carry && (&high[HighW-2:0]));
+  endfunction
+
+  // INPUT SKID
+  logic         prep_adv;
+  logic         accept;
+  logic         skid_valid_q;
+  logic         skid_valid_d;
+  logic         ready_q;
+  car_bin_tri_t skid_q;
+  car_bin_tri_t in_tri;
+
+  assign tri_ready_o  = ready_q;
+  assign accept       = tri_valid_i & ready_q;
+  assign skid_valid_d = prep_adv ? 1'b0 : (skid_valid_q | accept);
+  assign in_tri       = skid_valid_q ? skid_q : tri_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      ready_q      <= ~skid_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!prep_adv && accept) begin
+      skid_q <= tri_i;
+    end
+  end
+
+  // PREP 1: STEPS, CORNER OFFSETS AND COUNTS
+  // The best corner of edge i is the one where E_i is largest, so F_i = E_i + off_x + off_y
+  // with off_x = alpha (256 BW - 1) for alpha > 0 and zero otherwise, and likewise in y.
+  logic                   p1_valid_q;
+  walk_tri_t              p1_q;
+  car_bin_edge_t [2:0]    p1_e_q;
+  car_bin_edge_t [2:0]    p1_off_x_q;
+  car_bin_edge_t [2:0]    p1_off_y_q;
+  walk_tri_t              p1_d;
+  car_bin_idx_t           p1_row_base_q;  // by0 times the grid's columns
+  car_bin_edge_t [2:0]    off_x;
+  car_bin_edge_t [2:0]    off_y;
+
+  always_comb begin
+    car_bin_num_t width;
+    car_bin_num_t height;
+    p1_d.kind      = in_tri.kind;
+    p1_d.bank      = in_tri.bank;
+    p1_d.last_pass = in_tri.last_pass;
+    p1_d.record    = in_tri.record;
+    p1_d.prim_id   = in_tri.prim_id;
+    p1_d.token     = in_tri.token;
+    p1_d.bx0       = in_tri.bx0;
+    p1_d.by0       = in_tri.by0;
+    p1_d.bx1       = in_tri.bx1;
+    p1_d.by1       = in_tri.by1;
+    width          = car_bin_num_t'(in_tri.bx1) - car_bin_num_t'(in_tri.bx0) + 1'b1;
+    height         = car_bin_num_t'(in_tri.by1) - car_bin_num_t'(in_tri.by0) + 1'b1;
+    p1_d.box_bins  = width * height;
+    p1_d.columns   = car_bin_idx_t'(in_tri.bins_x1) + 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      p1_d.step_x[i]      = car_bin_edge_t'(in_tri.alpha[i]) <<< (ShiftBase + 32'(in_tri.log2_bw));
+      p1_d.step_y[i]      = car_bin_edge_t'(in_tri.beta[i]) <<< (ShiftBase + 32'(in_tri.log2_bh));
+      p1_d.worse_left[i]  = !in_tri.alpha[i][CarAbW-1];
+      p1_d.worse_right[i] = in_tri.alpha[i][CarAbW-1] || (in_tri.alpha[i] == '0);
+      off_x[i] = (in_tri.alpha[i] > 0) ? p1_d.step_x[i] - car_bin_edge_t'(in_tri.alpha[i]) : '0;
+      off_y[i] = (in_tri.beta[i] > 0) ? p1_d.step_y[i] - car_bin_edge_t'(in_tri.beta[i]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+    end else if (prep_adv) begin
+      p1_valid_q <= skid_valid_q | accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_adv && (skid_valid_q || accept)) begin
+      p1_q       <= p1_d;
+      p1_row_base_q <= car_bin_idx_t'(in_tri.by0) * p1_d.columns;
+      p1_e_q     <= in_tri.e;
+      p1_off_x_q <= off_x;
+      p1_off_y_q <= off_y;
+    end
+  end
+
+  // PREP 2: VALUE AT THE FIRST BIN
+  logic                p2_valid_q;
+  walk_tri_t           p2_q;
+  car_bin_idx_t        p2_row_base_q;
+  car_bin_edge_t [2:0] p2_f_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+    end else if (prep_adv) begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_adv && p1_valid_q) begin
+      p2_q          <= p1_q;
+      p2_row_base_q <= p1_row_base_q;
+      for (int i = 0; i < 3; i++) begin
+        p2_f_q[i] <= p1_e_q[i] + p1_off_x_q[i] + p1_off_y_q[i];
+      end
+    end
+  end
+
+  // Values of the first bin and its three neighbours
+  walk_f_t [2:0] start_c;
+  walk_f_t [2:0] start_l;
+  walk_f_t [2:0] start_r;
+  walk_f_t [2:0] start_d;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      start_c[i] = f_load(p2_f_q[i]);
+      start_l[i] = f_add(start_c[i], ~p2_q.step_x[i], 1'b1);
+      start_r[i] = f_add(start_c[i], p2_q.step_x[i], 1'b0);
+      start_d[i] = f_add(start_c[i], p2_q.step_y[i], 1'b0);
+    end
+  end
+
+  // WALK STATE
+  logic                 adv;  // the walk moves on
+  logic                 start;  // the next item enters the walk
+  logic                 valid_q;
+  logic                 leftward_q;  // left search, start bin included
+  logic                 first_q;  // at the row's start bin
+  logic                 hit_q;  // the row has a listed bin
+  logic                 found_q;  // a bin of the row has a listed bin below it
+  logic                 right_empty_q;  // nothing to visit right of the start
+  car_bin_coord_t       x_q;
+  car_bin_coord_t       y_q;
+  car_bin_coord_t       start_x_q;
+  car_bin_coord_t       saved_x_q;  // start of the next row
+  car_bin_coord_t       left_end_x_q;
+  car_bin_idx_t         row_base_q;
+  car_bin_num_t         listed_q;
+  walk_tri_t            tri_q;
+  walk_f_t        [2:0] c_q;  // current bin
+  walk_f_t        [2:0] l_q;  // left of it
+  walk_f_t        [2:0] r_q;  // right of it
+  walk_f_t        [2:0] d_q;  // below it
+  walk_f_t        [2:0] jump_q;  // right of the row's start
+  walk_f_t        [2:0] saved_q;  // start of the next row
+
+  // BIN TESTS
+  logic       [2:0] neg_c;
+  logic       [2:0] neg_l;
+  logic       [2:0] neg_r;
+  logic       [2:0] neg_d;
+  logic             is_tri;
+  logic             listed;
+  logic             stop_left;  // the bin to the left fails an edge that worsens leftwards
+  logic             stop_right;
+  logic             below_listed;
+  logic             at_x0;
+  logic             at_x1;
+  logic             at_y1;
+  logic             left_end;
+  logic             right_blocked;
+  logic             right_none;
+  logic             right_longer;
+  car_bin_coord_t   right_len;
+  car_bin_coord_t   left_len;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      neg_c[i] = f_negative(c_q[i].high, c_q[i].carry);
+      neg_l[i] = f_negative(l_q[i].high, l_q[i].carry);
+      neg_r[i] = f_negative(r_q[i].high, r_q[i].carry);
+      neg_d[i] = f_negative(d_q[i].high, d_q[i].carry);
+    end
+    is_tri        = tri_q.kind == CarBinItemTri;
+    at_x0         = x_q == tri_q.bx0;
+    at_x1         = x_q == tri_q.bx1;
+    at_y1         = y_q == tri_q.by1;
+    listed        = is_tri && !(|neg_c);
+    stop_left     = |(neg_l & tri_q.worse_left);
+    stop_right    = |(neg_r & tri_q.worse_right);
+    below_listed  = !at_y1 && !(|neg_d);
+    left_end      = leftward_q && (at_x0 || stop_left);
+    right_blocked = at_x1 || stop_right;
+    right_none    = first_q ? right_blocked : right_empty_q;
+    right_len     = x_q - start_x_q;
+    left_len      = start_x_q - left_end_x_q;
+    right_longer  = right_len > left_len;
+  end
+
+  // NEXT MOVE
+  // A row ends a direction at the box edge or where the next bin fails an edge that only gets
+  // worse that way, so the bin that ends it is never visited. The next row starts below the
+  // first bin whose lower neighbour is listed, which puts it inside the next row's interval
+  // whenever the two rows overlap. Without one it starts below the first listed bin, and below
+  // the end of the longer search when the row has no listed bin.
+  move_e move;
+
+  always_comb begin
+    if (!is_tri) begin
+      move = MoveDone;
+    end else if (leftward_q && !left_end) begin
+      move = MoveLeft;
+    end else if (leftward_q && !right_none) begin
+      move = first_q ? MoveRight : MoveJump;
+    end else if (!leftward_q && !right_blocked) begin
+      move = MoveRight;
+    end else if (at_y1) begin
+      move = MoveDone;
+    end else if (found_q) begin
+      move = MoveRowSaved;
+    end else if (below_listed) begin
+      move = MoveRowNear;
+    end else if (hit_q) begin
+      move = MoveRowSaved;
+    end else if (listed || leftward_q || right_longer) begin
+      move = MoveRowNear;
+    end else begin
+      move = MoveRowSaved;
+    end
+  end
+
+  logic done;
+  logic row_move;
+  logic save_next;
+
+  assign done      = valid_q && (move == MoveDone);
+  assign row_move  = (move == MoveRowNear) || (move == MoveRowSaved);
+  assign start     = !valid_q || (adv && done);
+  assign prep_adv  = !p2_valid_q || start;
+  assign save_next = !found_q && (below_listed || (!hit_q && (listed || left_end)));
+
+  // CONTROL UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= 1'b0;
+      leftward_q    <= 1'b0;
+      first_q       <= 1'b0;
+      hit_q         <= 1'b0;
+      found_q       <= 1'b0;
+      right_empty_q <= 1'b0;
+      x_q           <= '0;
+      y_q           <= '0;
+      start_x_q     <= '0;
+      saved_x_q     <= '0;
+      left_end_x_q  <= '0;
+      row_base_q    <= '0;
+      listed_q      <= '0;
+    end else if (start) begin
+      valid_q    <= p2_valid_q;
+      leftward_q <= 1'b1;
+      first_q    <= 1'b1;
+      hit_q      <= 1'b0;
+      found_q    <= 1'b0;
+      listed_q   <= '0;
+      if (p2_valid_q) begin
+        x_q        <= p2_q.bx0;
+        y_q        <= p2_q.by0;
+        start_x_q  <= p2_q.bx0;
+        row_base_q <= p2_row_base_q;
+      end
+    end else if (adv && valid_q) begin
+      listed_q <= listed_q + car_bin_num_t'(listed);
+      first_q  <= 1'b0;
+      hit_q    <= hit_q || listed;
+      if (first_q) begin
+        right_empty_q <= right_blocked;
+      end
+      if (left_end) begin
+        left_end_x_q <= x_q;
+      end
+      if (save_next) begin
+        saved_x_q <= x_q;
+        found_q   <= below_listed;
+      end
+
+      unique case (move)
+        MoveLeft: begin
+          x_q <= x_q - 1'b1;
+        end
+        MoveRight: begin
+          x_q        <= x_q + 1'b1;
+          leftward_q <= 1'b0;
+        end
+        MoveJump: begin
+          x_q        <= start_x_q + 1'b1;
+          leftward_q <= 1'b0;
+        end
+        MoveRowNear, MoveRowSaved: begin
+          x_q        <= (move == MoveRowNear) ? x_q : saved_x_q;
+          start_x_q  <= (move == MoveRowNear) ? x_q : saved_x_q;
+          y_q        <= y_q + 1'b1;
+          row_base_q <= row_base_q + tri_q.columns;
+          leftward_q <= 1'b1;
+          first_q    <= 1'b1;
+          hit_q      <= 1'b0;
+          found_q    <= 1'b0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // DATAPATH UPDATE
+  // Every move lands on a bin whose value is already held, so the new neighbours are that value
+  // plus or minus one step.
+  walk_f_t [2:0] base;
+
+  always_comb begin
+    unique case (move)
+      MoveLeft:     base = l_q;
+      MoveRight:    base = r_q;
+      MoveJump:     base = jump_q;
+      MoveRowNear:  base = d_q;
+      MoveRowSaved: base = saved_q;
+      default:      base = c_q;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      if (p2_valid_q) begin
+        tri_q <= p2_q;
+        c_q   <= start_c;
+        l_q   <= start_l;
+        r_q   <= start_r;
+        d_q   <= start_d;
+      end
+    end else if (adv && valid_q) begin
+      if (first_q) begin
+        jump_q <= r_q;
+      end
+      if (save_next) begin
+        saved_q <= d_q;
+      end
+      c_q <= base;
+      for (int i = 0; i < 3; i++) begin
+        l_q[i] <= f_add(base[i], ~tri_q.step_x[i], 1'b1);
+        r_q[i] <= f_add(base[i], tri_q.step_x[i], 1'b0);
+        d_q[i] <= f_add(base[i], tri_q.step_y[i], 1'b0);
+      end
+    end
+  end
+
+  // UNLISTED COUNT
+  logic         unlisted_valid_q;
+  car_bin_num_t unlisted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlisted_valid_q <= 1'b0;
+    end else begin
+      unlisted_valid_q <= adv && done && is_tri;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv && done && is_tri) begin
+      unlisted_q <= tri_q.box_bins - listed_q - car_bin_num_t'(listed);
+    end
+  end
+
+  assign unlisted_valid_o = unlisted_valid_q;
+  assign unlisted_o       = unlisted_q;
+
+  // OUTPUT QUEUE
+  logic         out_push;
+  logic         out_full;
+  logic         out_empty;
+  car_bin_ref_t out_ref;
+
+  assign adv      = !out_full;
+  assign out_push = adv && valid_q && (listed || !is_tri);
+
+  always_comb begin
+    out_ref           = '0;
+    out_ref.kind      = tri_q.kind;
+    out_ref.bank      = tri_q.bank;
+    out_ref.last_pass = tri_q.last_pass;
+    if (is_tri) begin
+      out_ref.bin     = row_base_q + car_bin_idx_t'(x_q);
+      out_ref.record  = tri_q.record;
+      out_ref.prim_id = tri_q.prim_id;
+      out_ref.token   = tri_q.token;
+    end
+  end
+
+  car_fifo #(
+      .Width($bits(car_bin_ref_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (out_push),
+      .data_i (out_ref),
+      .full_o (out_full),
+      .pop_i  (ref_ready_i && !out_empty),
+      .head_o (ref_o),
+      .empty_o(out_empty)
+  );
+
+  assign ref_valid_o = !out_empty;
+
+  assign busy_o = skid_valid_q | p1_valid_q | p2_valid_q | valid_q | !out_empty | unlisted_valid_q;
+
+  // ASSERTIONS
+  `CAR_ASSERT_INIT(out_depth_a, OutDepth >= 2)
+  `CAR_ASSERT(ref_hold_a, ref_valid_o && !ref_ready_i |=> ref_valid_o && $stable(ref_o))
+  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(prep_adv))
+  `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
+  `CAR_ASSERT(push_not_full_a, out_push |-> !out_full)
+  `CAR_ASSERT(
+      start_box_ordered_a,
+      start && p2_valid_q && p2_q.kind == CarBinItemTri |-> p2_q.bx0 <= p2_q.bx1 && p2_q.by0 <= p2_q.by1)
+  `CAR_ASSERT(item_kind_a, p2_valid_q |-> p2_q.kind inside {CarBinItemTri, CarBinItemPassEnd})
+  `CAR_ASSERT(
+      walk_inside_box_a,
+      valid_q && is_tri |-> x_q >= tri_q.bx0 && x_q <= tri_q.bx1 && y_q >= tri_q.by0 && y_q <= tri_q.by1)
+  `CAR_ASSERT(start_inside_box_a,
+              valid_q && is_tri |-> start_x_q >= tri_q.bx0 && start_x_q <= tri_q.bx1)
+  `CAR_ASSERT(listed_bound_a, valid_q && is_tri |-> listed_q + car_bin_num_t'(listed) <= tri_q.box_bins)
+  `CAR_ASSERT(row_base_a,
+              valid_q && is_tri |-> 32'(row_base_q) == 32'(y_q) * 32'(tri_q.columns))
+  `CAR_ASSERT_KNOWN(walk_valid_known_a, valid_q)
+  `CAR_ASSERT_KNOWN(ready_known_a, tri_ready_o)
+  `CAR_ASSERT_KNOWN(unlisted_valid_known_a, unlisted_valid_o)
+  `CAR_ASSERT(walk_fields_known_a, valid_q && is_tri |-> !$isunknown({x_q, y_q, c_q, l_q, r_q, d_q, move}))
+  `CAR_ASSERT(ref_known_a, ref_valid_o |-> !$isunknown(ref_o))
+  `CAR_COVER(jump_c, valid_q && adv && move == MoveJump)
+  `CAR_COVER(row_near_c, valid_q && adv && move == MoveRowNear)
+  `CAR_COVER(row_saved_c, valid_q && adv && move == MoveRowSaved)
+  `CAR_COVER(stop_left_c, valid_q && adv && leftward_q && stop_left && !at_x0)
+  `CAR_COVER(stop_right_c, valid_q && adv && !leftward_q && stop_right && !at_x1)
+  `CAR_COVER(empty_row_c, valid_q && adv && row_move && !hit_q && !listed)
+  `CAR_COVER(unlisted_bin_c, valid_q && adv && is_tri && !listed)
+  `CAR_COVER(pass_end_c, out_push && !is_tri)
+  `CAR_COVER(backpressure_c, ref_valid_o && !ref_ready_i)
+  `CAR_COVER(walk_stall_c, valid_q && out_full)
+
+endmodule

@@ -4,9 +4,11 @@ car_bin_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
 car_setup_vertex.sv
+car_setup_weight_csa.sv
 car_setup_edge.sv
 car_bin_regs.sv
 car_bin_bank.sv
+car_bin_front_pass.sv
 car_bin_front.sv
 car_bin_walk.sv
 car_bin_list.sv

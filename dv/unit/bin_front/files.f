@@ -1,0 +1,11 @@
++incdir+../../../rtl
+../../../rtl/car_pkg.sv
+../../../rtl/car_bin_pkg.sv
+../../../rtl/car_ram_1r1w.sv
+../../../rtl/car_fifo.sv
+../../../rtl/car_setup_vertex.sv
+../../../rtl/car_setup_weight_csa.sv
+../../../rtl/car_setup_edge.sv
+../../../rtl/car_bin_front_pass.sv
+../../../rtl/car_bin_front.sv
+car_bin_front_tb.sv

@@ -51,14 +51,12 @@ module car_bin_front
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned RelW = CarBinSizeW;  // pixel offset into the grid
   localparam int unsigned OffW = CarSubpixBits + 1;  // bin corner less tile origin, -255 to 7
-  localparam int unsigned ProdW = CarAbW + OffW;
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned BeatIndexW = 2;
 
   typedef logic signed [ClipW-1:0] clip_t;
   typedef logic signed [BoxW-1:0] box_coord_t;
   typedef logic signed [OffW-1:0] off_t;
-  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic [BeatIndexW-1:0] beat_index_t;
 
   localparam beat_index_t BeatFirst = 2'd0;
@@ -601,7 +599,43 @@ module car_bin_front
 
   // BIN CORNER VALUES
   // E at the tile origin plus alpha 256 dx + beta 256 dy gives E at the top-left subpixel of
-  // the first bin.
+  // the first bin. Stage 8 reduces E and one row per offset bit to two rows, and stage 9 adds
+  // them in segments.
+  localparam int unsigned OffBits = OffW - 1;  // magnitude bits of an offset
+  localparam int unsigned CornerRows = 2 * OffW + 2;
+  localparam int unsigned SegW = 8;
+  localparam int unsigned Segs = (CarBinEdgeW + SegW - 1) / SegW;
+
+  typedef logic [CarBinEdgeW-1:0] wide_t;
+
+  // Sum in 8-bit segments with the carries looked ahead across them
+  function automatic wide_t segment_add(wide_t a, wide_t b);
+    logic [Segs*SegW-1:0] a_pad;
+    logic [Segs*SegW-1:0] b_pad;
+    wide_t                sum;
+    logic [SegW-1:0]      seg;
+    logic [SegW:0]        seg_sum;
+    logic [Segs:0]        carry;
+    logic                 propagate;
+    a_pad    = (Segs * SegW)'(a);
+    b_pad    = (Segs * SegW)'(b);
+    carry[0] = 1'b0;
+    for (int g = 0; g < Segs; g++) begin
+      seg_sum    = {1'b0, a_pad[g*SegW+:SegW]} + {1'b0, b_pad[g*SegW+:SegW]};
+      propagate  = &(a_pad[g*SegW+:SegW] ^ b_pad[g*SegW+:SegW]);
+      carry[g+1] = seg_sum[SegW] | (propagate & carry[g]);
+    end
+    for (int g = 0; g < Segs; g++) begin
+      seg = a_pad[g*SegW+:SegW] + b_pad[g*SegW+:SegW] + SegW'(carry[g]);
+      for (int k = 0; k < SegW; k++) begin
+        if (g * SegW + k < CarBinEdgeW) begin
+          sum[g*SegW+k] = seg[k];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
   car_ab_t      [2:0] s8_alpha_q;
   car_ab_t      [2:0] s8_beta_q;
   car_edge_t    [2:0] s8_e_q;
@@ -610,12 +644,47 @@ module car_bin_front
   off_t               s8_dy_q;
   car_ab_t      [2:0] s9_alpha_q;
   car_ab_t      [2:0] s9_beta_q;
-  car_edge_t    [2:0] s9_e_q;
-  prod_t        [2:0] s9_px_q;
-  prod_t        [2:0] s9_py_q;
+  wide_t        [2:0] s9_sum_q;
+  wide_t        [2:0] s9_carry_q;
   bin_geom_t          s9_geom_q;
   car_bin_tri_t       out_tri_q;
   car_bin_num_t       out_bins_q;
+
+  // A negative offset bit adds ~alpha shifted, plus one at the shift
+  logic [2:0][CornerRows-1:0][CarBinEdgeW-1:0] corner_rows;
+  wide_t [2:0] corner_sum;
+  wide_t [2:0] corner_carry;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      wide_t alpha_wide;
+      wide_t beta_wide;
+      alpha_wide = wide_t'(signed'(s8_alpha_q[i]));
+      beta_wide  = wide_t'(signed'(s8_beta_q[i]));
+      for (int k = 0; k < OffBits; k++) begin
+        corner_rows[i][k]      = s8_dx_q[k] ? alpha_wide << (CarSubpixBits + k) : '0;
+        corner_rows[i][OffW+k] = s8_dy_q[k] ? beta_wide << (CarSubpixBits + k) : '0;
+      end
+      corner_rows[i][OffBits] = s8_dx_q[OffBits] ?
+                                (~alpha_wide) << (CarSubpixBits + OffBits) : '0;
+      corner_rows[i][OffW+OffBits] = s8_dy_q[OffBits] ?
+                                     (~beta_wide) << (CarSubpixBits + OffBits) : '0;
+      corner_rows[i][2*OffW] = (wide_t'(s8_dx_q[OffBits]) + wide_t'(s8_dy_q[OffBits]))
+                             << (CarSubpixBits + OffBits);
+      corner_rows[i][2*OffW+1] = wide_t'(signed'(s8_e_q[i]));
+    end
+  end
+
+  for (genvar i = 0; i < 3; i++) begin : g_corner
+    car_setup_weight_csa #(
+        .Rows (CornerRows),
+        .Width(CarBinEdgeW)
+    ) u_corner_csa (
+        .rows_i (corner_rows[i]),
+        .sum_o  (corner_sum[i]),
+        .carry_o(corner_carry[i])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (adv && stage_tri[StageEdge]) begin
@@ -629,12 +698,9 @@ module car_bin_front
     if (adv && stage_tri[StageProduct]) begin
       s9_alpha_q <= s8_alpha_q;
       s9_beta_q  <= s8_beta_q;
-      s9_e_q     <= s8_e_q;
+      s9_sum_q   <= corner_sum;
+      s9_carry_q <= corner_carry;
       s9_geom_q  <= s8_geom_q;
-      for (int i = 0; i < 3; i++) begin
-        s9_px_q[i] <= prod_t'(s8_alpha_q[i]) * prod_t'(s8_dx_q);
-        s9_py_q[i] <= prod_t'(s8_beta_q[i]) * prod_t'(s8_dy_q);
-      end
     end
     if (adv && stage_tri[StageSum]) begin
       out_tri_q         <= '0;
@@ -646,9 +712,7 @@ module car_bin_front
       out_tri_q.bx1     <= s9_geom_q.bx1;
       out_tri_q.by1     <= s9_geom_q.by1;
       for (int i = 0; i < 3; i++) begin
-        out_tri_q.e[i] <= car_bin_edge_t'(s9_e_q[i])
-                        + (car_bin_edge_t'(s9_px_q[i]) <<< CarSubpixBits)
-                        + (car_bin_edge_t'(s9_py_q[i]) <<< CarSubpixBits);
+        out_tri_q.e[i] <= car_bin_edge_t'(segment_add(s9_sum_q[i], s9_carry_q[i]));
       end
       out_bins_q <= s9_geom_q.box_bins;
     end

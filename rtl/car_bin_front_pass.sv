@@ -480,8 +480,22 @@ module car_bin_front_pass
     end
   end
 
+  // The job queue's empty flag shows only its head, and a job written to its RAM reaches the
+  // head some cycles later, so the pass may close only on a count of the jobs it holds.
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+
+  logic [JobCountW-1:0] job_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_count_q <= '0;
+    end else begin
+      job_count_q <= job_count_q + JobCountW'(job_push) - JobCountW'(job_pop);
+    end
+  end
+
   assign wr_valid_o  = beat_valid_q;
-  assign writer_idle = job_empty && !beat_valid_q;
+  assign writer_idle = (job_count_q == '0) && !beat_valid_q;
 
   assign busy_o = (state_q != StateRun) || tri_valid_q || !writer_idle || (pend_q != '0)
                 || (pend_old_q != '0) || (unl_wait_q != '0) || (unl_wait_old_q != '0);
@@ -509,6 +523,8 @@ module car_bin_front_pass
   `CAR_ASSERT(resolved_owed_a, resolved_i |-> (pend_q != '0) || (pend_old_q != '0))
   `CAR_ASSERT(unlisted_in_range_a, unl_cur |-> pend_t'(unlisted_i) <= pend_q)
   `CAR_ASSERT(close_after_writes_a, pass_close_o |-> job_empty && !beat_valid_q)
+  `CAR_ASSERT(job_count_bound_a, 32'(job_count_q) <= JobDepth)
+  `CAR_ASSERT(job_count_head_a, !job_empty |-> job_count_q != '0)
   `CAR_ASSERT(pass_overflow_fits_a, overflow && item_tri_i && pend_q == '0 |-> (!rec_fits || !chunks_fit))
   `CAR_ASSERT_KNOWN(take_known_a, take_o)
   `CAR_ASSERT_KNOWN(open_known_a, pass_open_o)

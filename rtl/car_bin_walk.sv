@@ -115,22 +115,18 @@ module car_bin_walk
     end
   end
 
-  // PREP 1: STEPS, CORNER OFFSETS AND COUNTS
-  // The best corner of edge i is the one where E_i is largest, so F_i = E_i + off_x + off_y
-  // with off_x = alpha (256 BW - 1) for alpha > 0 and zero otherwise, and likewise in y.
+  // PREP 1: STEPS
   logic                   p1_valid_q;
   walk_tri_t              p1_q;
-  car_bin_edge_t [2:0]    p1_e_q;
-  car_bin_edge_t [2:0]    p1_off_x_q;
-  car_bin_edge_t [2:0]    p1_off_y_q;
   walk_tri_t              p1_d;
-  car_bin_idx_t           p1_row_base_q;  // by0 times the grid's columns
-  car_bin_edge_t [2:0]    off_x;
-  car_bin_edge_t [2:0]    off_y;
+  car_bin_edge_t [2:0]    p1_e_q;
+  car_ab_t       [2:0]    p1_alpha_q;
+  car_ab_t       [2:0]    p1_beta_q;
+  car_bin_num_t           p1_width_q;
+  car_bin_num_t           p1_height_q;
 
   always_comb begin
-    car_bin_num_t width;
-    car_bin_num_t height;
+    p1_d           = '0;
     p1_d.kind      = in_tri.kind;
     p1_d.bank      = in_tri.bank;
     p1_d.last_pass = in_tri.last_pass;
@@ -141,17 +137,12 @@ module car_bin_walk
     p1_d.by0       = in_tri.by0;
     p1_d.bx1       = in_tri.bx1;
     p1_d.by1       = in_tri.by1;
-    width          = car_bin_num_t'(in_tri.bx1) - car_bin_num_t'(in_tri.bx0) + 1'b1;
-    height         = car_bin_num_t'(in_tri.by1) - car_bin_num_t'(in_tri.by0) + 1'b1;
-    p1_d.box_bins  = width * height;
     p1_d.columns   = car_bin_idx_t'(in_tri.bins_x1) + 1'b1;
     for (int i = 0; i < 3; i++) begin
       p1_d.step_x[i]      = car_bin_edge_t'(in_tri.alpha[i]) <<< (ShiftBase + 32'(in_tri.log2_bw));
       p1_d.step_y[i]      = car_bin_edge_t'(in_tri.beta[i]) <<< (ShiftBase + 32'(in_tri.log2_bh));
       p1_d.worse_left[i]  = !in_tri.alpha[i][CarAbW-1];
       p1_d.worse_right[i] = in_tri.alpha[i][CarAbW-1] || (in_tri.alpha[i] == '0);
-      off_x[i] = (in_tri.alpha[i] > 0) ? p1_d.step_x[i] - car_bin_edge_t'(in_tri.alpha[i]) : '0;
-      off_y[i] = (in_tri.beta[i] > 0) ? p1_d.step_y[i] - car_bin_edge_t'(in_tri.beta[i]) : '0;
     end
   end
 
@@ -165,19 +156,24 @@ module car_bin_walk
 
   always_ff @(posedge clk_i) begin
     if (prep_adv && (skid_valid_q || accept)) begin
-      p1_q       <= p1_d;
-      p1_row_base_q <= car_bin_idx_t'(in_tri.by0) * p1_d.columns;
-      p1_e_q     <= in_tri.e;
-      p1_off_x_q <= off_x;
-      p1_off_y_q <= off_y;
+      p1_q        <= p1_d;
+      p1_e_q      <= in_tri.e;
+      p1_alpha_q  <= in_tri.alpha;
+      p1_beta_q   <= in_tri.beta;
+      p1_width_q  <= car_bin_num_t'(in_tri.bx1) - car_bin_num_t'(in_tri.bx0) + 1'b1;
+      p1_height_q <= car_bin_num_t'(in_tri.by1) - car_bin_num_t'(in_tri.by0) + 1'b1;
     end
   end
 
-  // PREP 2: VALUE AT THE FIRST BIN
-  logic                p2_valid_q;
-  walk_tri_t           p2_q;
-  car_bin_idx_t        p2_row_base_q;
-  car_bin_edge_t [2:0] p2_f_q;
+  // PREP 2: CORNER OFFSETS AND COUNTS
+  // The best corner of edge i is the one where E_i is largest, so F_i = E_i + off_x + off_y
+  // with off_x = alpha (256 BW - 1) for alpha > 0 and zero otherwise, and likewise in y.
+  logic                   p2_valid_q;
+  walk_tri_t              p2_q;
+  car_bin_edge_t [2:0]    p2_e_q;
+  car_bin_edge_t [2:0]    p2_off_x_q;
+  car_bin_edge_t [2:0]    p2_off_y_q;
+  car_bin_idx_t           p2_row_base_q;  // by0 times the grid's columns
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,9 +186,54 @@ module car_bin_walk
   always_ff @(posedge clk_i) begin
     if (prep_adv && p1_valid_q) begin
       p2_q          <= p1_q;
-      p2_row_base_q <= p1_row_base_q;
+      p2_q.box_bins <= p1_width_q * p1_height_q;
+      p2_row_base_q <= car_bin_idx_t'(p1_q.by0) * p1_q.columns;
+      p2_e_q        <= p1_e_q;
       for (int i = 0; i < 3; i++) begin
-        p2_f_q[i] <= p1_e_q[i] + p1_off_x_q[i] + p1_off_y_q[i];
+        p2_off_x_q[i] <= (p1_alpha_q[i] > 0) ?
+                         p1_q.step_x[i] - car_bin_edge_t'(p1_alpha_q[i]) : '0;
+        p2_off_y_q[i] <= (p1_beta_q[i] > 0) ?
+                         p1_q.step_y[i] - car_bin_edge_t'(p1_beta_q[i]) : '0;
+      end
+    end
+  end
+
+  // PREP 3 AND 4: VALUE AT THE FIRST BIN
+  // Added in split form, one offset a stage, so no add is wider than 26 bits.
+  logic                p3_valid_q;
+  walk_tri_t           p3_q;
+  car_bin_idx_t        p3_row_base_q;
+  walk_f_t       [2:0] p3_f_q;
+  car_bin_edge_t [2:0] p3_off_y_q;
+  logic                p4_valid_q;
+  walk_tri_t           p4_q;
+  car_bin_idx_t        p4_row_base_q;
+  walk_f_t       [2:0] p4_f_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+    end else if (prep_adv) begin
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_adv && p2_valid_q) begin
+      p3_q          <= p2_q;
+      p3_row_base_q <= p2_row_base_q;
+      p3_off_y_q    <= p2_off_y_q;
+      for (int i = 0; i < 3; i++) begin
+        p3_f_q[i] <= f_add(f_load(p2_e_q[i]), p2_off_x_q[i], 1'b0);
+      end
+    end
+    if (prep_adv && p3_valid_q) begin
+      p4_q          <= p3_q;
+      p4_row_base_q <= p3_row_base_q;
+      for (int i = 0; i < 3; i++) begin
+        p4_f_q[i] <= f_add(p3_f_q[i], p3_off_y_q[i], 1'b0);
       end
     end
   end
@@ -205,10 +246,10 @@ module car_bin_walk
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      start_c[i] = f_load(p2_f_q[i]);
-      start_l[i] = f_add(start_c[i], ~p2_q.step_x[i], 1'b1);
-      start_r[i] = f_add(start_c[i], p2_q.step_x[i], 1'b0);
-      start_d[i] = f_add(start_c[i], p2_q.step_y[i], 1'b0);
+      start_c[i] = p4_f_q[i];
+      start_l[i] = f_add(start_c[i], ~p4_q.step_x[i], 1'b1);
+      start_r[i] = f_add(start_c[i], p4_q.step_x[i], 1'b0);
+      start_d[i] = f_add(start_c[i], p4_q.step_y[i], 1'b0);
     end
   end
 
@@ -225,7 +266,7 @@ module car_bin_walk
   car_bin_coord_t       y_q;
   car_bin_coord_t       start_x_q;
   car_bin_coord_t       saved_x_q;  // start of the next row
-  car_bin_coord_t       left_end_x_q;
+  logic [CarBinCoordW:0] right_limit_q;  // a right search past it is the longer one
   car_bin_idx_t         row_base_q;
   car_bin_num_t         listed_q;
   walk_tri_t            tri_q;
@@ -253,8 +294,6 @@ module car_bin_walk
   logic             right_blocked;
   logic             right_none;
   logic             right_longer;
-  car_bin_coord_t   right_len;
-  car_bin_coord_t   left_len;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -274,9 +313,7 @@ module car_bin_walk
     left_end      = leftward_q && (at_x0 || stop_left);
     right_blocked = at_x1 || stop_right;
     right_none    = first_q ? right_blocked : right_empty_q;
-    right_len     = x_q - start_x_q;
-    left_len      = start_x_q - left_end_x_q;
-    right_longer  = right_len > left_len;
+    right_longer  = {1'b0, x_q} > right_limit_q;
   end
 
   // NEXT MOVE
@@ -318,7 +355,7 @@ module car_bin_walk
   assign done      = valid_q && (move == MoveDone);
   assign row_move  = (move == MoveRowNear) || (move == MoveRowSaved);
   assign start     = !valid_q || (adv && done);
-  assign prep_adv  = !p2_valid_q || start;
+  assign prep_adv  = !p4_valid_q || start;
   assign save_next = !found_q && (below_listed || (!hit_q && (listed || left_end)));
 
   // CONTROL UPDATE
@@ -334,21 +371,21 @@ module car_bin_walk
       y_q           <= '0;
       start_x_q     <= '0;
       saved_x_q     <= '0;
-      left_end_x_q  <= '0;
+      right_limit_q <= '0;
       row_base_q    <= '0;
       listed_q      <= '0;
     end else if (start) begin
-      valid_q    <= p2_valid_q;
+      valid_q    <= p4_valid_q;
       leftward_q <= 1'b1;
       first_q    <= 1'b1;
       hit_q      <= 1'b0;
       found_q    <= 1'b0;
       listed_q   <= '0;
-      if (p2_valid_q) begin
-        x_q        <= p2_q.bx0;
-        y_q        <= p2_q.by0;
-        start_x_q  <= p2_q.bx0;
-        row_base_q <= p2_row_base_q;
+      if (p4_valid_q) begin
+        x_q        <= p4_q.bx0;
+        y_q        <= p4_q.by0;
+        start_x_q  <= p4_q.bx0;
+        row_base_q <= p4_row_base_q;
       end
     end else if (adv && valid_q) begin
       listed_q <= listed_q + car_bin_num_t'(listed);
@@ -358,7 +395,7 @@ module car_bin_walk
         right_empty_q <= right_blocked;
       end
       if (left_end) begin
-        left_end_x_q <= x_q;
+        right_limit_q <= {start_x_q, 1'b0} - {1'b0, x_q};
       end
       if (save_next) begin
         saved_x_q <= x_q;
@@ -411,8 +448,8 @@ module car_bin_walk
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      if (p2_valid_q) begin
-        tri_q <= p2_q;
+      if (p4_valid_q) begin
+        tri_q <= p4_q;
         c_q   <= start_c;
         l_q   <= start_l;
         r_q   <= start_r;
@@ -493,7 +530,21 @@ module car_bin_walk
 
   assign ref_valid_o = !out_empty;
 
-  assign busy_o = skid_valid_q | p1_valid_q | p2_valid_q | valid_q | !out_empty | unlisted_valid_q;
+  // The queue's empty flag shows only its head, so a count of what it holds feeds busy_o.
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  logic [OutCountW-1:0] out_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_count_q <= '0;
+    end else begin
+      out_count_q <= out_count_q + OutCountW'(out_push) - OutCountW'(ref_valid_o && ref_ready_i);
+    end
+  end
+
+  assign busy_o = skid_valid_q | p1_valid_q | p2_valid_q | p3_valid_q | p4_valid_q | valid_q
+                | (out_count_q != '0) | unlisted_valid_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(out_depth_a, OutDepth >= 2)
@@ -501,10 +552,12 @@ module car_bin_walk
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(prep_adv))
   `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(push_not_full_a, out_push |-> !out_full)
+  `CAR_ASSERT(out_count_bound_a, 32'(out_count_q) <= OutDepth)
+  `CAR_ASSERT(out_count_head_a, !out_empty |-> out_count_q != '0)
   `CAR_ASSERT(
       start_box_ordered_a,
-      start && p2_valid_q && p2_q.kind == CarBinItemTri |-> p2_q.bx0 <= p2_q.bx1 && p2_q.by0 <= p2_q.by1)
-  `CAR_ASSERT(item_kind_a, p2_valid_q |-> p2_q.kind inside {CarBinItemTri, CarBinItemPassEnd})
+      start && p4_valid_q && p4_q.kind == CarBinItemTri |-> p4_q.bx0 <= p4_q.bx1 && p4_q.by0 <= p4_q.by1)
+  `CAR_ASSERT(item_kind_a, p4_valid_q |-> p4_q.kind inside {CarBinItemTri, CarBinItemPassEnd})
   `CAR_ASSERT(
       walk_inside_box_a,
       valid_q && is_tri |-> x_q >= tri_q.bx0 && x_q <= tri_q.bx1 && y_q >= tri_q.by0 && y_q <= tri_q.by1)

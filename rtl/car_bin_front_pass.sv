@@ -112,9 +112,17 @@ module car_bin_front_pass
 
   car_bin_region_t region;
   slack_t          pool_limit;
+  slack_t [1:0]    pool_limit_q;  // pool capacity - N of each bank, registered for timing
 
   assign region     = regions_i[bank_q];
-  assign pool_limit = slack_t'(region.pool_cap) - slack_t'(grid_i.count);
+  assign pool_limit = pool_limit_q[bank_q];
+
+  // The frame copy changes many cycles before its first item reaches pass control.
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 2; k++) begin
+      pool_limit_q[k] <= slack_t'(regions_i[k].pool_cap) - slack_t'(grid_i.count);
+    end
+  end
 
   // JOBS
   logic job_push;
@@ -324,12 +332,19 @@ module car_bin_front_pass
   assign unl_cur = unlisted_valid_i && !unl_old;
   assign res_cur = resolved_i && !res_old;
 
+  // Credits are summed first and the late admit and open decisions only select.
+  pend_t        pend_base;
+  slack_t       slack_base;
+  car_bin_num_t unl_wait_base;
+
   always_comb begin
-    pend_d     = pend_q + (admit ? pend_t'(item_bins_i) : '0)
-               - (unl_cur ? pend_t'(unlisted_i) : '0) - pend_t'(res_cur);
-    unl_wait_d = unl_wait_q + car_bin_num_t'(admit) - car_bin_num_t'(unl_cur);
-    slack_d    = slack_q - (admit ? slack_t'(item_bins_i) : '0)
-               + (unl_cur ? slack_t'(unlisted_i) : '0) + slack_t'(res_cur && !resolved_alloc_i);
+    pend_base     = pend_q - (unl_cur ? pend_t'(unlisted_i) : '0) - pend_t'(res_cur);
+    slack_base    = slack_q + (unl_cur ? slack_t'(unlisted_i) : '0)
+                  + slack_t'(res_cur && !resolved_alloc_i);
+    unl_wait_base = unl_wait_q - car_bin_num_t'(unl_cur);
+    pend_d        = admit ? pend_base + pend_t'(item_bins_i) : pend_base;
+    slack_d       = admit ? slack_base - slack_t'(item_bins_i) : slack_base;
+    unl_wait_d    = admit ? unl_wait_base + 1'b1 : unl_wait_base;
     if (open_now) begin
       slack_d = pool_limit;
     end

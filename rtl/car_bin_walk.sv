@@ -23,6 +23,7 @@ module car_bin_walk
   localparam int unsigned LowW = CarBinEdgeW / 2;
   localparam int unsigned HighW = CarBinEdgeW - LowW;
   localparam int unsigned ShiftBase = CarSubpixBits;
+  localparam int unsigned OffW = CarAbW + 2 * CarSubpixBits;  // alpha times up to 2^16
 
   // Edge value at a bin's best corner, with the carry out of its low half held for one step, so
   // no add in the loop is wider than 26 bits. Its value is (high + carry) 2^26 + low.
@@ -31,6 +32,8 @@ module car_bin_walk
     logic [LowW-1:0]  low;
     logic             carry;
   } walk_f_t;
+
+  typedef logic signed [OffW-1:0] off_t;
 
   typedef enum logic [2:0] {
     MoveDone     = 3'd0,
@@ -122,6 +125,8 @@ module car_bin_walk
   car_bin_edge_t [2:0]    p1_e_q;
   car_ab_t       [2:0]    p1_alpha_q;
   car_ab_t       [2:0]    p1_beta_q;
+  logic          [2:0]    p1_alpha_pos_q;
+  logic          [2:0]    p1_beta_pos_q;
   car_bin_num_t           p1_width_q;
   car_bin_num_t           p1_height_q;
 
@@ -160,6 +165,10 @@ module car_bin_walk
       p1_e_q      <= in_tri.e;
       p1_alpha_q  <= in_tri.alpha;
       p1_beta_q   <= in_tri.beta;
+      for (int i = 0; i < 3; i++) begin
+        p1_alpha_pos_q[i] <= in_tri.alpha[i] > 0;
+        p1_beta_pos_q[i]  <= in_tri.beta[i] > 0;
+      end
       p1_width_q  <= car_bin_num_t'(in_tri.bx1) - car_bin_num_t'(in_tri.bx0) + 1'b1;
       p1_height_q <= car_bin_num_t'(in_tri.by1) - car_bin_num_t'(in_tri.by0) + 1'b1;
     end
@@ -174,6 +183,18 @@ module car_bin_walk
   car_bin_edge_t [2:0]    p2_off_x_q;
   car_bin_edge_t [2:0]    p2_off_y_q;
   car_bin_idx_t           p2_row_base_q;  // by0 times the grid's columns
+
+  off_t [2:0] off_x;
+  off_t [2:0] off_y;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      off_x[i] = '0;
+      off_y[i] = '0;
+      if (p1_alpha_pos_q[i]) off_x[i] = off_t'(p1_q.step_x[i]) - off_t'(p1_alpha_q[i]);
+      if (p1_beta_pos_q[i]) off_y[i] = off_t'(p1_q.step_y[i]) - off_t'(p1_beta_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,10 +211,8 @@ module car_bin_walk
       p2_row_base_q <= car_bin_idx_t'(p1_q.by0) * p1_q.columns;
       p2_e_q        <= p1_e_q;
       for (int i = 0; i < 3; i++) begin
-        p2_off_x_q[i] <= (p1_alpha_q[i] > 0) ?
-                         p1_q.step_x[i] - car_bin_edge_t'(p1_alpha_q[i]) : '0;
-        p2_off_y_q[i] <= (p1_beta_q[i] > 0) ?
-                         p1_q.step_y[i] - car_bin_edge_t'(p1_beta_q[i]) : '0;
+        p2_off_x_q[i] <= car_bin_edge_t'(off_x[i]);
+        p2_off_y_q[i] <= car_bin_edge_t'(off_y[i]);
       end
     end
   end

@@ -294,7 +294,13 @@ module car_bin_walk
   walk_f_t        [2:0] r_q;  // right of it
   walk_f_t        [2:0] d_q;  // below it
   walk_f_t        [2:0] jump_q;  // right of the row's start
+  walk_f_t        [2:0] jump_l_q;
+  walk_f_t        [2:0] jump_r_q;
+  walk_f_t        [2:0] jump_d_q;
   walk_f_t        [2:0] saved_q;  // start of the next row
+  walk_f_t        [2:0] saved_l_q;
+  walk_f_t        [2:0] saved_r_q;
+  walk_f_t        [2:0] saved_d_q;
 
   // BIN TESTS
   logic       [2:0] neg_c;
@@ -450,19 +456,27 @@ module car_bin_walk
   end
 
   // DATAPATH UPDATE
-  // Every move lands on a bin whose value is already held, so the new neighbours are that value
-  // plus or minus one step.
-  walk_f_t [2:0] base;
+  // Every move lands on a bin whose value and neighbours are already held or formed this cycle
+  // from held values, so the move decision only selects. The two saved bins keep their
+  // neighbours too.
+  walk_f_t [2:0] l_left;  // two left of the current bin
+  walk_f_t [2:0] l_down;
+  walk_f_t [2:0] r_right;
+  walk_f_t [2:0] r_down;
+  walk_f_t [2:0] d_left;
+  walk_f_t [2:0] d_right;
+  walk_f_t [2:0] d_down;
 
   always_comb begin
-    unique case (move)
-      MoveLeft:     base = l_q;
-      MoveRight:    base = r_q;
-      MoveJump:     base = jump_q;
-      MoveRowNear:  base = d_q;
-      MoveRowSaved: base = saved_q;
-      default:      base = c_q;
-    endcase
+    for (int i = 0; i < 3; i++) begin
+      l_left[i]  = f_add(l_q[i], ~tri_q.step_x[i], 1'b1);
+      l_down[i]  = f_add(l_q[i], tri_q.step_y[i], 1'b0);
+      r_right[i] = f_add(r_q[i], tri_q.step_x[i], 1'b0);
+      r_down[i]  = f_add(r_q[i], tri_q.step_y[i], 1'b0);
+      d_left[i]  = f_add(d_q[i], ~tri_q.step_x[i], 1'b1);
+      d_right[i] = f_add(d_q[i], tri_q.step_x[i], 1'b0);
+      d_down[i]  = f_add(d_q[i], tri_q.step_y[i], 1'b0);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -476,17 +490,52 @@ module car_bin_walk
       end
     end else if (adv && valid_q) begin
       if (first_q) begin
-        jump_q <= r_q;
+        jump_q   <= r_q;
+        jump_l_q <= c_q;
+        jump_r_q <= r_right;
+        jump_d_q <= r_down;
       end
       if (save_next) begin
-        saved_q <= d_q;
+        saved_q   <= d_q;
+        saved_l_q <= d_left;
+        saved_r_q <= d_right;
+        saved_d_q <= d_down;
       end
-      c_q <= base;
-      for (int i = 0; i < 3; i++) begin
-        l_q[i] <= f_add(base[i], ~tri_q.step_x[i], 1'b1);
-        r_q[i] <= f_add(base[i], tri_q.step_x[i], 1'b0);
-        d_q[i] <= f_add(base[i], tri_q.step_y[i], 1'b0);
-      end
+
+      unique case (move)
+        MoveLeft: begin
+          c_q <= l_q;
+          l_q <= l_left;
+          r_q <= c_q;
+          d_q <= l_down;
+        end
+        MoveRight: begin
+          c_q <= r_q;
+          l_q <= c_q;
+          r_q <= r_right;
+          d_q <= r_down;
+        end
+        MoveJump: begin
+          c_q <= jump_q;
+          l_q <= jump_l_q;
+          r_q <= jump_r_q;
+          d_q <= jump_d_q;
+        end
+        MoveRowNear: begin
+          c_q <= d_q;
+          l_q <= d_left;
+          r_q <= d_right;
+          d_q <= d_down;
+        end
+        MoveRowSaved: begin
+          c_q <= saved_q;
+          l_q <= saved_l_q;
+          r_q <= saved_r_q;
+          d_q <= saved_d_q;
+        end
+        default: begin
+        end
+      endcase
     end
   end
 

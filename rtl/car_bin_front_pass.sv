@@ -359,12 +359,13 @@ module car_bin_front_pass
       unl_wait_old_q <= '0;
     end else begin
       slack_q <= slack_d;
+      // No triangle is admitted while the pass end is sent, so the base counts are the final ones.
       if (end_send) begin
         pend_q         <= '0;
         unl_wait_q     <= '0;
         pend_old_q     <= pend_old_q - (unl_old ? pend_t'(unlisted_i) : '0) - pend_t'(res_old)
-                        + pend_d;
-        unl_wait_old_q <= unl_wait_old_q - car_bin_num_t'(unl_old) + unl_wait_d;
+                        + pend_base;
+        unl_wait_old_q <= unl_wait_old_q - car_bin_num_t'(unl_old) + unl_wait_base;
       end else begin
         pend_q         <= pend_d;
         unl_wait_q     <= unl_wait_d;
@@ -522,6 +523,7 @@ module car_bin_front_pass
   `CAR_ASSERT(take_not_stalled_a, take_o |-> !stall_i)
   `CAR_ASSERT(open_free_bank_a, pass_open_o |-> bank_free_i[pass_bank_o])
   `CAR_ASSERT(open_close_apart_a, !(pass_open_o && pass_close_o))
+  `CAR_ASSERT(no_admit_at_end_a, !(admit && end_send))
   `CAR_ASSERT(open_when_closed_a, pass_open_o |-> !open_q)
   `CAR_ASSERT(admit_when_open_a, (admit || token_take || end_frame || overflow) |-> open_q)
   `CAR_ASSERT(job_no_overflow_a, job_push |-> !job_full)

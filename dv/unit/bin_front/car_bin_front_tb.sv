@@ -107,6 +107,8 @@ module car_bin_front_tb;
 
   // MODEL STATE
   beat_t            stim_q[$];
+  car_bin_grid_t    open_grid_q[$];  // grid and configuration of each pass opened
+  car_bin_cfg_t     open_cfg_q[$];
   exp_wr_t          exp_wr_q[$];
   car_bin_tri_t     exp_tri_q[$];
   credit_t          exp_credit_q[$];  // per tri item, in order
@@ -684,7 +686,8 @@ module car_bin_front_tb;
       resolved       <= 1'b0;
       resolved_alloc <= 1'b0;
       if (res_left <= 0 && res_q.size() > 0) begin
-        bit earlier_open = 0;
+        bit earlier_open;
+        earlier_open = 0;
         foreach (unl_q[i]) if (unl_q[i].pass_id < res_q[0].pass_id) earlier_open = 1;
         if (!earlier_open) begin
           credit_t c;
@@ -818,8 +821,6 @@ module car_bin_front_tb;
 
   // Grid and region of a pass, from the configuration of its frame; the stimulus holds one
   // configuration while a frame's beats are in flight
-  car_bin_grid_t   open_grid_q[$];
-  car_bin_cfg_t    open_cfg_q[$];
 
   function automatic car_bin_grid_t frame_grid_at_open(exp_pass_t p);
     return open_grid_q[0];
@@ -910,6 +911,8 @@ module car_bin_front_tb;
     cfg  = cur_cfg;
     grid = cur_grid;
     count = 2000;
+    // A token with culling off, so every mesh triangle is kept
+    push_beat(256'(0), 1'b1, 1'b0, 1'b1);
     for (int i = 0; i < count; i++) begin
       longint x0 = 256 * (10 + 200 * longint'(i % 18));
       longint y0 = 256 * (10 + 200 * longint'((i / 18) % 18));

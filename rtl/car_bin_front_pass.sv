@@ -100,6 +100,13 @@ module car_bin_front_pass
   car_bin_rec_t    rec_q;  // R
   tok_count_t      tok_q;  // T, token 0 included
 
+  // Room left and the next addresses, kept apart so that the region select of the open bank is
+  // off the admit path
+  car_bin_rec_t    rec_left_q;
+  car_bin_tok_t    tok_left_q;
+  car_bin_addr_t   rec_addr_q;
+  car_bin_addr_t   tok_addr_q;
+
   // CHUNK RESERVATIONS
   // Slack is pool capacity - N - C - P for the open pass. P is the chunks still reserved by
   // triangles of the open pass, and the old counts belong to passes already ended. Credits
@@ -190,9 +197,9 @@ module car_bin_front_pass
   logic close_now;
 
   assign need_pass  = item_tri_i || item_token_i || item_frame_end_i;
-  assign rec_fits   = rec_q < region.rec_cap;
+  assign rec_fits   = rec_left_q != '0;
   assign chunks_fit = slack_t'(item_bins_i) <= slack_q;
-  assign tok_fits   = tok_q < tok_count_t'(region.tok_cap);
+  assign tok_fits   = tok_left_q != '0;
 
   always_comb begin
     open_now   = 1'b0;
@@ -258,10 +265,10 @@ module car_bin_front_pass
       job_in.addr = region.tok_base;
     end else if (admit) begin
       job_in.kind = JobRecord;
-      job_in.addr = region.rec_base + (car_bin_addr_t'(rec_q) << CarBinRecShift);
+      job_in.addr = rec_addr_q;
     end else begin
       job_in.kind = JobToken;
-      job_in.addr = region.tok_base + (car_bin_addr_t'(tok_q) << CarBinTokShift);
+      job_in.addr = tok_addr_q;
     end
   end
 
@@ -281,6 +288,8 @@ module car_bin_front_pass
       end_overflow_q <= 1'b0;
       rec_q          <= '0;
       tok_q          <= '0;
+      rec_left_q     <= '0;
+      tok_left_q     <= '0;
     end else begin
       if (open_now) begin
         open_q       <= 1'b1;
@@ -288,12 +297,16 @@ module car_bin_front_pass
         first_next_q <= 1'b0;
         rec_q        <= '0;
         tok_q        <= tok_count_t'(1);
+        rec_left_q   <= region.rec_cap;
+        tok_left_q   <= region.tok_cap - 1'b1;
       end
       if (admit) begin
-        rec_q <= rec_q + 1'b1;
+        rec_q      <= rec_q + 1'b1;
+        rec_left_q <= rec_left_q - 1'b1;
       end
       if (token_take) begin
-        tok_q <= tok_q + 1'b1;
+        tok_q      <= tok_q + 1'b1;
+        tok_left_q <= tok_left_q - 1'b1;
       end
       if (overflow || end_frame) begin
         state_q        <= StateEnd;
@@ -315,6 +328,19 @@ module car_bin_front_pass
           pass_num_q <= pass_num_q + 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_now) begin
+      rec_addr_q <= region.rec_base;
+      tok_addr_q <= region.tok_base + (car_bin_addr_t'(1) << CarBinTokShift);
+    end
+    if (admit) begin
+      rec_addr_q <= rec_addr_q + (car_bin_addr_t'(1) << CarBinRecShift);
+    end
+    if (token_take) begin
+      tok_addr_q <= tok_addr_q + (car_bin_addr_t'(1) << CarBinTokShift);
     end
   end
 
@@ -524,6 +550,14 @@ module car_bin_front_pass
   `CAR_ASSERT(open_free_bank_a, pass_open_o |-> bank_free_i[pass_bank_o])
   `CAR_ASSERT(open_close_apart_a, !(pass_open_o && pass_close_o))
   `CAR_ASSERT(no_admit_at_end_a, !(admit && end_send))
+  `CAR_ASSERT(rec_room_a, open_q && state_q == StateRun |->
+              32'(rec_left_q) + 32'(rec_q) == 32'(region.rec_cap))
+  `CAR_ASSERT(tok_room_a, open_q && state_q == StateRun |->
+              32'(tok_left_q) + 32'(tok_q) == 32'(region.tok_cap))
+  `CAR_ASSERT(rec_addr_a, open_q && state_q == StateRun |->
+              rec_addr_q == region.rec_base + (car_bin_addr_t'(rec_q) << CarBinRecShift))
+  `CAR_ASSERT(tok_addr_a, open_q && state_q == StateRun |->
+              tok_addr_q == region.tok_base + (car_bin_addr_t'(tok_q) << CarBinTokShift))
   `CAR_ASSERT(open_when_closed_a, pass_open_o |-> !open_q)
   `CAR_ASSERT(admit_when_open_a, (admit || token_take || end_frame || overflow) |-> open_q)
   `CAR_ASSERT(job_no_overflow_a, job_push |-> !job_full)

@@ -75,3 +75,22 @@ netlist_sim_cmd = poppy sim -F dv/tb/netlist.f $(addprefix -v ,$(ASAP7_CELLS)) $
   --seed $(SIM_SEED) -nospecify +TEST=$(2) > $(1)/sim_$(2).log 2>&1; rc=$$?; \
   grep -v '^[[:space:]]*$$' $(1)/sim_$(2).log | tail -n 3; \
   [ $$rc -eq 0 ] && [ "$$(grep -v '^[[:space:]]*$$' $(1)/sim_$(2).log | tail -n 1)" = "TEST PASSED" ]
+
+# MODEL CHECKING
+# One Murphi model: generate its verifier, compile it and run it under the wall-clock budget.
+# $(1) model file, $(2) build folder. Passes only when the verifier exits with zero and reports
+# no error.
+MODEL_THREADS ?= 2
+MODEL_WALL_S  ?= 300
+model_cmd = rm -rf $(2) && mkdir -p $(2) && \
+  rumur --threads $(MODEL_THREADS) --output $(2)/verifier.c $(1) >$(2)/rumur.log 2>&1 && \
+  cc -std=c11 -O2 -mcx16 -o $(2)/verifier $(2)/verifier.c -lpthread >$(2)/cc.log 2>&1 && \
+  { /usr/bin/time -f '%e s, %M KB' -o $(2)/time.txt timeout $(MODEL_WALL_S) $(2)/verifier >$(2)/check.log 2>&1; \
+    echo $$? >$(2)/status; } ; \
+  rc=$$(cat $(2)/status 2>/dev/null || echo none); \
+  grep -E 'states, |error|Error' $(2)/check.log | tail -n 4; \
+  if [ "$$rc" = 0 ] && grep -q '^[[:space:]]*No error found' $(2)/check.log; then \
+    echo "model $(1): passed in $$(cat $(2)/time.txt)"; \
+  else \
+    echo "model $(1): FAILED (exit $$rc, 124 is the $(MODEL_WALL_S) s limit; logs in $(2))"; exit 1; \
+  fi

@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants
+.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants model
 
 all: lint test elab
 
@@ -40,6 +40,16 @@ mutants:
 formal:
 	$(call formal_cmd,car_fifo.sby,)
 	$(call formal_cmd,car_order.sby,)
+
+# Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
+# of its own under $(BUILD)/model and must end without an error within five minutes.
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+
+model: $(addprefix model-,$(MODELS))
+	@[ -n "$(MODELS)" ] || { echo "model: no model in model/"; exit 1; }
+
+model-%:
+	$(call model_cmd,model/$*.m,$(BUILD)/model/$*)
 
 # One unit testbench under the simulator or Verilator
 unit:

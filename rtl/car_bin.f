@@ -9,6 +9,8 @@ car_bin_regs.sv
 car_bin_bank.sv
 car_bin_front.sv
 car_bin_walk.sv
+car_bin_list_lines.sv
+car_bin_list_out.sv
 car_bin_list.sv
 car_bin_axi_wr.sv
 car_bin_axi_rd.sv

@@ -1,0 +1,500 @@
+// Per-bin list append at one ref a cycle, pass-end flush walk and the two tail tables.
+module car_bin_list
+  import car_pkg::*;
+  import car_bin_pkg::*;
+#(
+  parameter int unsigned OpenLines = CarBinOpenLines
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+
+  input  logic                     ref_valid_i,
+  output logic                     ref_ready_o,
+  input  car_bin_ref_t             ref_i,
+  input  car_bin_pass_t [1:0]      bank_pass_i,
+
+  output logic                     resolved_o,
+  output logic                     resolved_alloc_o,
+
+  output logic                     wr_valid_o,
+  input  logic                     wr_ready_i,
+  output car_bin_wr_beat_t         wr_o,
+
+  output logic                     flush_done_o,
+  output logic                     flush_bank_o,
+  output logic [CarBinChunkIdxW:0] chunk_top_o,
+
+  input  logic                     tail_rd_en_i,
+  input  logic                     tail_rd_bank_i,
+  input  car_bin_idx_t             tail_rd_bin_i,
+  output car_bin_tail_t            tail_rd_o,
+
+  output car_bin_list_events_t     events_o,
+  output logic                     busy_o
+);
+
+  `include "car_assert.svh"
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned StateW = $bits(car_bin_state_t);
+  localparam int unsigned TailW = $bits(car_bin_tail_t);
+  localparam logic [CarBinSlotW-1:0] SlotLink = CarBinSlotW'(CarBinLinkSlot);
+  localparam logic [CarBinSlotW-1:0] SlotBeforeLink = CarBinSlotW'(CarBinLinkSlot - 1);
+
+  typedef logic [CarBinChunkIdxW:0] chunk_count_t;
+
+  // PASS STATE
+  logic            closing_q;     // a pass end is in, its flush is not done
+  logic            flush_q;       // the pass end has left the state stage
+  logic            fresh_q;       // no ref of the pass accepted yet
+  logic            bank_q;
+  chunk_count_t    next_chunk_q;  // the allocator's next chunk
+  car_bin_num_t    grid_count;
+  car_bin_addr_t   pool_base;
+  car_bin_chunk_t  pool_cap;
+
+  assign grid_count = bank_pass_i[bank_q].grid.count;
+  assign pool_base  = bank_pass_i[bank_q].region.pool_base;
+  assign pool_cap   = bank_pass_i[bank_q].region.pool_cap;
+
+  // STAGE HANDSHAKES
+  logic s1_valid_q;
+  logic s1_pass_end_q;
+  logic s1_fire;
+  logic s1_tri_fire;
+  logic lines_ready;
+  logic accept;
+  logic accept_tri;
+  logic forward;
+  logic walk_read;
+
+  assign s1_fire     = s1_valid_q && lines_ready;
+  assign s1_tri_fire = s1_fire && !s1_pass_end_q;
+  assign ref_ready_o = !closing_q && (!s1_valid_q || s1_fire);
+  assign accept      = ref_valid_i && ref_ready_o;
+  assign accept_tri  = accept && (ref_i.kind == CarBinItemTri);
+
+  // VALID BITS
+  // A bin's state word is valid only after the bin's first ref of the pass, so the RAM never
+  // needs clearing between passes.
+  logic [CarBinMaxBins-1:0] state_valid_q;
+  car_bin_idx_t             read_bin;
+  logic                     read_valid;
+  logic                     flush_finish;
+  car_bin_idx_t             s1_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_valid_q <= '0;
+    end else if (flush_finish) begin
+      state_valid_q <= '0;
+    end else if (s1_tri_fire) begin
+      state_valid_q[s1_bin_q] <= 1'b1;
+    end
+  end
+
+  // STATE RAM
+  // The ref ahead writes its bin's word at the edge that accepts the next ref, so a ref of the
+  // same bin skips the read and takes the word from the write-back register.
+  car_bin_idx_t   walk_bin;
+  car_bin_state_t state_rdata;
+  car_bin_state_t state_wdata;
+
+  assign forward    = accept_tri && s1_tri_fire && (s1_bin_q == ref_i.bin);
+  assign read_bin   = walk_read ? walk_bin : ref_i.bin;
+  assign read_valid = state_valid_q[read_bin];
+
+  car_ram_1r1w #(
+    .Width (StateW),
+    .Depth (CarBinMaxBins)
+  ) u_state_ram (
+    .clk_i   (clk_i),
+    .we_i    (s1_tri_fire),
+    .waddr_i (s1_bin_q),
+    .wdata_i (state_wdata),
+    .re_i    ((accept_tri && !forward) || walk_read),
+    .raddr_i (read_bin),
+    .rdata_o (state_rdata)
+  );
+
+  // STATE STAGE REGISTER
+  logic           s1_bank_q;
+  car_bin_rec_t   s1_record_q;
+  car_prim_id_t   s1_prim_q;
+  car_bin_tok_t   s1_token_q;
+  logic           s1_forward_q;
+  logic           s1_stored_q;   // the RAM word is valid
+  car_bin_state_t writeback_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q    <= 1'b0;
+      s1_pass_end_q <= 1'b0;
+    end else if (!s1_valid_q || s1_fire) begin
+      s1_valid_q    <= accept;
+      s1_pass_end_q <= accept && (ref_i.kind != CarBinItemTri);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_bank_q    <= ref_i.bank;
+      s1_bin_q     <= ref_i.bin;
+      s1_record_q  <= ref_i.record;
+      s1_prim_q    <= ref_i.prim_id;
+      s1_token_q   <= ref_i.token;
+      s1_forward_q <= forward;
+      s1_stored_q  <= read_valid;
+    end
+    if (s1_tri_fire) begin
+      writeback_q <= state_wdata;
+    end
+  end
+
+  // ENTRIES OF ONE REF
+  car_bin_state_t        current;
+  logic                  first_ref;
+  logic                  need_state;
+  logic [CarBinSlotW-1:0] fill;
+  car_bin_chunk_t        new_chunk;
+  logic                  alloc;
+  car_bin_entry_t        tri_entry;
+  car_bin_entry_t        state_entry;
+  car_bin_entry_t        link_entry;
+  logic [CarBinSlotW-1:0] slot;
+  logic [1:0]            count;
+  car_bin_entry_t [1:0]  entries;
+  car_bin_chunk_t        next_chunk;
+  logic [2:0]            next_line;
+  logic [1:0]            next_count;
+  car_bin_entry_t [1:0]  next_entries;
+
+  always_comb begin
+    if (s1_forward_q) begin
+      current = writeback_q;
+    end else if (s1_stored_q) begin
+      current = state_rdata;
+    end else begin
+      current = '{last_tok: '0, fill: '0, tail: car_bin_chunk_t'(s1_bin_q)};
+    end
+  end
+
+  assign first_ref  = !s1_forward_q && !s1_stored_q;
+  assign need_state = first_ref || (current.last_tok != s1_token_q);
+  assign fill       = current.fill;
+  assign new_chunk  = car_bin_chunk_t'(next_chunk_q);
+
+  assign tri_entry   = '{kind: CarBinEntryTri, zero: '0, record: s1_record_q, value: s1_prim_q};
+  assign state_entry = '{kind: CarBinEntryState, zero: '0, record: '0, value: 32'(s1_token_q)};
+  assign link_entry  = '{kind: CarBinEntryLink, zero: '0, record: '0, value: 32'(new_chunk)};
+
+  always_comb begin
+    slot         = fill;
+    count        = 2'd1;
+    entries      = {tri_entry, tri_entry};
+    next_chunk   = current.tail;
+    next_line    = fill[5:3] + 3'd1;
+    next_count   = 2'd0;
+    next_entries = {tri_entry, tri_entry};
+    alloc        = 1'b0;
+    state_wdata  = '{last_tok: need_state ? s1_token_q : current.last_tok,
+                     fill: fill + 1'b1, tail: current.tail};
+
+    if (fill == SlotLink) begin
+      // Link, then the entries from slot 0 of the new chunk
+      entries[0]   = link_entry;
+      next_chunk   = new_chunk;
+      next_line    = 3'd0;
+      next_count   = need_state ? 2'd2 : 2'd1;
+      next_entries = need_state ? {tri_entry, state_entry} : {tri_entry, tri_entry};
+      alloc        = 1'b1;
+      state_wdata.fill = need_state ? 6'd2 : 6'd1;
+      state_wdata.tail = new_chunk;
+    end else if (need_state && fill == SlotBeforeLink) begin
+      // State entry and link end the chunk, the triangle opens the new one
+      count        = 2'd2;
+      entries      = {link_entry, state_entry};
+      next_chunk   = new_chunk;
+      next_line    = 3'd0;
+      next_count   = 2'd1;
+      alloc        = 1'b1;
+      state_wdata.fill = 6'd1;
+      state_wdata.tail = new_chunk;
+    end else if (need_state && fill[2:0] == 3'd7) begin
+      // State entry ends the line, the triangle opens the next line
+      entries[0]  = state_entry;
+      next_count  = 2'd1;
+      state_wdata.fill = fill + 6'd2;
+    end else if (need_state) begin
+      count       = 2'd2;
+      entries     = {tri_entry, state_entry};
+      state_wdata.fill = fill + 6'd2;
+    end
+  end
+
+  // ALLOCATOR
+  // The pass's first item, a ref or its pass end, loads N. It cannot allocate, so the load never
+  // meets an increment.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q      <= 1'b1;
+      bank_q       <= 1'b0;
+      next_chunk_q <= '0;
+    end else begin
+      if (accept) begin
+        bank_q  <= ref_i.bank;
+        fresh_q <= 1'b0;
+      end
+      if (accept && fresh_q) begin
+        next_chunk_q <= chunk_count_t'(bank_pass_i[ref_i.bank].grid.count);
+      end else if (s1_tri_fire && alloc) begin
+        next_chunk_q <= next_chunk_q + 1'b1;
+      end
+      if (flush_finish) begin
+        fresh_q <= 1'b1;
+      end
+    end
+  end
+
+  // LINE BUFFER
+  logic                 lines_empty;
+  logic                 lines_busy;
+  logic                 lines_a_push;
+  car_bin_chunk_t       lines_a_chunk;
+  logic [2:0]           lines_a_line;
+  logic [7:0]           lines_a_mask;
+  car_bin_entry_t [7:0] lines_a_data;
+  logic                 b_push;
+  car_bin_chunk_t       b_chunk;
+  logic [2:0]           b_line;
+  logic [7:0]           b_mask;
+  car_bin_entry_t [7:0] b_data;
+  logic                 a_full;
+  logic                 b_full;
+
+  car_bin_list_lines #(
+    .OpenLines (OpenLines)
+  ) u_lines (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .in_valid_i      (s1_valid_q && !s1_pass_end_q),
+    .in_ready_o      (lines_ready),
+    .in_bin_i        (s1_bin_q),
+    .in_chunk_i      (current.tail),
+    .in_slot_i       (slot),
+    .in_count_i      (count),
+    .in_entry_i      (entries),
+    .in_next_chunk_i (next_chunk),
+    .in_next_line_i  (next_line),
+    .in_next_count_i (next_count),
+    .in_next_entry_i (next_entries),
+    .drain_i         (flush_q),
+    .empty_o         (lines_empty),
+    .a_push_o        (lines_a_push),
+    .a_chunk_o       (lines_a_chunk),
+    .a_line_o        (lines_a_line),
+    .a_mask_o        (lines_a_mask),
+    .a_data_o        (lines_a_data),
+    .a_full_i        (a_full),
+    .b_push_o        (b_push),
+    .b_chunk_o       (b_chunk),
+    .b_line_o        (b_line),
+    .b_mask_o        (b_mask),
+    .b_data_o        (b_data),
+    .b_full_i        (b_full),
+    .busy_o          (lines_busy)
+  );
+
+  // FLUSH WALK
+  // The walk reads one bin's state a cycle. In the next cycle a bin with a list sends its end
+  // entry to queue A, and every bin gets its tail word. The open lines drain into queue B
+  // meanwhile.
+  car_bin_num_t   walk_next_q;
+  logic           walk_valid_q;   // the state of walk_out_bin_q is on the RAM output
+  logic           walk_stored_q;
+  car_bin_idx_t   walk_out_bin_q;
+  logic           walk_step;
+  logic           walk_end_push;
+  car_bin_tail_t  tail_word;
+  logic           out_idle;
+
+  assign walk_step     = walk_valid_q && (!walk_stored_q || !a_full);
+  assign walk_end_push = walk_step && walk_stored_q;
+  assign walk_read     = flush_q && (walk_next_q < grid_count) && (!walk_valid_q || walk_step);
+  assign flush_finish  = flush_q && (walk_next_q == grid_count) && !walk_valid_q &&
+                         lines_empty && out_idle;
+
+  assign tail_word = walk_stored_q ?
+                     '{nonempty: 1'b1, fill: {1'b0, state_rdata.fill} + 7'd1, tail: state_rdata.tail} :
+                     '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closing_q    <= 1'b0;
+      flush_q      <= 1'b0;
+      walk_next_q  <= '0;
+      walk_valid_q <= 1'b0;
+    end else begin
+      if (accept && ref_i.kind != CarBinItemTri) begin
+        closing_q <= 1'b1;
+      end
+      if (s1_fire && s1_pass_end_q) begin
+        flush_q <= 1'b1;
+      end
+      if (walk_read) begin
+        walk_next_q <= walk_next_q + 1'b1;
+      end
+      if (walk_read) begin
+        walk_valid_q <= 1'b1;
+      end else if (walk_step) begin
+        walk_valid_q <= 1'b0;
+      end
+      if (flush_finish) begin
+        closing_q   <= 1'b0;
+        flush_q     <= 1'b0;
+        walk_next_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_read) begin
+      walk_stored_q  <= read_valid;
+      walk_out_bin_q <= read_bin;
+    end
+  end
+
+  assign walk_bin = car_bin_idx_t'(walk_next_q);
+
+  // TAIL TABLES
+  car_bin_tail_t [1:0] tail_rdata;
+  logic                tail_rd_bank_q;
+
+  for (genvar k = 0; k < 2; k++) begin : g_tail
+    car_ram_1r1w #(
+      .Width (TailW),
+      .Depth (CarBinMaxBins)
+    ) u_tail_ram (
+      .clk_i   (clk_i),
+      .we_i    (walk_step && (bank_q == 1'(k))),
+      .waddr_i (walk_out_bin_q),
+      .wdata_i (tail_word),
+      .re_i    (tail_rd_en_i && (tail_rd_bank_i == 1'(k))),
+      .raddr_i (tail_rd_bin_i),
+      .rdata_o (tail_rdata[k])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tail_rd_en_i) begin
+      tail_rd_bank_q <= tail_rd_bank_i;
+    end
+  end
+
+  assign tail_rd_o = tail_rdata[tail_rd_bank_q];
+
+  // WRITE QUEUES AND BEATS
+  // Queue A takes completed lines from the line buffer and, during the flush, end entries.
+  logic                 a_push;
+  car_bin_chunk_t       a_chunk;
+  logic [2:0]           a_line;
+  logic [7:0]           a_mask;
+  car_bin_entry_t [7:0] a_data;
+  car_bin_entry_t       end_entry;
+
+  assign end_entry = '{kind: CarBinEntryEnd, zero: '0, record: '0, value: '0};
+  assign a_push    = lines_a_push || walk_end_push;
+  assign a_chunk   = walk_end_push ? state_rdata.tail : lines_a_chunk;
+  assign a_line    = walk_end_push ? state_rdata.fill[5:3] : lines_a_line;
+  assign a_mask    = walk_end_push ? (8'd1 << state_rdata.fill[2:0]) : lines_a_mask;
+  assign a_data    = walk_end_push ? {8{end_entry}} : lines_a_data;
+
+  car_bin_list_out #(
+    .QueueDepth (QueueDepth)
+  ) u_out (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .a_push_i    (a_push),
+    .a_chunk_i   (a_chunk),
+    .a_line_i    (a_line),
+    .a_mask_i    (a_mask),
+    .a_data_i    (a_data),
+    .a_full_o    (a_full),
+    .b_push_i    (b_push),
+    .b_chunk_i   (b_chunk),
+    .b_line_i    (b_line),
+    .b_mask_i    (b_mask),
+    .b_data_i    (b_data),
+    .b_full_o    (b_full),
+    .bank_i      (bank_q),
+    .pool_base_i (pool_base),
+    .wr_valid_o  (wr_valid_o),
+    .wr_ready_i  (wr_ready_i),
+    .wr_o        (wr_o),
+    .idle_o      (out_idle)
+  );
+
+  // RESULTS AND EVENTS
+  logic [1:0] ref_entries;
+
+  assign ref_entries = count + next_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_o       <= 1'b0;
+      resolved_alloc_o <= 1'b0;
+      flush_done_o     <= 1'b0;
+      events_o         <= '0;
+    end else begin
+      resolved_o       <= s1_tri_fire;
+      resolved_alloc_o <= s1_tri_fire && alloc;
+      flush_done_o     <= flush_finish;
+      events_o.listed  <= s1_tri_fire;
+      events_o.entries <= s1_tri_fire ? ref_entries : 2'(walk_end_push);
+      events_o.chunk   <= s1_tri_fire && alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush_finish) begin
+      flush_bank_o <= bank_q;
+      chunk_top_o  <= next_chunk_q;
+    end
+  end
+
+  assign busy_o = s1_valid_q || closing_q || lines_busy || !out_idle || resolved_o ||
+                  flush_done_o || (events_o != '0);
+
+  // The frame-end flag of a pass end is the bank unit's business.
+  logic unused_last_pass;
+
+  assign unused_last_pass = ref_i.last_pass;
+
+  // CHECKS
+  `CAR_ASSERT(list_ref_bin_a, accept_tri |-> 32'(ref_i.bin) < 32'(bank_pass_i[ref_i.bank].grid.count))
+  `CAR_ASSERT(list_ref_bank_a, accept && !fresh_q |-> ref_i.bank == bank_q)
+  `CAR_ASSERT(list_ref_kind_a, ref_valid_i |-> ref_i.kind inside {CarBinItemTri, CarBinItemPassEnd})
+  `CAR_ASSERT(list_pool_a, s1_tri_fire && alloc |->
+              next_chunk_q < chunk_count_t'(pool_cap))
+  `CAR_ASSERT(list_fresh_no_alloc_a, accept && fresh_q |-> !(s1_tri_fire && alloc))
+  `CAR_ASSERT(list_walk_alone_a, walk_read |-> !s1_valid_q && !accept)
+  `CAR_ASSERT(list_flush_after_refs_a, flush_q |-> !s1_valid_q)
+  `CAR_ASSERT(list_walk_range_a, walk_next_q <= grid_count || !flush_q)
+  `CAR_ASSERT(list_fill_range_a, s1_tri_fire |-> state_wdata.fill != '0)
+  `CAR_ASSERT(list_a_one_source_a, !(lines_a_push && walk_end_push))
+  `CAR_ASSERT(list_s1_bank_a, s1_valid_q |-> s1_bank_q == bank_q)
+  `CAR_ASSERT_KNOWN(list_ready_known_a, ref_ready_o)
+  `CAR_ASSERT_KNOWN(list_flush_known_a, flush_done_o)
+  `CAR_COVER(list_forward_c, forward)
+  `CAR_COVER(list_first_ref_c, s1_tri_fire && first_ref)
+  `CAR_COVER(list_token_change_c, s1_tri_fire && !first_ref && need_state)
+  `CAR_COVER(list_link_state_tri_c, s1_tri_fire && fill == SlotLink && need_state)
+  `CAR_COVER(list_link_tri_c, s1_tri_fire && fill == SlotLink && !need_state)
+  `CAR_COVER(list_state_link_tri_c, s1_tri_fire && need_state && fill == SlotBeforeLink)
+  `CAR_COVER(list_line_cross_c, s1_tri_fire && need_state && fill[2:0] == 3'd7 && fill != SlotLink)
+  `CAR_COVER(list_end_in_link_slot_c, walk_end_push && state_rdata.fill == SlotLink)
+  `CAR_COVER(list_empty_bin_c, walk_step && !walk_stored_q)
+  `CAR_COVER(list_ref_waits_flush_c, ref_valid_i && closing_q)
+  `CAR_COVER(list_no_chunk_pass_c, flush_finish && next_chunk_q == chunk_count_t'(grid_count))
+
+endmodule

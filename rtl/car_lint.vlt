@@ -14,6 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bary.sv" -match "*'value'*"
 // Token decoding reads the draw-mode word and the primitive base; the pass-through field is the shader's.
 lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'b2_token'*"
 lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'token'*"
+// The draw state is formed from the whole snapshot; its bin enable is read beside it, in B2.
+lint_off -rule UNUSEDSIGNAL -file "*/car_setup_front.sv" -match "*'regs'*"
 // The LOD keeps the integer part and the top fraction bits of the log; the low bits and signs are below its resolution.
 lint_off -rule UNUSEDSIGNAL -file "*/car_lod_level.sv" -match "*'length_*"
 // The slot record's pass-through fields and the item's numeric fields that lod does not read.
@@ -24,3 +26,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bary_add3.sv" -match "*'total'*"
 // The RAM wrapper's tile counts serve the macro build and the wrapper's testbench.
 lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Rows'"
 lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Cols'"
+// The binner package defines every width and default of the binner; not every unit uses each one.
+lint_off -rule UNUSEDPARAM -file "*/car_bin_pkg.sv"

@@ -1,6 +1,7 @@
 +incdir+.
 car_pkg.sv
 car_bin_pkg.sv
+car_bin_replay_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
 car_setup_vertex.sv
@@ -12,5 +13,8 @@ car_bin_walk.sv
 car_bin_list.sv
 car_bin_axi_wr.sv
 car_bin_axi_rd.sv
+car_bin_replay_decode.sv
+car_bin_replay_out.sv
+car_bin_replay_emit.sv
 car_bin_replay.sv
 car_bin_top.sv

@@ -28,3 +28,9 @@ lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Rows'"
 lint_off -rule UNUSEDPARAM -file "*/car_ram_1r1w.sv" -match "*'Cols'"
 // The binner package defines every width and default of the binner; not every unit uses each one.
 lint_off -rule UNUSEDPARAM -file "*/car_bin_pkg.sv"
+// The replay reads the grid, counts and bases of a pass record; the capacities are the front's.
+lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay*.sv" -match "*'pass*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay.sv" -match "*'grid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay.sv" -match "*'bank_pass_i'*"
+// Field readers of the replay's items take the whole data word.
+lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay_pkg.sv" -match "*'data'*"

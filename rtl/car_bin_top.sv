@@ -382,6 +382,21 @@ module car_bin_top
                 !bank_free[0] | !bank_free[1];
 
   // ASSERTIONS
+  // Cycle 1 after a reset, the one cycle in which the response channels may still be stalled
+`ifndef SYNTHESIS
+  logic after_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_first_q <= 1'b0;
+    end else begin
+      after_first_q <= 1'b1;
+    end
+  end
+
+  `CAR_ASSERT(rready_high_a, after_first_q |-> m_axi_rready_o && m_axi_bready_o)
+`endif
+
   `CAR_ASSERT(tri_hold_a, tri_valid && !tri_ready |=> tri_valid && $stable(tri_item))
   `CAR_ASSERT(ref_hold_a, ref_valid && !ref_ready |=> ref_valid && $stable(ref_item))
   `CAR_ASSERT(rec_wr_hold_a, rec_wr_valid && !rec_wr_ready |=> rec_wr_valid && $stable(rec_wr))
@@ -398,7 +413,6 @@ module car_bin_top
               m_axi_wvalid_o && $stable({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
   `CAR_ASSERT(ar_hold_a, m_axi_arvalid_o && !m_axi_arready_i |=>
               m_axi_arvalid_o && $stable({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
-  `CAR_ASSERT(rready_high_a, m_axi_rready_o)
   `CAR_ASSERT(replay_reads_ready_bank_a,
               replay_start |-> bank_state[replay_bank] == CarBankReady)
   `CAR_ASSERT(open_free_bank_a, pass_open |-> bank_free[pass_bank])

@@ -242,9 +242,10 @@ or its check after a commit has not finished, that beat is not accepted and
 its list checks and its replay use the frame's copy, so a commit takes effect at the next frame.
 
 A pass opens when a kept triangle, a token or a frame-end beat needs one and none is open: at the
-first of these in a frame, and after an overflow. It opens in the next bank in turn, and while
-that bank is not free the beat waits with ``s_axis_tready_o`` low. Culled, rejected and damaged
-packets need no pass.
+first of these in a frame, and after an overflow. It opens in the next bank in turn, and no write
+of the new pass is issued before that bank is free. While it waits, the input stalls once the
+front end's pipeline is full, so a few beats after the one that needs the pass can be accepted
+before ``s_axis_tready_o`` falls. Culled, rejected and damaged packets need no pass.
 
 When a pass opens, the current token is written as token 0 of the pass (with bit 7 cleared).
 When a token opens the pass, token 0 is therefore the token before it, and the new token is

@@ -5,6 +5,8 @@ include tools/tools.mk
 BUILD   ?= build
 RTL_F   := rtl/car.f
 TOP     := car_top
+BIN_RTL_F := rtl/car_bin.f
+BIN_TOP   := car_bin_top
 TB_F    := dv/tb/files.f
 TB_TOP  := car_tb
 UNIT    ?= coarse
@@ -23,9 +25,14 @@ lint:
 	$(call vl_lint,$(RTL_F),$(TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
 	$(call slang_lint,$(RTL_F),$(TOP),)
 	$(call slang_lint,$(RTL_F),$(TOP),-DSYNTHESIS)
+	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),$(LINT_WAIVERS))
+	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
+	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),)
+	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS)
 
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
+	$(call elab_cmd,$(BIN_TOP),$(BIN_RTL_F))
 
 test:
 	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)

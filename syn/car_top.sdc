@@ -1,4 +1,4 @@
-# Timing constraints of car_top in picoseconds: one 400 MHz clock and every port bounded both ways.
+# Timing constraints of a block's top (car_top, car_bin_top) in picoseconds: one 400 MHz clock and every port bounded both ways.
 set clock_period 2500
 set io_max 600
 set io_min 50

@@ -46,7 +46,7 @@ if {$rams eq "macros"} {
   read_rtl -top $top -include $root/rtl {*}$sources
 }
 link_design $top
-if {$top eq "car_top"} {
+if {$top in {car_top car_bin_top}} {
   read_sdc $root/syn/car_top.sdc
 } else {
   read_sdc $root/syn/car_unit.sdc

@@ -2,8 +2,8 @@
 import re
 import sys
 
-# Instance of car_top, and the name in the table
-UNITS = {
+# Instances of each top, and their names in the table
+CAR_UNITS = {
     "u_setup": "car_setup",
     "u_coarse": "car_coarse",
     "u_fine": "car_fine",
@@ -14,6 +14,17 @@ UNITS = {
     "u_regs": "car_regs",
     "u_token_fifo": "token FIFO",
 }
+BIN_UNITS = {
+    "u_regs": "car_bin_regs",
+    "u_bank": "car_bin_bank",
+    "u_front": "car_bin_front",
+    "u_walk": "car_bin_walk",
+    "u_list": "car_bin_list",
+    "u_axi_wr": "car_bin_axi_wr",
+    "u_replay": "car_bin_replay",
+    "u_axi_rd": "car_bin_axi_rd",
+}
+TOPS = {"car_top": CAR_UNITS, "car_bin_top": BIN_UNITS}
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
 INSTANCE = re.compile(r"^\s+(\w+_ASAP7_\w+)\s+(\S+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
@@ -23,7 +34,7 @@ def fail(message):
     sys.exit(f"synth_table: {message}")
 
 
-def read_log(path):
+def read_log(path, top):
     slack = {}
     cell_area = {}
     total = None
@@ -34,7 +45,7 @@ def read_log(path):
             timing = re.match(r"(wns|tns) (-?[0-9.]+)$", line.strip())
             if timing and timing.group(1) not in slack:
                 slack[timing.group(1)] = float(timing.group(2))
-            elif line.strip() == "=== car_top ===":
+            elif line.strip() == f"=== {top} ===":
                 in_top = True
             elif in_top and len(fields) == 3 and fields[2] == "cells":
                 total = (int(fields[0]), float(fields[1]))
@@ -46,7 +57,7 @@ def read_log(path):
         if key not in slack:
             fail(f"no {key} line in {path}")
     if total is None or not cell_area:
-        fail(f"no cell report for car_top in {path}")
+        fail(f"no cell report for {top} in {path}")
     return slack, cell_area, total
 
 
@@ -81,19 +92,23 @@ def read_netlist(path):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: tools/synth_table.py SYNTH_LOG NETLIST")
-    slack, cell_area, total = read_log(sys.argv[1])
+    if len(sys.argv) not in (3, 4):
+        sys.exit("usage: tools/synth_table.py SYNTH_LOG NETLIST [TOP]")
+    top = sys.argv[3] if len(sys.argv) == 4 else "car_top"
+    if top not in TOPS:
+        fail(f"no unit table for {top}")
+    units = TOPS[top]
+    slack, cell_area, total = read_log(sys.argv[1], top)
     cells, driver = read_netlist(sys.argv[2])
 
     # Registers belong to the unit of their instance path. Other cells belong to the unit whose
     # registers they feed, or count as between units when they feed several or only ports.
-    labels = list(UNITS.values()) + ["car_top"]
+    labels = list(units.values()) + [top]
     mask = [0] * len(cells)
     work = []
     for index, (kind, name, _) in enumerate(cells):
         if kind.startswith("DFF"):
-            label = UNITS.get(name.split(".")[0], "car_top")
+            label = units.get(name.split(".")[0], top)
             mask[index] = 1 << labels.index(label)
             work.append(index)
     while work:
@@ -122,13 +137,13 @@ def main():
     whole = [sum(row[i] for row in rows.values()) for i in range(4)]
     if whole[1] != total[0] or abs(whole[0] - total[1]) > 0.5:
         fail(f"netlist gives {whole[1]} cells and {whole[0]:.1f} um2, the log {total[0]} and {total[1]}")
-    for label in UNITS.values():
+    for label in units.values():
         if rows[label][1] == 0:
             fail(f"no cell of {label} in the netlist")
 
     head = ("unit", "area (um2)", "cells", "flops, async reset", "flops, no reset")
     body = [(label, f"{v[0]:,.1f}", f"{v[1]:,}", f"{v[2]:,}", f"{v[3]:,}")
-            for label, v in list(rows.items()) + [("whole design", whole)] if v[1] or label in UNITS.values()
+            for label, v in list(rows.items()) + [("whole design", whole)] if v[1] or label in units.values()
             or label == "whole design"]
     widths = [max(len(row[i]) for row in [head] + body) for i in range(len(head))]
     rule = "  ".join("=" * width for width in widths)

@@ -27,7 +27,8 @@ regress_cmd = tools/regress.sh $(1) $(2)
 synth_cmd = mkdir -p $(1) && \
   { gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
-  { [ $(2) != car_top ] || { tools/synth_table.py $(1)/synth.log $(1)/$(2).v >$(1)/units.txt && cat $(1)/units.txt; }; }
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+    { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
 # Proofs. $(1) job file in formal/, $(2) tasks; work folders go under $(BUILD)/formal
 formal_cmd = mkdir -p $(BUILD)/formal && cd formal && \

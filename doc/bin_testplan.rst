@@ -331,6 +331,22 @@ Limits of these tests
   binning at its first and last triangle.
 - The figures of ``perf_overlap`` and ``perf_flush`` rely on the reading given in their rows; the
   specification names the cases but not the ports at which they are measured.
-- The tests were run only against a behavioural stand-in of the block, built from the reference
-  model for the purpose of debugging the testbench, which issues no reads and so never reaches
-  the read-burst reset. Results against the RTL are kept with the integration notes.
+- Before the RTL landed, the tests were debugged against a behavioural stand-in of the block
+  built from the reference model. That stand-in is not kept and proves nothing about the RTL.
+
+Known issues of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Against the first RTL of the binner, ``err_read``, ``err_corrupt``, ``err_config``,
+``perf_bin_mesh`` (3.364 cycles a triangle), ``perf_bin_wide`` (1.908 listed bins a cycle),
+``perf_replay`` (0.976 beats a cycle) and ``perf_overlap`` (every beat of the next frame) passed
+under ``make test``'s start state. These fail and are marked ``known`` in ``dv/regress.list``:
+
+- ``err_input``, ``cfg_change`` and ``reset_states``: a pass that ends soon after its last
+  triangles, by a frame end or an overflow, misses entries and end entries of those triangles'
+  bins, and the bank is still read and replayed. In ``reset_states`` this happens in the traffic
+  before the read-burst reset; every reset and its first cycles were as specified.
+- ``err_write`` (both lines): a token that memory holds with bit 7 set, because its write was
+  answered with an error and dropped, is replayed with bit 7 clear. The specification says that
+  the replay sends what memory holds; it does not say that bit 7 is cleared on the way out.
+- ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.

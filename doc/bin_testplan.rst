@@ -210,8 +210,8 @@ their read faults and planted entries.
      - stimulus
      - checked at each checkpoint
    * - ``err_input``
-     - Four segments of one frame each. Damaged packets of 1 or 2 beats, of 4 to 8 beats, three
-       beats without ``tlast``, a token inside a packet and a frame end inside a packet. Triangles
+     - Four segments, each closed by a frame end. Damaged packets of 1 or 2 beats, of 4 to 8
+       beats, three beats without ``tlast`` closed by a fourth, a token inside a packet and a frame end inside a packet. Triangles
        with NaN or infinity in one field (some in a texture field that the token's uv sets leave
        unused, which is no error), a zero, negative, subnormal or -1 ``w``. Triangles with one
        vertex one subpixel outside the guard band, exactly on its edge, or at 10^12 pixels. Then
@@ -233,7 +233,8 @@ their read faults and planted entries.
        token that a state entry uses, sometimes token 0 too. Then a frame without faults.
      - read flag, ``CNT_RD_ERR`` counted once per read, the list ended or the triangle dropped
    * - ``err_corrupt``
-     - The same lists, longer, two frames per kind, one planted entry per pass: a link beyond the
+     - The same lists, longer, two frames per kind, one entry per pass planted once the memory
+       holds every byte of the pass and before its first read: a link beyond the
        pool capacity, a record index not below R (sometimes 2^24 - 1), a token index not below
        T, an unknown kind (0 or 5 to 15), a link back to the head chunk or to a chunk in
        [N, current], a link past the list's tail to a chunk below C_top, the end entry replaced
@@ -337,10 +338,11 @@ Limits of these tests
 Known issues of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Against the first RTL of the binner, ``err_read``, ``err_corrupt``, ``err_config``,
-``perf_bin_mesh`` (3.364 cycles a triangle), ``perf_bin_wide`` (1.908 listed bins a cycle),
-``perf_replay`` (0.976 beats a cycle) and ``perf_overlap`` (every beat of the next frame) passed
-under ``make test``'s start state. These fail and are marked ``known`` in ``dv/regress.list``:
+Against the first RTL of the binner, run as ``make test`` runs them, ``err_read``,
+``err_corrupt``, ``err_config``, ``perf_bin_mesh`` (3.364 cycles a triangle), ``perf_bin_wide``
+(1.908 listed bins a cycle), ``perf_replay`` (0.976 beats a cycle) and ``perf_overlap`` (every
+beat of the next frame) passed, also with three further seeds each. These fail and are marked
+``known`` in ``dv/regress.list``:
 
 - ``err_input``, ``cfg_change`` and ``reset_states``: a pass that ends soon after its last
   triangles, by a frame end or an overflow, misses entries and end entries of those triangles'

@@ -341,7 +341,8 @@ Known issues of these tests
 Against the first RTL of the binner, run as ``make test`` runs them, ``err_read``,
 ``err_corrupt``, ``err_config``, ``perf_bin_mesh`` (3.364 cycles a triangle), ``perf_bin_wide``
 (1.908 listed bins a cycle), ``perf_replay`` (0.976 beats a cycle) and ``perf_overlap`` (every
-beat of the next frame) passed, also with three further seeds each. These fail and are marked
+beat of the next frame) passed; the first three also with three further seeds, the
+performance tests with one, at the same figures. These fail and are marked
 ``known`` in ``dv/regress.list``:
 
 - ``err_input``, ``cfg_change`` and ``reset_states``: a pass that ends soon after its last

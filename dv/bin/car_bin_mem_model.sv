@@ -35,7 +35,8 @@ package car_bin_mem_pkg;
     longint tokens;
     longint chunk_top;
 
-    car_bin_mem_pass prev;      // the bank's previous pass
+    car_bin_mem_pass prev;      // the bank's previous and next passes
+    car_bin_mem_pass next;
     int          chunk_beats[int];  // expected length of each chunk read, where the testbench knows it
     bit          complete;
     longint      bytes_written;
@@ -176,10 +177,8 @@ package car_bin_mem_pkg;
       pass.pool_base = pool_base;
       pass.pool_cap  = pool_cap;
       if (bank_pass[bank] >= 0 && passes.exists(bank_pass[bank])) begin
-        car_bin_mem_pass prev = passes[bank_pass[bank]];
-        pass.prev = prev;
-        if (!prev.complete) fail($sformatf("pass %0d opens in bank %0d before pass %0d wrote all its bytes (%0d of %0d)",
-                                           index, bank, prev.index, prev.bytes_written, prev.bytes_expected));
+        pass.prev = passes[bank_pass[bank]];
+        pass.prev.next = pass;
       end
       passes[index]   = pass;
       bank_pass[bank] = index;
@@ -207,21 +206,26 @@ package car_bin_mem_pkg;
       end
     endfunction
 
-    // Pass whose bank holds addr: a pass still being written first, then one being read
+    // Pass that an access to addr belongs to. A pass can open before its bank is free, but writes
+    // nothing until then, so a write belongs to the oldest pass of its bank that has not written
+    // all its bytes, and a read to the newest pass that has. Otherwise the newest pass of the bank
+    // is returned, for the caller to report.
     function car_bin_mem_pass find_pass(longint addr, bit writing);
+      car_bin_mem_pass fallback = null;
       for (int bank = 0; bank < 2; bank++) begin
-        if (bank_pass[bank] >= 0) begin
-          car_bin_mem_pass pass = passes[bank_pass[bank]];
-          if (pass.complete != writing && pass.region(addr) != CarBinMemRegionNone) return pass;
+        car_bin_mem_pass pass = bank_pass[bank] >= 0 ? passes[bank_pass[bank]] : null;
+        car_bin_mem_pass found = null;
+        while (pass != null) begin
+          if (pass.region(addr) != CarBinMemRegionNone) begin
+            if (fallback == null) fallback = pass;
+            if (writing && !pass.complete) found = pass;
+            if (!writing && pass.complete && found == null) found = pass;
+          end
+          pass = pass.prev;
         end
+        if (found != null) return found;
       end
-      for (int bank = 0; bank < 2; bank++) begin
-        if (bank_pass[bank] >= 0) begin
-          car_bin_mem_pass pass = passes[bank_pass[bank]];
-          if (pass.region(addr) != CarBinMemRegionNone) return pass;
-        end
-      end
-      return null;
+      return fallback;
     endfunction
 
     // A reset of the block and the memory system forgets the passes but keeps the contents
@@ -455,6 +459,9 @@ module car_bin_mem_model
     end
     if (!pass.complete) begin
       fail($sformatf("read 0x%010h of bank %0d before pass %0d wrote all its bytes", addr, pass.bank, pass.index));
+    end else if (pass.next != null && pass.next.bytes_written != 0) begin
+      fail($sformatf("read 0x%010h of pass %0d after pass %0d began writing its bank", addr, pass.index,
+                     pass.next.index));
     end else if (pass.writes_open != 0) begin
       fail($sformatf("read 0x%010h of bank %0d with %0d writes unanswered", addr, pass.bank, pass.writes_open));
     end

@@ -98,7 +98,7 @@ package car_bin_tb_pkg;
     size = 0;
     for (int k = 0; k < 2; k++) size += 128 * rec_cap + 32 * tok_cap + 512 * pool_cap + 3 * 131072;
     if (low_cursor < 0) low_cursor = longint'(rng.range(1, 4096)) * 4096;
-    next = high ? high_cursor - size : low_cursor;
+    next = high ? (high_cursor - size) / 4096 * 4096 : low_cursor;
     if (high) high_cursor = next;
     for (int i = 0; i < 6; i++) begin
       int     bank = order[i] / 3;

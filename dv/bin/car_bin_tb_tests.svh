@@ -5,6 +5,14 @@ car_bin_cfg cfg_now;   // configuration of the frames being sent
 // Commit a configuration with random interrupt enables and wait for the check
 task automatic configure(car_bin_cfg cfg);
   cfg_now = cfg;
+  if (!cfg.consistent()) begin
+    bin_fail("the test's own configuration is inconsistent");
+    for (int k = 0; k < 2; k++) $display("  bank %0d: records 0x%010h, tokens 0x%010h, pool 0x%010h", k, cfg.rec_base[k],
+                                         cfg.tok_base[k], cfg.pool_base[k]);
+  end
+  $display("TB: grid %0d,%0d %0dx%0d bins %0dx%0d (%0d), records %0d, tokens %0d, chunks %0d",
+           cfg.x0, cfg.y0, cfg.w, cfg.h, cfg.bw(), cfg.bh(), cfg.bin_count(), cfg.rec_cap[0], cfg.tok_cap[0],
+           cfg.pool_cap[0]);
   write_cfg(cfg);
   apb_write(RegIrqEn, {25'd0, 7'(rng.range(0, 127))});
   wait_cycles(10);

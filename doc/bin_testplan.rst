@@ -151,6 +151,16 @@ Tests
      - Three frames, a reset of 1 to 20 cycles at a random point among them, then a new
        configuration and a clean frame. The memory model is reset with the block.
      -
+   * - ``passes_wrap``
+     - One bin and one record a pass: 300 triangles make a frame of 300 passes.
+     - more than 256 passes in a frame
+   * - ``frames_wrap``
+     - 65,540 empty frames on a grid of one bin.
+     - the frame number wrapped
+   * - ``max_grid``
+     - A 16,384-pixel square grid of 256-pixel bins at the origin under one triangle that
+       covers it, then at origin (16383, 16383), where bin rectangles reach 32,767.
+     - 4,096 bins listed for one triangle
    * - ``all_bins``
      - 1024 by 1024 grid of 16-pixel bins and a triangle over all 4,096 bins.
      - 4,096 bins listed for one triangle

@@ -157,7 +157,7 @@ Not checked
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
 - The block's state right after a reset in the middle of traffic beyond the output low and the
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
-- Counter, frame number and pass number wrap.
+- Counter wrap. Frame and pass numbers wrap in ``frames_wrap`` and ``passes_wrap``.
 - Tiled use with the rasterizer.
 - The order of record and token reads, and whether the replay reads a record or token more than
   once.

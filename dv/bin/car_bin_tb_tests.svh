@@ -499,6 +499,36 @@ task automatic test_reset_mid();
   front.frame_end();
 endtask
 
+// One bin and one record a pass: a frame of 300 passes, so the pass number wraps
+task automatic test_passes_wrap();
+  configure(grid(rng.range(0, 16000), rng.range(0, 16000), rng.range(1, 16), rng.range(1, 16), 0, 0, 1, 2, 0));
+  front.token(draw_plain(rng.u32()));
+  for (int k = 0; k < 300; k++) front.tri_sub(gx0() - 256, gy0() - 256, gx1() + 256, gy0(), gx0(), gy1() + 256);
+  front.frame_end();
+endtask
+
+// 65,540 empty frames on one bin, so the frame number wraps
+task automatic test_frames_wrap();
+  configure(grid(rng.range(0, 16000), rng.range(0, 16000), 1, 1, 0, 0, 1, 2, 0));
+  for (int k = 0; k < 65540; k++) front.frame_end();
+endtask
+
+// The largest grid in 256-pixel bins: at the origin under one triangle that covers it, then at
+// the largest origin, where the rectangles reach 32,767
+task automatic test_max_grid();
+  configure(grid(0, 0, 16384, 16384, 4, 4, 4096, 64, 64));
+  front.token(draw_plain(rng.u32()));
+  front.tri_sub(-(1 << 23), -256, (1 << 23) - 256, -256, 16384 * 256, (1 << 23) - 256);
+  random_tris(scaled(20), 8000);
+  front.frame_end();
+  drain();
+  configure(grid(16383, 16383, 16384, 16384, 4, 4, 4096, 64, 64));
+  front.token(draw_plain(rng.u32()));
+  random_tris(scaled(30), 8000);
+  front.tri_sub(gx0(), gy0(), (1 << 23) - 1, gy0(), gx0(), (1 << 23) - 1);
+  front.frame_end();
+endtask
+
 // A triangle over all 4,096 bins
 task automatic test_all_bins();
   configure(grid(rng.range(0, 100), rng.range(0, 100), 1024, 1024, 0, 0, 64, 8, 300));
@@ -655,6 +685,9 @@ function automatic void check_goal(string name);
     "grid_edge":        goal(model.cnt_culled > 0 && model.cnt_rejected > 0 && model.kept_unlisted > 0,
                              "culled, rejected and unlisted kept triangles");
     "bin_sizes":        goal(model.cnt_frames == 25, "25 frames");
+    "passes_wrap":      goal(model.pass_count > 256, "more than 256 passes in a frame");
+    "frames_wrap":      goal(model.frame > 0 && model.cnt_frames > 65536, "the frame number wrapped");
+    "max_grid":         goal(model.max_listed == 4096, "a triangle over the whole largest grid");
     "frames":           goal(model.cnt_frames > 1, "several frames");
     "commit_mid_frame": goal(model.all[0].frame == 0 && model.all[model.pass_count - 1].frame == 1 &&
                              model.all[0].cfg.rec_base[0] != model.all[model.pass_count - 1].cfg.rec_base[0],
@@ -685,6 +718,9 @@ task automatic run_test(string name);
     "frames":           test_frames();
     "all_bins":         test_all_bins();
     "commit_mid_frame": test_commit_mid_frame();
+    "passes_wrap":      test_passes_wrap();
+    "frames_wrap":      test_frames_wrap();
+    "max_grid":         test_max_grid();
     "reset_mid":        test_reset_mid();
     "random":           test_random();
     "write_faults":     test_write_faults();

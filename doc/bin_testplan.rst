@@ -348,18 +348,19 @@ Limits of these tests
 Known issues of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Against the first RTL of the binner, run as ``make test`` runs them, ``err_read``,
-``err_corrupt``, ``err_config``, ``perf_bin_mesh`` (3.364 cycles a triangle), ``perf_bin_wide``
-(1.908 listed bins a cycle), ``perf_replay`` (0.976 beats a cycle) and ``perf_overlap`` (every
-beat of the next frame) passed; the first three also with three further seeds, the
-performance tests with one, at the same figures. These fail and are marked
-``known`` in ``dv/regress.list``:
+Against the first RTL of the binner, run as ``make test`` runs them, every test but these passed,
+``perf_bin_mesh`` at 3.364 cycles a triangle, ``perf_bin_wide`` at 1.908 listed bins a cycle,
+``perf_replay`` at 0.976 beats a cycle and ``perf_overlap`` with every beat of the next frame.
+``err_input``, ``err_read``, ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change``
+also passed with two or three further seeds, the performance tests with one, at the same
+figures. These fail and are marked ``known`` in ``dv/regress.list``:
 
-- ``err_input``, ``cfg_change`` and ``reset_states``: a pass that ends soon after its last
-  triangles, by a frame end or an overflow, misses entries and end entries of those triangles'
-  bins, and the bank is still read and replayed. In ``reset_states`` this happens in the traffic
-  before the read-burst reset; every reset and its first cycles were as specified.
 - ``err_write`` (both lines): a token that memory holds with bit 7 set, because its write was
   answered with an error and dropped, is replayed with bit 7 clear. The specification says that
   the replay sends what memory holds; it does not say that bit 7 is cleared on the way out.
 - ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.
+
+The memory model lets a pass open before its bank is free, as long as the pass writes nothing
+there until the bank's previous pass has been read. No test therefore checks that the beat that
+opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. In ``err_input`` with
+seed 401 the first RTL takes such a beat while its bank still replays.

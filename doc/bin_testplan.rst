@@ -361,6 +361,9 @@ figures. These fail and are marked ``known`` in ``dv/regress.list``:
 - ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.
 
 The memory model lets a pass open before its bank is free, as long as the pass writes nothing
-there until the bank's previous pass has been read. No test therefore checks that the beat that
-opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. In ``err_input`` with
-seed 401 the first RTL takes such a beat while its bank still replays.
+there until the bank's previous pass has been read, so by default no test checks that the beat
+that opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. ``+OPEN_WAIT``
+turns on a check of it in every test of this testbench: when the model opens pass k, pass k - 2
+must have all its bytes written and answered, no read open, and at least one read if it has a
+list. The first RTL fails it in ``err_input`` with seed 401, where passes 2, 3 and 4 open while
+the bank's earlier pass is still being read or not yet read.

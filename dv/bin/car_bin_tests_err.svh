@@ -1043,6 +1043,33 @@ task automatic test_perf_overlap();
   if (next_beats > 0) perf_result("overlap_input_share", real'(count) / real'(next_beats), 1'b0, 1.0);
 endtask
 
+// OPENING A PASS IN A BUSY BANK
+// With +OPEN_WAIT, the beat that opens pass k must come after the bank's pass k - 2 was written,
+// answered and read to its end. The memory model lets such a pass open early, so this is off by
+// default. A pass that was read at all counts as read once no read of it is open, so the check
+// can miss a beat taken between two reads of the replay, but never fails a legal one.
+bit open_wait_check;
+int open_wait_seen;
+
+initial open_wait_check = $test$plusargs("OPEN_WAIT");
+
+always @(negedge clk_i) begin
+  if (model.pass_count < open_wait_seen) open_wait_seen = 0;
+  while (open_wait_seen < model.pass_count) begin
+    automatic int k = open_wait_seen;
+    if (open_wait_check && k >= 2 && pass_by_index.exists(k - 2) && mem.store.passes.exists(k - 2)) begin
+      automatic car_bin_mem_pass earlier = mem.store.passes[k - 2];
+      if (!earlier.complete || earlier.writes_open != 0 || earlier.reads_open != 0 ||
+          (pass_by_index[k - 2].lists.size() != 0 && earlier.reads_seen == 0)) begin
+        bin_fail($sformatf("pass %0d opened in bank %0d while pass %0d there is not done (%0d of %0d bytes, %0d writes and %0d reads open, %0d reads seen)",
+                           k, k % 2, k - 2, earlier.bytes_written, earlier.bytes_expected, earlier.writes_open,
+                           earlier.reads_open, earlier.reads_seen));
+      end
+    end
+    open_wait_seen++;
+  end
+end
+
 // SELECTION AND RESULTS
 task automatic run_test_extra(string name, output bit known);
   string names[12] = '{"err_input", "err_write", "err_read", "err_corrupt", "err_config", "reset_states",

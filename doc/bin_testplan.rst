@@ -231,8 +231,8 @@ their read faults and planted entries.
        the IDs in the output
    * - ``err_write``
      - Error responses (SLVERR and DECERR, some with the data dropped) on both banks, two frames
-       per kind: records (one whole burst, and one burst by its third beat), tokens (token 0 and
-       token 2), list lines (a line of bin 0's head chunk and the first line of the pass's only
+       per kind: records (one whole burst, and one burst by its third beat), tokens (token 0, and
+       token 2, whose slot holds an older token with bit 7 set), list lines (a line of bin 0's head chunk and the first line of the pass's only
        continuation chunk), end entries (bin 0's end entry alone in slot 8, the last bin's in
        slot 63). Then a frame without faults.
      - write flag and ``CNT_WR_ERR`` per kind, replay of what memory holds

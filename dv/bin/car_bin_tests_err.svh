@@ -318,7 +318,11 @@ task automatic test_err_write();
   end
   write_fault_frames("record", 2);
 
+  // Token 2's write is dropped, so memory keeps an older token there, one with bit 7 set
   for (int k = 0; k < 2; k++) begin
+    logic [255:0] stale = rng.bits256();
+    stale[7] = 1'b1;
+    for (int b = 0; b < 32; b++) mem.store.write_byte(cfg.tok_base[k] + 64 + b, stale[8*b +: 8]);
     mem.store.add_fault(cfg.tok_base[k], cfg.tok_base[k] + 32, 1'b1, k == 0 ? 2'b10 : 2'b11);
     mem.store.add_fault(cfg.tok_base[k] + 64, cfg.tok_base[k] + 96, 1'b1, 2'b10, 1'b1);
   end

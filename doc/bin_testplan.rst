@@ -30,6 +30,8 @@ self-test as kind ``binref``.
      - memory timing: 0 fixed, 1 random (the default), 2 bursty, 3 100-cycle reads
    * - ``+AW_WAITS_W``, ``+W_WAITS_AW``
      - the memory takes an AW only after its data, or data only after its AW
+   * - ``+RESET_CYCLES=<n>``
+     - length of the reset in ``reset_mid``, by default 1 to 20 cycles
    * - ``+WATCHDOG=<cycles>``
      - cycle limit, by default 400,000 plus 20,000 per percent of scale
 

@@ -626,6 +626,7 @@ module car_bin_tb;
 
   task automatic do_reset(int cycles = 8);
     #0.4;
+    if (cycle > 0) $display("TB: reset at %0t for %0d cycles, after cycle %0d", $time, cycles, cycle);
     rst_ni = 1'b0;
     repeat (cycles) @(posedge clk_i);
     rst_ni <= 1'b1;

@@ -3,10 +3,10 @@
 car_bin_cfg cfg_now;   // configuration of the frames being sent
 
 // Commit a configuration with random interrupt enables and wait for the check
-task automatic configure(car_bin_cfg cfg);
+task automatic configure(car_bin_cfg cfg, bit consistent = 1'b1);
   cfg_now = cfg;
-  if (!cfg.consistent()) begin
-    bin_fail("the test's own configuration is inconsistent");
+  if (cfg.consistent() != consistent) begin
+    bin_fail($sformatf("the test's own configuration is %0s", consistent ? "inconsistent" : "consistent"));
     for (int k = 0; k < 2; k++) $display("  bank %0d: records 0x%010h, tokens 0x%010h, pool 0x%010h", k, cfg.rec_base[k],
                                          cfg.tok_base[k], cfg.pool_base[k]);
   end
@@ -484,15 +484,18 @@ endtask
 
 // A reset in the middle of traffic, then a clean frame; the input beats not yet sent are dropped
 task automatic test_reset_mid();
+  int reset_cycles;
   configure(random_grid(300));
   for (int f = 0; f < 3; f++) begin
     front.token(draw_plain(rng.u32()));
     random_tris(scaled(60), 100);
     front.frame_end();
   end
+  reset_cycles = rng.range(1, 20);
+  void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
   wait_cycles(rng.range(200, 3000));
   front.beats.delete();
-  do_reset(rng.range(1, 20));
+  do_reset(reset_cycles);
   configure(random_grid(300));
   front.token(draw_plain(rng.u32()));
   random_tris(scaled(30), 100);
@@ -625,7 +628,7 @@ task automatic test_regs();
   check_reg(RegErr, {25'd0, model.err}, "ERR after a random commit");
   bad = grid(0, 0, 64, 64, 0, 0);
   bad.pool_cap[1] = 2 * bad.bin_count() - 1;
-  configure(bad);
+  configure(bad, 1'b0);
   check_reg(RegStatus, 32'h2, "STATUS after an inconsistent commit");
   check_reg(RegErr, {25'd0, model.err}, "ERR after an inconsistent commit");
   apb_write(RegErr, 32'h40, 4'h1);

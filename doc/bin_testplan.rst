@@ -367,5 +367,6 @@ there until the bank's previous pass has been read, so by default no test checks
 that opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. ``+OPEN_WAIT``
 turns on a check of it in every test of this testbench: when the model opens pass k, pass k - 2
 must have all its bytes written and answered, no read open, and at least one read if it has a
-list. The first RTL fails it in ``err_input`` with seed 401, where passes 2, 3 and 4 open while
-the bank's earlier pass is still being read or not yet read.
+list. The first RTL fails it in ``err_input``, ``reset_states`` and ``cfg_change`` with their
+regression seeds. In ``cfg_change`` the triangle that overflows pass 1 is taken, and pass 2 opens
+in bank A, while pass 0 is still being written there.

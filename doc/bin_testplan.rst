@@ -350,7 +350,8 @@ Limits of these tests
 Known issues of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Against the first RTL of the binner, run as ``make test`` runs them, every test but these passed,
+Against the first RTL of the binner, run by the regression runner of ``make test`` under the
+simulator, every test but these passed,
 ``perf_bin_mesh`` at 3.364 cycles a triangle, ``perf_bin_wide`` at 1.908 listed bins a cycle,
 ``perf_replay`` at 0.976 beats a cycle and ``perf_overlap`` with every beat of the next frame.
 ``err_input``, ``err_read``, ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change``
@@ -361,6 +362,10 @@ figures. These fail and are marked ``known`` in ``dv/regress.list``:
   answered with an error and dropped, is replayed with bit 7 clear. The specification says that
   the replay sends what memory holds; it does not say that bit 7 is cleared on the way out.
 - ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.
+
+Under Verilator (``make vbin``), ``err_config``, ``err_corrupt`` and ``perf_replay`` passed with
+their regression seeds, but with some start seeds a ``unique case`` assertion of the setup edge
+unit inside the binner's front end stops the run at time 0, before any stimulus.
 
 The memory model lets a pass open before its bank is free, as long as the pass writes nothing
 there until the bank's previous pass has been read, so by default no test checks that the beat

@@ -1,0 +1,220 @@
+Bin walk
+========
+
+``car_bin_walk`` turns each kept triangle from the front end into the bins that list it. It walks
+the triangle's bin box one candidate bin a cycle on exact integers and sends a ``car_bin_ref_t``
+for every listed bin, once. When the walk of a triangle ends it returns the triangle's unused
+chunk reservations on ``unlisted_o`` (the bins of the box less the bins it listed). Pass end
+items go through in order, behind every ref of the triangles before them.
+
+The unit is a short pipeline in front of one loop. The prep stages move together on one enable,
+which is high whenever the last prep stage is empty or hands its item to the walk, so they keep
+filling while the walk spends many cycles on a large triangle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - input
+     - skid buffer, ``tri_ready_o`` from a flop
+   * - prep 1
+     - steps 256 BW alpha and 256 BH beta (shifts), the edges that worsen leftwards and rightwards,
+       box width and height
+   * - prep 2
+     - best-corner offsets, bin count of the box, bin index of the first row
+   * - prep 3, prep 4
+     - value at the first bin, one offset added a stage
+   * - walk
+     - one candidate bin a cycle
+   * - output
+     - ``car_fifo`` of four refs
+
+Listing test
+------------
+
+A bin is listed unless some edge is negative at all four corners of its uncut square. For each
+edge the largest of the four corner values is at a corner chosen by the signs of alpha and beta
+alone, so the walk carries, per edge, the value at that corner:
+
+F_i = E_i(bin origin) + (alpha_i > 0 ? alpha_i (256 BW - 1) : 0) + (beta_i > 0 ? beta_i (256 BH - 1) : 0)
+
+A bin is listed exactly when all three F_i are zero or above. A step to the next bin adds
+256 BW alpha_i in x or 256 BH beta_i in y to F_i, because the corner choice does not depend on the
+bin. The front end gives E at the top-left subpixel of bin (bx0, by0), and prep 2 to 4 add the
+two offsets.
+
+Walk order
+----------
+
+Rows are walked from by0 down to by1. A row starts at its start column, searches left with the
+start bin included, then goes on right of the start. The left search ends at bx0 or before a bin
+that fails an edge with alpha >= 0, and the right search at bx1 or before a bin that fails an edge
+with alpha <= 0. Such an edge only gets worse further that way, so every bin beyond the stop
+fails it too.
+
+This never misses a listed bin. The listed bins of a row are the bins where the three linear
+functions F_i(x) are not negative, an intersection of three half-lines, so they form one
+interval. A search that passes over a bin failing only edges that improve in its direction can
+still reach the interval, and a search never stops before the interval, because a bin that fails
+an edge worsening in the search direction lies beyond every bin that passes that edge. So from
+any start column in the box the two searches visit the whole interval, and each bin is visited
+once.
+
+The start column of a row only sets the cost. The first row starts at bx0. Each later row starts
+below the first bin of the previous row whose lower neighbour is listed, which lands inside the
+new row's interval whenever the two rows overlap. Without such a bin it starts below the first
+listed bin of the previous row, and when that row had none, below the end of its longer search
+(the left search counting its start bin, a tie going to the left end).
+
+Each cycle the walk holds F at the current bin and at its left, right and lower neighbours, so
+the end of a search and the next row's start are known one bin ahead and the bin that ends a
+search is never visited. Two further sets are saved: the bin right of the start (taken at the
+start bin, for the jump back after the left search) and the next row's start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - move
+     - next bin
+     - value of the new bin
+   * - left
+     - x - 1
+     - left neighbour
+   * - right
+     - x + 1
+     - right neighbour
+   * - jump
+     - start + 1
+     - saved right of the start
+   * - row, near
+     - (x, y + 1)
+     - lower neighbour
+   * - row, saved
+     - (saved column, y + 1)
+     - saved start of the next row
+   * - done
+     - next item
+     - from prep 4
+
+The three new neighbours are the new bin's value plus or minus one step, so each move is one
+five-way select followed by three adds.
+
+Cycle accounting
+----------------
+
+A visited bin costs one cycle, and moves between rows and the jump back cost nothing extra. A
+row whose start lies inside its interval costs exactly its listed bins. Extra cycles come from
+rows whose start falls outside the interval (the visited bins between the start and the
+interval), mostly in the first row, which starts at bx0, and near the vertices. The next item
+enters the walk in the cycle after the last visit, so a triangle of one bin and a pass end item
+each cost one cycle. An item taken at the input visits its first bin in the fifth cycle after.
+
+The unit testbench measures, for triangles listed in 1,000 bins or more on a 64 by 64 grid of
+16-pixel bins, listed bins over cycles from the input handshake to the last ref taken, with the
+output never stalled. ``make vunit UNIT=bin_walk`` (seed 1) gives 20 such triangles, minimum
+0.936, mean 0.980 listed bins a cycle, and ``make unit UNIT=bin_walk`` gives minimum 0.945, mean
+0.975, against the specification's 0.9.
+
+Timing
+------
+
+F is 52 bits, kept as two 26-bit halves with the carry out of the low half held for one step and
+added into the high half on the next, so no add in the loop is wider than 26 bits. Its sign is
+the sign bit of the high half, flipped when the held carry ripples through every lower bit of
+that half. The loop path is the sign bits of the held neighbours, the move decision with its
+11-bit box compares, the five-way select and one 26-bit add. The compare that picks the longer
+search of an empty row reads a limit (twice the start less the left end) registered when the
+left search ends, so it is one compare in the loop. Outside the loop, prep 3 and 4 add the two
+corner offsets to E in the same split form.
+
+Figures
+-------
+
+The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
+ports at 500 ps) under the balanced goal. The file list of this branch names binner units that
+are not present yet, so the run read a copy of ``rtl/car_bin.f`` without them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - WNS (ps)
+     - TNS (ps)
+     - worst endpoint slack (ps)
+     - area (um^2)
+     - cells
+     - flops
+   * - ``make synth SYNTH_TOP=car_bin_walk``
+     - 0
+     - 0
+     - 40.8
+     - 3,612.4
+     - 23,041
+     - 6,143
+
+The worst endpoints are the corner offsets of prep 2 (40.8 ps). The loop has 64.8 ps, on the
+neighbour values. The 100 worst endpoints end at 329.5 ps. Flops take half the area: the walk
+holds six sets of three 53-bit values, and the four prep stages each carry the triangle's fields.
+
+Earlier runs of the same synthesis missed the clock. With two prep stages the first bin's value
+(a three-term 52-bit sum) and the offsets straight from the input missed by 117.0 ps. Four prep
+stages with the split-form sums missed by 37.0 ps on the offsets' sign tests in prep 2. With
+those signs registered a stage earlier, the loop missed by 67.9 ps, because it added the steps
+after the move select. Forming every neighbour from held values ahead of the select cleared it.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/bin_walk``) builds each triangle item from random snapped vertices
+with its own model of the interface specification: edge functions, orientation, pixel box, the
+grid clip, the bin box and E at the first bin's top-left subpixel, on 64-bit integers. Its
+expected listing tests every bin of the box at its four corners. It checks:
+
+- every ref names a bin the model lists for its triangle, each such bin exactly once,
+- refs of a triangle come after every ref of the triangles before it, and a pass end after every
+  earlier ref, with zero in its other fields,
+- one unlisted count per triangle, in order, equal to the box's bins less the model's listed
+  bins,
+- output stability under backpressure (an assertion in the unit), a cycle watchdog and a
+  no-progress watchdog,
+- the rate above, failing below 0.9.
+
+The stimulus covers every bin size pair (16 to 256 pixels in x and y, 64 by 64 bins or fewer),
+40 random grids including one-row and one-column grids of 1,024 bins, small, large, guard-band
+sized and sliver triangles, vertices on bin corners and one subpixel off them (edges on bin
+boundaries), triangles with no listed bin, pass end items, input gaps and output backpressure
+down to 30%. The test checks 3,720 triangles and about 1.2 million refs. It passes under the
+simulator (``make unit UNIT=bin_walk``) and under Verilator (``make vunit UNIT=bin_walk``).
+Line and branch coverage has not been collected.
+
+The following deliberate test bugs were each applied to a copy of the RTL outside the repository
+and run with ``make vunit``'s build and seed 1. They are not part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - result
+   * - left search stops on edges that worsen to the right
+     - caught
+   * - listing ignores the third edge
+     - caught
+   * - corner offset in y dropped
+     - caught
+   * - unlisted count misses the last visited bin
+     - caught
+   * - jump takes the value two bins right of the start
+     - caught
+
+Known limits
+------------
+
+- The first row starts at bx0, so a triangle whose top vertex lies far right of bx0 visits the
+  bins between them. The front end could pass the top vertex's column, at the cost of a field
+  in ``car_bin_tri_t`` and a multiply for E there.
+- The rate target is checked on triangles over a 64 by 64 grid. Triangles of 1,000 bins or more
+  spread over many short rows (a wide grid of 1,024 columns) were not measured.
+- Verilator's ``-Wall`` lint reports unused parameters and one width warning in
+  ``car_bin_pkg.sv``, which ``rtl/car_lint.vlt`` does not waive yet. The unit itself lints clean
+  with and without ``SYNTHESIS``.

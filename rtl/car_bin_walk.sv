@@ -23,6 +23,8 @@ module car_bin_walk
   localparam int unsigned LowW = CarBinEdgeW / 2;
   localparam int unsigned HighW = CarBinEdgeW - LowW;
   localparam int unsigned ShiftBase = CarSubpixBits;
+  localparam int unsigned LeapShift = 3;  // a leap crosses eight bins
+  localparam int unsigned LeapBins = 1 << LeapShift;
   localparam int unsigned OffW = CarAbW + 2 * CarSubpixBits;  // alpha times up to 2^16
 
   // Edge value at a bin's best corner, with the carry out of its low half held for one step, so
@@ -41,7 +43,8 @@ module car_bin_walk
     MoveRight    = 3'd2,
     MoveJump     = 3'd3,  // back to the bin right of the row's start
     MoveRowNear  = 3'd4,  // below the current bin
-    MoveRowSaved = 3'd5   // below the saved bin
+    MoveRowSaved = 3'd5,  // below the saved bin
+    MoveLeap     = 3'd6   // eight bins right, over bins that all fail one edge
   } move_e;
 
   // Fields a triangle keeps for its whole walk
@@ -60,6 +63,8 @@ module car_bin_walk
     car_bin_idx_t           columns;
     car_bin_edge_t [2:0]    step_x;  // alpha 256 BW
     car_bin_edge_t [2:0]    step_y;  // beta 256 BH
+    car_bin_edge_t [2:0]    step_leap;  // alpha 256 BW times eight
+    logic signed [CarBinCoordW:0] leap_max;  // last column a leap may land on
     logic [2:0]             worse_left;  // alpha >= 0
     logic [2:0]             worse_right;  // alpha <= 0
   } walk_tri_t;
@@ -143,9 +148,11 @@ module car_bin_walk
     p1_d.bx1       = in_tri.bx1;
     p1_d.by1       = in_tri.by1;
     p1_d.columns   = car_bin_idx_t'(in_tri.bins_x1) + 1'b1;
+    p1_d.leap_max  = $signed({1'b0, in_tri.bx1}) - (CarBinCoordW + 1)'(LeapBins);
     for (int i = 0; i < 3; i++) begin
       p1_d.step_x[i]      = car_bin_edge_t'(in_tri.alpha[i]) <<< (ShiftBase + 32'(in_tri.log2_bw));
       p1_d.step_y[i]      = car_bin_edge_t'(in_tri.beta[i]) <<< (ShiftBase + 32'(in_tri.log2_bh));
+      p1_d.step_leap[i]   = p1_d.step_x[i] <<< LeapShift;
       p1_d.worse_left[i]  = !in_tri.alpha[i][CarAbW-1];
       p1_d.worse_right[i] = in_tri.alpha[i][CarAbW-1] || (in_tri.alpha[i] == '0);
     end
@@ -262,6 +269,7 @@ module car_bin_walk
   walk_f_t [2:0] start_l;
   walk_f_t [2:0] start_r;
   walk_f_t [2:0] start_d;
+  walk_f_t [2:0] start_far;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -269,6 +277,7 @@ module car_bin_walk
       start_l[i] = f_add(start_c[i], ~p4_q.step_x[i], 1'b1);
       start_r[i] = f_add(start_c[i], p4_q.step_x[i], 1'b0);
       start_d[i] = f_add(start_c[i], p4_q.step_y[i], 1'b0);
+      start_far[i] = f_add(start_c[i], p4_q.step_leap[i], 1'b0);
     end
   end
 
@@ -301,6 +310,9 @@ module car_bin_walk
   walk_f_t        [2:0] saved_l_q;
   walk_f_t        [2:0] saved_r_q;
   walk_f_t        [2:0] saved_d_q;
+  walk_f_t        [2:0] far_q;  // eight bins right of the current bin
+  walk_f_t        [2:0] jump_far_q;
+  walk_f_t        [2:0] saved_far_q;
 
   // BIN TESTS
   logic       [2:0] neg_c;
@@ -319,6 +331,8 @@ module car_bin_walk
   logic             right_blocked;
   logic             right_none;
   logic             right_longer;
+  logic       [2:0] neg_far;
+  logic             leap;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -339,6 +353,11 @@ module car_bin_walk
     right_blocked = at_x1 || stop_right;
     right_none    = first_q ? right_blocked : right_empty_q;
     right_longer  = {1'b0, x_q} > right_limit_q;
+    for (int i = 0; i < 3; i++) begin
+      neg_far[i] = f_negative(far_q[i].high, far_q[i].carry);
+    end
+    // Every bin up to the far one fails an edge that improves rightwards, so none is listed.
+    leap = $signed({1'b0, x_q}) <= tri_q.leap_max && |(neg_far & tri_q.worse_left);
   end
 
   // NEXT MOVE
@@ -357,7 +376,7 @@ module car_bin_walk
     end else if (leftward_q && !right_none) begin
       move = first_q ? MoveRight : MoveJump;
     end else if (!leftward_q && !right_blocked) begin
-      move = MoveRight;
+      move = leap ? MoveLeap : MoveRight;
     end else if (at_y1) begin
       move = MoveDone;
     end else if (found_q) begin
@@ -439,6 +458,9 @@ module car_bin_walk
           x_q        <= start_x_q + 1'b1;
           leftward_q <= 1'b0;
         end
+        MoveLeap: begin
+          x_q <= x_q + car_bin_coord_t'(LeapBins);
+        end
         MoveRowNear, MoveRowSaved: begin
           x_q        <= (move == MoveRowNear) ? x_q : saved_x_q;
           start_x_q  <= (move == MoveRowNear) ? x_q : saved_x_q;
@@ -466,6 +488,10 @@ module car_bin_walk
   walk_f_t [2:0] d_left;
   walk_f_t [2:0] d_right;
   walk_f_t [2:0] d_down;
+  walk_f_t [2:0] far_left;
+  walk_f_t [2:0] far_right;
+  walk_f_t [2:0] far_down;
+  walk_f_t [2:0] far_leap;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -476,6 +502,10 @@ module car_bin_walk
       d_left[i]  = f_add(d_q[i], ~tri_q.step_x[i], 1'b1);
       d_right[i] = f_add(d_q[i], tri_q.step_x[i], 1'b0);
       d_down[i]  = f_add(d_q[i], tri_q.step_y[i], 1'b0);
+      far_left[i]  = f_add(far_q[i], ~tri_q.step_x[i], 1'b1);
+      far_right[i] = f_add(far_q[i], tri_q.step_x[i], 1'b0);
+      far_down[i]  = f_add(far_q[i], tri_q.step_y[i], 1'b0);
+      far_leap[i]  = f_add(far_q[i], tri_q.step_leap[i], 1'b0);
     end
   end
 
@@ -487,6 +517,7 @@ module car_bin_walk
         l_q   <= start_l;
         r_q   <= start_r;
         d_q   <= start_d;
+        far_q <= start_far;
       end
     end else if (adv && valid_q) begin
       if (first_q) begin
@@ -494,44 +525,58 @@ module car_bin_walk
         jump_l_q <= c_q;
         jump_r_q <= r_right;
         jump_d_q <= r_down;
+        jump_far_q <= far_right;
       end
       if (save_next) begin
         saved_q   <= d_q;
         saved_l_q <= d_left;
         saved_r_q <= d_right;
         saved_d_q <= d_down;
+        saved_far_q <= far_down;
       end
 
       unique case (move)
         MoveLeft: begin
-          c_q <= l_q;
-          l_q <= l_left;
-          r_q <= c_q;
-          d_q <= l_down;
+          c_q   <= l_q;
+          l_q   <= l_left;
+          r_q   <= c_q;
+          d_q   <= l_down;
+          far_q <= far_left;
         end
         MoveRight: begin
-          c_q <= r_q;
-          l_q <= c_q;
-          r_q <= r_right;
-          d_q <= r_down;
+          c_q   <= r_q;
+          l_q   <= c_q;
+          r_q   <= r_right;
+          d_q   <= r_down;
+          far_q <= far_right;
         end
         MoveJump: begin
-          c_q <= jump_q;
-          l_q <= jump_l_q;
-          r_q <= jump_r_q;
-          d_q <= jump_d_q;
+          c_q   <= jump_q;
+          l_q   <= jump_l_q;
+          r_q   <= jump_r_q;
+          d_q   <= jump_d_q;
+          far_q <= jump_far_q;
+        end
+        MoveLeap: begin
+          c_q   <= far_q;
+          l_q   <= far_left;
+          r_q   <= far_right;
+          d_q   <= far_down;
+          far_q <= far_leap;
         end
         MoveRowNear: begin
-          c_q <= d_q;
-          l_q <= d_left;
-          r_q <= d_right;
-          d_q <= d_down;
+          c_q   <= d_q;
+          l_q   <= d_left;
+          r_q   <= d_right;
+          d_q   <= d_down;
+          far_q <= far_down;
         end
         MoveRowSaved: begin
-          c_q <= saved_q;
-          l_q <= saved_l_q;
-          r_q <= saved_r_q;
-          d_q <= saved_d_q;
+          c_q   <= saved_q;
+          l_q   <= saved_l_q;
+          r_q   <= saved_r_q;
+          d_q   <= saved_d_q;
+          far_q <= saved_far_q;
         end
         default: begin
         end
@@ -640,6 +685,7 @@ module car_bin_walk
   `CAR_ASSERT(walk_fields_known_a, valid_q && is_tri |-> !$isunknown({x_q, y_q, c_q, l_q, r_q, d_q, move}))
   `CAR_ASSERT(ref_known_a, ref_valid_o |-> !$isunknown(ref_o))
   `CAR_COVER(jump_c, valid_q && adv && move == MoveJump)
+  `CAR_COVER(leap_c, valid_q && adv && move == MoveLeap)
   `CAR_COVER(row_near_c, valid_q && adv && move == MoveRowNear)
   `CAR_COVER(row_saved_c, valid_q && adv && move == MoveRowSaved)
   `CAR_COVER(stop_left_c, valid_q && adv && leftward_q && stop_left && !at_x0)

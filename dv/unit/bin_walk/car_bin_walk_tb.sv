@@ -501,15 +501,60 @@ module car_bin_walk_tb;
     end
   endtask
 
-  // TEST SEQUENCE
-  initial begin
-    int     seed;
-    int     rate_tris;
-    real    rate_min;
-    real    rate_sum;
+  // Rate on triangles of RateBins listed bins or more over one grid
+  task automatic measure_rate(grid_t g, string name);
+    int  rate_tris;
+    real rate_min;
+    real rate_sum;
     rate_tris = 0;
     rate_min  = 1.0e9;
     rate_sum  = 0.0;
+    grid = g;
+    grid.x0 = 100;
+    grid.y0 = 200;
+    for (int t = 0; t < 4000 && rate_tris < 20; t++) begin
+      longint vx[3];
+      longint vy[3];
+      real    rate;
+      int     listed;
+      longint gx0;
+      longint gy0;
+      longint gw;
+      longint gh;
+      gx0 = 256 * longint'(grid.x0);
+      gy0 = 256 * longint'(grid.y0);
+      gw = 256 * longint'(grid.w);
+      gh = 256 * longint'(grid.h);
+      for (int i = 0; i < 3; i++) begin
+        vx[i] = gx0 - gw / 8 + longint'($urandom_range(32'(gw + gw / 4)));
+        vy[i] = gy0 - gh / 8 + longint'($urandom_range(32'(gh + gh / 4)));
+      end
+      perf_tri(vx, vy, rate, listed);
+      if (listed >= RateBins) begin
+        rate_tris++;
+        rate_sum += rate;
+        if (rate < rate_min) rate_min = rate;
+        if (rate < RateTarget) begin
+          $display("ERROR: grid %s, %0d listed bins at %0.3f listed bins a cycle, below %0.2f",
+                   name, listed, rate, RateTarget);
+          errors++;
+        end
+      end
+    end
+    check_complete({"big triangles ", name});
+    if (rate_tris < 5) begin
+      $display("ERROR: grid %s, only %0d triangles of %0d bins or more were measured", name,
+               rate_tris, RateBins);
+      errors++;
+    end else begin
+      $display("rate on %s bins: %0d triangles of %0d bins or more, minimum %0.3f, mean %0.3f listed bins a cycle",
+               name, rate_tris, RateBins, rate_min, rate_sum / rate_tris);
+    end
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    int     seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -552,48 +597,11 @@ module car_bin_walk_tb;
     drain();
     check_complete("thin grids");
 
-    // Big triangles over 64x64 bins, one at a time with no stall
-    grid = make_grid(4, 4, 64, 64);
-    grid.x0 = 100;
-    grid.y0 = 200;
-    for (int t = 0; t < 2000 && rate_tris < 20; t++) begin
-      longint vx[3];
-      longint vy[3];
-      real    rate;
-      int     listed;
-      longint gx0;
-      longint gy0;
-      longint gw;
-      longint gh;
-      gx0 = 256 * longint'(grid.x0);
-      gy0 = 256 * longint'(grid.y0);
-      gw = 256 * longint'(grid.w);
-      gh = 256 * longint'(grid.h);
-      for (int i = 0; i < 3; i++) begin
-        vx[i] = gx0 - gw / 8 + longint'($urandom_range(32'(gw + gw / 4)));
-        vy[i] = gy0 - gh / 8 + longint'($urandom_range(32'(gh + gh / 4)));
-      end
-      perf_tri(vx, vy, rate, listed);
-      if (listed >= RateBins) begin
-        rate_tris++;
-        rate_sum += rate;
-        if (rate < rate_min) rate_min = rate;
-        $display("big triangle %0d: %0d listed bins, %0.3f listed bins a cycle", t, listed, rate);
-        if (rate < RateTarget) begin
-          $display("ERROR: %0.3f listed bins a cycle is below %0.2f", rate, RateTarget);
-          errors++;
-        end
-      end
-    end
-    check_complete("big triangles");
-    if (rate_tris < 5) begin
-      $display("ERROR: only %0d triangles of %0d bins or more were measured", rate_tris,
-               RateBins);
-      errors++;
-    end else begin
-      $display("rate: %0d triangles of %0d bins or more, minimum %0.3f, mean %0.3f listed bins a cycle",
-               rate_tris, RateBins, rate_min, rate_sum / rate_tris);
-    end
+    // Big triangles, one at a time with no stall, on square, wide, tall and mid-sized grids
+    measure_rate(make_grid(4, 4, 64, 64), "64x64");
+    measure_rate(make_grid(4, 4, 1024, 4), "1024x4");
+    measure_rate(make_grid(4, 4, 16, 256), "16x256");
+    measure_rate(make_grid(5, 4, 128, 32), "128x32");
 
     $display("refs %0d, pass ends %0d, triangles %0d (%0d with no listed bin)", refs_out,
              ends_out, tris_checked, empty_tris);

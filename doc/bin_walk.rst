@@ -19,8 +19,8 @@ filling while the walk spends many cycles on a large triangle.
    * - input
      - skid buffer, ``tri_ready_o`` from a flop
    * - prep 1
-     - steps 256 BW alpha and 256 BH beta (shifts), the edges that worsen leftwards and rightwards,
-       box width and height
+     - steps 256 BW alpha, 256 BH beta and eight times the x step (shifts), the edges that worsen
+       leftwards and rightwards, box width and height
    * - prep 2
      - best-corner offsets, bin count of the box, bin index of the first row
    * - prep 3, prep 4
@@ -67,10 +67,16 @@ new row's interval whenever the two rows overlap. Without such a bin it starts b
 listed bin of the previous row, and when that row had none, below the end of its longer search
 (the left search counting its start bin, a tie going to the left end).
 
-Each cycle the walk holds F at the current bin and at its left, right and lower neighbours, so
-the end of a search and the next row's start are known one bin ahead and the bin that ends a
-search is never visited. Two further sets are saved: the bin right of the start (taken at the
-start bin, for the jump back after the left search) and the next row's start.
+The right search can leap eight bins at once. When the bin eight to the right is in the box and
+fails an edge with alpha >= 0, every bin up to it fails that edge too, since F of such an edge
+does not fall to the right, so none of them is listed and the walk lands on the far bin. This
+takes the first row, which starts at bx0, across the bins left of its interval at eight a cycle.
+
+Each cycle the walk holds F at the current bin, at its left, right and lower neighbours and at
+the bin eight to the right, so the end of a search, a leap and the next row's start are known
+ahead and the bin that ends a search is never visited. Two further sets are saved: the bin right
+of the start (taken at the start bin, for the jump back after the left search) and the next
+row's start.
 
 .. list-table::
    :header-rows: 1
@@ -93,28 +99,60 @@ start bin, for the jump back after the left search) and the next row's start.
    * - row, saved
      - (saved column, y + 1)
      - saved start of the next row
+   * - leap
+     - x + 8
+     - bin eight to the right
    * - done
      - next item
      - from prep 4
 
-The three new neighbours are the new bin's value plus or minus one step, so each move is one
-five-way select followed by three adds.
+Every new value is a held value, or a held value plus or minus a step, formed before the move
+is known, so each move is one select. The two saved bins keep their
+neighbours and their far value.
 
 Cycle accounting
 ----------------
 
-A visited bin costs one cycle, and moves between rows and the jump back cost nothing extra. A
-row whose start lies inside its interval costs exactly its listed bins. Extra cycles come from
-rows whose start falls outside the interval (the visited bins between the start and the
-interval), mostly in the first row, which starts at bx0, and near the vertices. The next item
-enters the walk in the cycle after the last visit, so a triangle of one bin and a pass end item
-each cost one cycle. An item taken at the input visits its first bin in the fifth cycle after.
+A visited bin costs one cycle, and moves between rows, the jump back and a leap cost nothing
+extra. A row whose start lies inside its interval costs exactly its listed bins. Extra cycles
+come from rows whose start falls outside the interval: the bins between the start and the
+interval, an eighth of them where the walk can leap, mostly in the first row and near the
+vertices. The next item enters the walk in the cycle after the last visit, so a triangle of one
+bin and a pass end item each cost one cycle. An item taken at the input visits its first bin in
+the fifth cycle after.
 
-The unit testbench measures, for triangles listed in 1,000 bins or more on a 64 by 64 grid of
-16-pixel bins, listed bins over cycles from the input handshake to the last ref taken, with the
-output never stalled. ``make vunit UNIT=bin_walk`` (seed 1) gives 20 such triangles, minimum
-0.936, mean 0.980 listed bins a cycle, and ``make unit UNIT=bin_walk`` gives minimum 0.945, mean
-0.975, against the specification's 0.9.
+The unit testbench measures listed bins over cycles, from the input handshake to the last ref
+taken with the output never stalled, for 20 triangles listed in 1,000 bins or more on each of
+four grids. The specification asks for 0.9 at least.
+
+.. list-table::
+   :header-rows: 1
+
+   * - grid (bins)
+     - bin size (pixels)
+     - minimum
+     - mean
+   * - 64 x 64
+     - 16 x 16
+     - 0.983
+     - 0.991
+   * - 1,024 x 4
+     - 16 x 16
+     - 0.936
+     - 0.982
+   * - 16 x 256
+     - 16 x 16
+     - 0.982
+     - 0.993
+   * - 128 x 32
+     - 32 x 16
+     - 0.979
+     - 0.990
+
+These are the figures of ``make vunit UNIT=bin_walk`` with seed 1. Under the simulator
+(``make unit UNIT=bin_walk``) the minimums are 0.984, 0.955, 0.974 and 0.979. Before the leap the wide
+grid went down to 0.744, on triangles whose first row starts hundreds of bins left of its
+interval.
 
 Timing
 ------
@@ -122,11 +160,12 @@ Timing
 F is 52 bits, kept as two 26-bit halves with the carry out of the low half held for one step and
 added into the high half on the next, so no add in the loop is wider than 26 bits. Its sign is
 the sign bit of the high half, flipped when the held carry ripples through every lower bit of
-that half. The loop path is the sign bits of the held neighbours, the move decision with its
-11-bit box compares, the five-way select and one 26-bit add. The compare that picks the longer
-search of an empty row reads a limit (twice the start less the left end) registered when the
-left search ends, so it is one compare in the loop. Outside the loop, prep 3 and 4 add the two
-corner offsets to E in the same split form.
+that half. The loop path is the sign bits of the held values, the move decision with its 11-bit
+box compares, and a six-way select. The adds run beside the decision. The compare that picks
+the longer search of an empty row reads a limit (twice the start less the left end) registered
+when the left search ends, and the leap compares the column with a last leap column formed in
+prep 1, so each is one compare in the loop. Outside the loop, prep 3 and 4 add the two corner
+offsets to E in the same split form.
 
 Figures
 -------
@@ -148,20 +187,23 @@ are not present yet, so the run read a copy of ``rtl/car_bin.f`` without them.
    * - ``make synth SYNTH_TOP=car_bin_walk``
      - 0
      - 0
-     - 40.8
-     - 3,612.4
-     - 23,041
-     - 6,143
+     - 9.2
+     - 4,365.4
+     - 27,925
+     - 7,071
 
-The worst endpoints are the corner offsets of prep 2 (40.8 ps). The loop has 64.8 ps, on the
-neighbour values. The 100 worst endpoints end at 329.5 ps. Flops take half the area: the walk
-holds six sets of three 53-bit values, and the four prep stages each carry the triangle's fields.
+The worst endpoints are the loop's held values, from the column register through the move
+decision (9.2 ps). The 100 worst endpoints end at 316.5 ps. Flops take about half the area: the
+walk holds thirteen sets of three 53-bit values, and the four prep stages each carry the
+triangle's fields. The margin in the loop is small, and a change there should be followed by a
+new run.
 
 Earlier runs of the same synthesis missed the clock. With two prep stages the first bin's value
 (a three-term 52-bit sum) and the offsets straight from the input missed by 117.0 ps. Four prep
 stages with the split-form sums missed by 37.0 ps on the offsets' sign tests in prep 2. With
 those signs registered a stage earlier, the loop missed by 67.9 ps, because it added the steps
-after the move select. Forming every neighbour from held values ahead of the select cleared it.
+after the move select. Forming every neighbour from held values ahead of the select cleared it,
+with 40.8 ps at the worst endpoint (3,612.4 um^2) before the leap was added.
 
 Verification
 ------------
@@ -178,18 +220,20 @@ expected listing tests every bin of the box at its four corners. It checks:
   bins,
 - output stability under backpressure (an assertion in the unit), a cycle watchdog and a
   no-progress watchdog,
-- the rate above, failing below 0.9.
+- the rates above, failing on any measured triangle below 0.9 or on a grid with fewer than five
+  triangles of 1,000 bins or more.
 
 The stimulus covers every bin size pair (16 to 256 pixels in x and y, 64 by 64 bins or fewer),
 40 random grids including one-row and one-column grids of 1,024 bins, small, large, guard-band
 sized and sliver triangles, vertices on bin corners and one subpixel off them (edges on bin
 boundaries), triangles with no listed bin, pass end items, input gaps and output backpressure
-down to 30%. The test checks 3,720 triangles and about 1.2 million refs. It passes under the
+down to 30%. The test checks 3,780 triangles and about 1.4 million refs. It passes under the
 simulator (``make unit UNIT=bin_walk``) and under Verilator (``make vunit UNIT=bin_walk``).
 Line and branch coverage has not been collected.
 
 The following deliberate test bugs were each applied to a copy of the RTL outside the repository
-and run with ``make vunit``'s build and seed 1. They are not part of the design.
+and run with ``make vunit``'s build and seed 1, on the RTL with the leap. They are not part of
+the design.
 
 .. list-table::
    :header-rows: 1
@@ -206,15 +250,20 @@ and run with ``make vunit``'s build and seed 1. They are not part of the design.
      - caught
    * - jump takes the value two bins right of the start
      - caught
+   * - leap over bins that fail an edge worsening rightwards
+     - caught
+   * - far value not moved on a step right
+     - caught
 
 Known limits
 ------------
 
-- The first row starts at bx0, so a triangle whose top vertex lies far right of bx0 visits the
-  bins between them. The front end could pass the top vertex's column, at the cost of a field
-  in ``car_bin_tri_t`` and a multiply for E there.
-- The rate target is checked on triangles over a 64 by 64 grid. Triangles of 1,000 bins or more
-  spread over many short rows (a wide grid of 1,024 columns) were not measured.
+- The first row starts at bx0 and leaps only to the right, and the left search never leaps, so a
+  row whose start lies far right of its interval visits every bin between them. The front end
+  could pass the top vertex's column, at the cost of a field in ``car_bin_tri_t`` and a multiply
+  for E there.
+- The rates were measured on random triangles of four grids. No shape was searched for the
+  worst rate.
 - Verilator's ``-Wall`` lint reports unused parameters and one width warning in
   ``car_bin_pkg.sv``, which ``rtl/car_lint.vlt`` does not waive yet. The unit itself lints clean
   with and without ``SYNTHESIS``.

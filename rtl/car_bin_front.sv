@@ -806,13 +806,19 @@ module car_bin_front
   `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= 16)
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
   `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
-  `CAR_ASSERT(frame_copy_drained_a,
-              accept && frame_start_q |-> !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_valid_q)
+  `CAR_ASSERT(frame_copy_drained_a, accept && frame_start_q |->
+              !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_valid_q)
   `CAR_ASSERT(config_ok_at_copy_a, accept && frame_start_q |-> cfg_ok_i)
   `CAR_ASSERT(ring_write_only_when_moving_a, ring_we |-> !ring_stall)
-  `CAR_ASSERT(tile_matches_box_a,
-              stage_tri[StageEdge] |-> int'(tiles.x0) * 8 == int'(grid_q.x0) + (int'(late_q.geom.bx0) << grid_q.log2_bw) - int'(late_q.dx) && int'(tiles.y0) * 8 == int'(grid_q.y0) + (int'(late_q.geom.by0) << grid_q.log2_bh) - int'(late_q.dy))
-  `CAR_ASSERT(bin_box_in_grid_a, stage_tri[StageCull] && !box_empty |-> late_q.geom.bx1 <= grid_q.bins_x1 && late_q.geom.by1 <= grid_q.bins_y1 && late_q.geom.bx0 <= late_q.geom.bx1 && late_q.geom.by0 <= late_q.geom.by1)
+  `CAR_ASSERT(tile_x_matches_box_a, stage_tri[StageEdge] |->
+              int'(tiles.x0) * 8 == int'(grid_q.x0) + (int'(late_q.geom.bx0) << grid_q.log2_bw)
+                                    - int'(late_q.dx))
+  `CAR_ASSERT(tile_y_matches_box_a, stage_tri[StageEdge] |->
+              int'(tiles.y0) * 8 == int'(grid_q.y0) + (int'(late_q.geom.by0) << grid_q.log2_bh)
+                                    - int'(late_q.dy))
+  `CAR_ASSERT(bin_box_in_grid_a, stage_tri[StageCull] && !box_empty |->
+              late_q.geom.bx1 <= grid_q.bins_x1 && late_q.geom.by1 <= grid_q.bins_y1 &&
+              late_q.geom.bx0 <= late_q.geom.bx1 && late_q.geom.by0 <= late_q.geom.by1)
   `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
   `CAR_ASSERT_KNOWN(events_known_a, events_o)
   `CAR_ASSERT_KNOWN(busy_known_a, busy_o)

@@ -1,4 +1,4 @@
-// Binner pass control: pass opening and ending, reservations, walk items and record and token writes.
+// Binner pass control: passes, reservations, walk items and the record and token writes.
 module car_bin_front_pass
   import car_pkg::*;
   import car_bin_pkg::*;

@@ -227,8 +227,8 @@ which pass control waits for credits. The test passes under the simulator
 Verilator build also with seeds 2 to 6 and 8 to 10. Line and branch coverage has not been
 collected.
 
-The following deliberate test bugs were each applied to a copy of the RTL outside the repository
-and run with ``make vunit``'s build and seed 1. They are not part of the design.
+The following deliberate test bugs were each applied to a copy of the final RTL outside the
+repository and run with ``make vunit``'s build and seed 1. They are not part of the design.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +247,8 @@ and run with ``make vunit``'s build and seed 1. They are not part of the design.
      - caught
    * - resolved pulses never belong to an ended pass
      - caught
+   * - records left never counted down
+     - caught by the unit's assertion ``rec_room_a``
 
 Known limits
 ------------

@@ -227,7 +227,8 @@ The stimulus covers every bin size pair (16 to 256 pixels in x and y, 64 by 64 b
 40 random grids including one-row and one-column grids of 1,024 bins, small, large, guard-band
 sized and sliver triangles, vertices on bin corners and one subpixel off them (edges on bin
 boundaries), triangles with no listed bin, pass end items, input gaps and output backpressure
-down to 30%. The test checks 3,780 triangles and about 1.4 million refs. It passes under the
+down to 30%. The test checks 3,780 triangles and 1.2 to 1.4 million refs, depending on the
+simulator. It passes under the
 simulator (``make unit UNIT=bin_walk``) and under Verilator (``make vunit UNIT=bin_walk``).
 Line and branch coverage has not been collected.
 

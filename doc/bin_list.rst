@@ -1,0 +1,273 @@
+Bin lists and write port
+========================
+
+``car_bin_list`` appends the walk's refs to the per-bin lists of the pass being binned, one ref
+a cycle, and flushes the lists at the pass end. ``car_bin_axi_wr`` puts the list's line bursts
+and the front's record and token bursts on the AXI write channels and counts the bursts that
+each bank still waits for. The list unit is split into ``car_bin_list.sv`` (state pipeline,
+allocator, flush walk, tail tables), ``car_bin_list_lines.sv`` (open lines) and
+``car_bin_list_out.sv`` (write queues and output beats).
+
+List pipeline
+-------------
+
+A ref passes three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - work
+   * - accept
+     - reads the bin's state word from the state RAM and its valid bit from the bitmap, or marks
+       the ref for forwarding
+   * - state
+     - takes the word from the RAM, from the write-back register or, for the bin's first ref of
+       the pass, as slot 0 of chunk ``bin``; decides the entries, allocates a chunk when an entry
+       would fall into slot 63, writes the new word back and sets the valid bit
+   * - line
+     - merges the entries into the bin's open line, writes completed lines to queue A and
+       evicted lines to queue B
+
+The state RAM has one cycle of read latency. A ref is read at the edge that accepts it, which
+is the edge at which the ref ahead of it writes back. When both are of one bin, the RAM is not
+read, because it may not read and write one address in one cycle, and the state stage takes the
+word from the write-back register instead. Refs further apart have written before the read.
+
+The bitmap of 4,096 valid bits lives in flops. A bin's word is valid only after its first ref
+of the pass, and the whole bitmap is cleared when the flush is done, so the RAM is never
+cleared.
+
+Entries of one ref
+~~~~~~~~~~~~~~~~~~
+
+With fill f the next free slot of the bin's tail chunk T and C the allocator's next chunk, a ref
+writes one of these sets. A state entry is needed for the bin's first ref of the pass and
+whenever the token index differs from the bin's last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tail line of T
+     - next line
+     - new fill
+   * - no state entry, f < 63
+     - triangle at f
+     - none
+     - f + 1
+   * - no state entry, f = 63
+     - link to C at 63
+     - triangle at C slot 0
+     - 1
+   * - state entry, f = 63
+     - link to C at 63
+     - state and triangle at C slots 0 and 1
+     - 2
+   * - state entry, f = 62
+     - state at 62, link to C at 63
+     - triangle at C slot 0
+     - 1
+   * - state entry, f mod 8 = 7
+     - state at f
+     - triangle at f + 1, next line of T
+     - f + 2
+   * - state entry, otherwise
+     - state and triangle at f and f + 1
+     - none
+     - f + 2
+
+So a ref touches at most two lines, and the second one starts at its slot 0, which means it can
+never be open. When the second line exists, the first one has just been completed.
+
+Open lines
+~~~~~~~~~~
+
+The line buffer holds ``OpenLines`` lines (16 by default) of 8 entries, each tagged with its bin,
+and a bin has at most one open line, the one that holds its last entry. Every line keeps a mask
+of the entries written since it was opened. The line stage handles a ref in one cycle:
+
+- The tail line's entries are merged with the bin's open line, if it has one.
+- When slot 7 of the tail line is written, the line goes to queue A and leaves the buffer.
+- Otherwise the merged line stays open, in its old place or in a new one.
+- A second line takes the completed line's place, or a new one.
+- A new place is the first free line, or else the victim that a round-robin pointer names, and
+  the victim goes to queue B.
+
+So the three entries of a ref are taken in one cycle, and the buffer never lowers the rate. A
+line leaves as one burst of the beats that hold masked entries, with the strobes of exactly
+those entries, so a bin that gets one entry in a pass costs one beat and every entry byte is
+written once. The line stage stalls while either queue is full, whatever the ref needs, which
+keeps the line lookup off the stall path.
+
+Queues A and B hold four lines each. The output stage takes whole bursts from them in turn and
+sends one beat a cycle. The burst address is the pool base plus the chunk, line and first beat.
+
+Flush
+~~~~~
+
+A pass-end ref blocks later refs. Once it leaves the state stage, the open lines drain into
+queue B, one a cycle, and the walk reads bins 0 to N - 1 one a cycle. In the cycle after a read,
+a bin with a list sends its end entry as a one-beat line into queue A, and every bin's tail word
+is written into the pass bank's tail table: {1, fill + 1, tail chunk} for a bin with a list and
+zero for an empty one. A drained line and an end entry can write the same beat, always with
+disjoint strobes. When the walk is done, no line is open and the last beat has been taken by
+the write port, ``flush_done_o`` pulses with ``chunk_top_o`` and the bitmap is cleared.
+
+Allocator and credits
+~~~~~~~~~~~~~~~~~~~~~
+
+The allocator's next chunk is loaded with N when the pass's first ref or pass end is accepted
+and counts up with each allocation. ``resolved_o`` pulses one cycle after a triangle ref leaves
+the state stage, with ``resolved_alloc_o`` when it allocated, and ``chunk_top_o`` is the
+allocator's next chunk at the end of the pass. The events count the entries that leave the state
+stage and the end entries.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - words by bits
+     - port use
+   * - state RAM
+     - 4,096 by 50 (``car_bin_state_t``)
+     - read at ref accept or by the walk, written by the state stage
+   * - tail table, one per bank
+     - 4,096 by 28 (``car_bin_tail_t``)
+     - written by the walk, read by the replay
+   * - valid bitmap
+     - 4,096 flops
+     -
+   * - open lines
+     - 16 lines of 543 flops
+     -
+   * - queues A and B
+     - ``car_fifo`` of 4 lines of 543 bits each
+     -
+
+Write port
+----------
+
+``car_bin_axi_wr`` takes a whole burst from one input before it switches, and the two inputs
+take turns at burst starts. The first beat of a burst pushes its address into a 4-deep AW queue
+and its bank into a tag queue, and every beat goes into a 4-deep W queue, so AW can run ahead of
+W and W ahead of AW. AW and W come from the heads of their queues at one beat a cycle. A burst
+starts only while its bank has fewer than 64 bursts awaiting a response.
+
+Each bank's count goes up at the edge that accepts a burst's first beat and down at its B
+response, which the tag queue maps back to the bank because responses come in AW order.
+``wr_idle_o`` is the count compared with zero, so it is low in the cycle after a burst was
+accepted. ``wr_err_o`` pulses once, one cycle after each response other than OKAY.
+``m_axi_bready_o`` comes from a flop that is set in cycle 1, so it is high from cycle 2 on.
+Assertions check that a count never passes 64, that no response comes without a burst, that the
+two counts add up to the bursts in flight, and that a burst's beats carry the bank and length of
+its first beat.
+
+Figures
+-------
+
+Synthesis at the slow corner with the unit clock of 2.5 ns. The RAMs above 4,096 bits (the state
+RAM and both tail tables) are cut to one word by the synthesis script, so their area is not in
+these figures; they become register-file macros in layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WNS
+     - area (um2)
+     - cells
+     - flops
+   * - ``car_bin_list``
+     - 0 (73 ps to spare by the layout estimate)
+     - 11,202.4
+     - 67,968
+     - 18,889
+   * - ``car_bin_axi_wr``
+     - 0 (193 ps to spare)
+     - 1,345.6
+     - 8,942
+     - 2,526
+
+``make synth SYNTH_TOP=car_bin_list`` (and ``car_bin_axi_wr``) stops on this branch because
+``rtl/car_bin.f`` names the files of units that are not on it yet. The figures were taken with
+the same synthesis script on a copy of this branch whose ``rtl/car_bin.f`` lists only the files
+that exist, with two threads. The RTL was the committed RTL. The latest path of ``car_bin_list``
+runs from the bank register through the grid count to the walk's bitmap read.
+
+The unit testbench measures, with the write port never stalling (``make vunit UNIT=bin_list``):
+
+- 0.997 listed bins a cycle over twelve triangles of 1,200 bins each, all under one token,
+- 0.748 (Verilator) and 0.749 (the simulator, ``make unit``) listed bins a cycle for the same
+  triangles with a token before every third one (``+rate_tokens``), which is below the
+  specification's 0.9, see below,
+- 4,117 to 4,119 cycles from the pass end to ``flush_done_o`` for a grid of 4,096 bins.
+
+Verification
+------------
+
+``dv/unit/bin_list`` drives ``car_bin_list`` and ``car_bin_axi_wr`` together, with the front's
+record and token bursts on the second input, and a memory model with random ``awready`` and
+``wready``, random response delays and some error responses. For each pass it keeps the lists
+that the interface specification's rules give, and when the pass is flushed and its bank's
+writes are answered it checks:
+
+- every list from its head chunk, entry by entry, with links in slot 63 to chunks above the
+  current one and below ``chunk_top_o``, and the end entry,
+- every tail word, read through the replay's port,
+- that every pool byte was written once and belongs to a list entry, and that records and tokens
+  hold their data,
+- every continuation chunk linked once, and the resolved, chunk and entry counts,
+- burst attributes, strobes of whole entries, list bursts inside one line, and ``wlast``.
+
+The directed passes come from the model's fault traces (``doc/bin_model.rst``): refs of one bin
+back to back, refs through more bins than there are open lines with the write port ready in 10
+to 40 percent of cycles, lists that end in slot 63 and every link case, a line crossed by a
+state entry in slot 7, passes without refs, and pass ends with a stalled write port. Forty
+random passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators and
+passes with seeds 1 to 8 under Verilator.
+
+These deliberate test bugs were applied to copies of the RTL, one at a time, and each run failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate bug
+     - stopped by
+   * - no forwarding
+     - the RAM's same-address assertion
+   * - victim not written
+     - list check (entry missing)
+   * - tail fill without the end entry
+     - tail word check
+   * - flush done before the output is idle
+     - write port's burst assertion
+   * - line stage ignores queue B full
+     - queue overflow assertion
+   * - link to the chunk after the allocated one
+     - list check
+   * - no state entry on a token change
+     - list check
+   * - error responses not counted down
+     - count sum assertion
+   * - every beat marked last
+     - write port's burst assertion
+
+Known issues
+------------
+
+- With big triangles and token changes the rate drops below 0.9 listed bins a cycle (0.748 with
+  a token before every third triangle). No open line survives a triangle of more than 16 bins, so
+  every listed bin costs at least one write beat, and two when its state and triangle entries
+  fall into two beats. The write port's one beat a cycle is then the limit, not the line buffer.
+  The test ``bin_list_rate_tokens`` is kept as a known failure.
+- The flush takes the walk's N cycles plus about 20, and the open lines drain alongside, so a
+  small grid takes more than one cycle a bin.
+- The testbench drives refs directly, not through ``car_bin_walk``, and checks the credit
+  pulses by their counts per pass, not by their timing against the front.
+- Under ``verilator -Wall`` the unit is clean apart from warnings in ``car_bin_pkg.sv`` (unused
+  parameters and the width of ``CarBinBankStride``), which the package's owner would waive or fix.

@@ -167,6 +167,18 @@ Assertions check that a count never passes 64, that no response comes without a 
 two counts add up to the bursts in flight, and that a burst's beats carry the bank and length of
 its first beat.
 
+Model
+-----
+
+The pipeline was model-checked cycle by cycle before its RTL was written, with two bins, chunks
+of 4 entries and one open line (``model/car_bin_list.m``, ``make model``, ``doc/bin_model.rst``).
+The model fixed the choices above: forwarding only from the ref directly ahead, with the RAM read
+left out; a ref split into its tail line and a next line that starts at slot 0, so the buffer
+takes three entries in one cycle; the line stage stalling on either queue; open lines draining
+beside the walk; and the flush done only after the last beat has left. It found no error in the
+pipeline. Its counterexample on the read side (chunk reads of a list overtaken by the next
+bins' head reads) concerns the replay.
+
 Figures
 -------
 

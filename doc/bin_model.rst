@@ -99,17 +99,17 @@ Results
      - rules fired
      - time
    * - as committed (``make model``, 2 threads)
-     - 229,235
-     - 14,061,200
-     - 66 s
+     - 229,431
+     - 14,063,552
+     - 50 s
    * - 8 entries a chunk, 3 token changes (by hand)
-     - 432,541
-     - 24,931,226
-     - 96 s
+     - 432,940
+     - 24,936,056
+     - 160 s
    * - 2 open lines, 3 refs a pass (by hand)
-     - 50,997
-     - 3,121,898
-     - 29 s
+     - 51,123
+     - 3,123,410
+     - 21 s
 
 The committed configuration has one line to a chunk, so every line change is also a chunk
 change, and it reaches every case of the link slot: a link before a state and a triangle entry,
@@ -120,8 +120,8 @@ list of four refs never reaches slot 7 before a ref, so it misses the cases that
 link. Five refs a pass in that configuration ran past five minutes. The third run sets ``OPEN``
 to 2 and ``MAXREFS`` to 3.
 
-To see that the checks can fail, seven faults were put into copies of the model, one at a time.
-Each copy was stopped by a check: without forwarding, the state RAM is read and written at one
+To see that the checks can fail, seven faults were put into copies of the committed model, one
+at a time. Each copy was stopped by a check: without forwarding, the state RAM is read and written at one
 address; a victim dropped instead of queued leaves an entry missing; a tail fill without the end
 entry differs from the list; a flush done before the output beat is taken leaves an entry
 missing; a tail read of floor(F / 2) beats is out of range; a data read issued without its
@@ -145,6 +145,8 @@ What the model decided
 - At a pass end the open lines drain into queue B while the walk sends end entries into queue A.
   A line and an end entry can then write one beat with disjoint strobes, which the interface
   specification allows.
+- The flush walk sends an empty bin's tail word without waiting for queue A, since it writes no
+  entry.
 - The flush is done only once the output register has handed its last beat to the write port.
 - The tail word of an empty bin is zero.
 - On the read side, chunk reads go out in list order. The sequencer reads a bin's head chunk,

@@ -358,7 +358,6 @@ var accept: boolean;
     last: boolean;
     nxt: beat_t;
     found: boolean;
-    walk_adv: boolean;
     pos: lslot_t;
     wbin: bin_t;
     fwd_now: boolean;
@@ -468,9 +467,8 @@ begin
   end;
 
   -- FLUSH WALK, SECOND STEP: END ENTRY AND TAIL WORD
-  walk_adv := false;
-  if w1_valid & !qfull(qa) then
-    walk_adv := true;
+  -- An empty bin writes only its tail word, so it does not wait for queue A.
+  if w1_valid & (!w1_vb | !qfull(qa)) then
     if w1_vb then
       m := empty_line(ram_q.tail, ram_q.fill / LINE);
       pos := ram_q.fill % LINE;

@@ -239,9 +239,11 @@ writes are answered it checks:
 The directed passes come from the model's fault traces (``doc/bin_model.rst``): refs of one bin
 back to back, refs through more bins than there are open lines with the write port ready in 10
 to 40 percent of cycles, lists that end in slot 63 and every link case, a line crossed by a
-state entry in slot 7, passes without refs, and pass ends with a stalled write port. Forty
-random passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators and
-passes with seeds 1 to 8 under Verilator.
+state entry in slot 7, passes without refs, and pass ends with a stalled write port. A pass with
+responses delayed up to 400 cycles brings a bank to its 64 outstanding bursts. Forty random
+passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators, passes with
+seeds 1 to 4 under Verilator, and reaches every cover point of both units (counted with
+Verilator's ``--coverage-user``).
 
 These deliberate test bugs were applied to copies of the RTL, one at a time, and each run failed:
 

@@ -962,6 +962,11 @@ module car_bin_list_tb;
     set_ready_pct = 10;
     pass_evict(24, 20, 25);
     pass_link_cases();
+
+    // Slow responses, so that a bank reaches its limit of outstanding bursts
+    set_ready_pct = 100;
+    set_b_delay_max = 400;
+    pass_evict(100, 3, 25);
     wait_idle();
 
     // Random passes, with response errors and gaps between refs

@@ -2,7 +2,9 @@
 module car_bin_axi_wr
   import car_pkg::*;
   import car_bin_pkg::*;
-(
+#(
+  parameter int unsigned Outstanding = CarBinWrOutstanding  // write bursts awaiting a response, per bank
+) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
 
@@ -39,8 +41,8 @@ module car_bin_axi_wr
 
   localparam int unsigned AwDepth = 4;
   localparam int unsigned WDepth = 4;
-  localparam int unsigned TagDepth = 2 * CarBinWrOutstanding;
-  localparam int unsigned OutW = $clog2(CarBinWrOutstanding + 1);
+  localparam int unsigned TagDepth = 2 * Outstanding;
+  localparam int unsigned OutW = $clog2(Outstanding + 1);
 
   typedef struct packed {
     car_bin_addr_t addr;
@@ -88,7 +90,7 @@ module car_bin_axi_wr
 
   // A burst starts only while its bank has a free response slot.
   assign room = !w_full && (!first_beat ||
-                (!aw_full && !tag_full && 32'(outstanding_q[beat.bank]) < CarBinWrOutstanding));
+                (!aw_full && !tag_full && 32'(outstanding_q[beat.bank]) < Outstanding));
   assign take = in_valid && room;
 
   assign rec_ready_o  = room && !from_line;
@@ -166,27 +168,49 @@ module car_bin_axi_wr
   assign m_axi_wvalid_o  = !w_empty;
 
   // RESPONSES
-  // One write ID, so responses come in AW order and a queue of bank tags maps them back.
-  logic b_take;
-  logic tag_head;
-  logic tag_empty;
-  logic bready_q;
+  // One write ID, so responses come in AW order and a ring of bank tags maps them back. The ring
+  // is read straight from its flops: a response can follow its burst within a few cycles, and a
+  // FIFO over the RAM wrapper can show empty for a cycle while it refills its output stage.
+  localparam int unsigned TagPtrW   = $clog2(TagDepth);
+  localparam int unsigned TagCountW = $clog2(TagDepth + 1);
 
-  assign b_take = m_axi_bvalid_i && bready_q;
+  logic                  b_take;
+  logic                  tag_head;
+  logic                  tag_empty;
+  logic                  bready_q;
+  logic [TagDepth-1:0]   tag_q;
+  logic [TagPtrW-1:0]    tag_wr_q;
+  logic [TagPtrW-1:0]    tag_rd_q;
+  logic [TagCountW-1:0]  tag_count_q;
+  logic                  tag_push;
 
-  car_fifo #(
-    .Width (1),
-    .Depth (TagDepth)
-  ) u_tag_queue (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (take && first_beat),
-    .data_i  (beat.bank),
-    .full_o  (tag_full),
-    .pop_i   (b_take),
-    .head_o  (tag_head),
-    .empty_o (tag_empty)
-  );
+  assign b_take    = m_axi_bvalid_i && bready_q;
+  assign tag_push  = take && first_beat;
+  assign tag_head  = tag_q[tag_rd_q];
+  assign tag_empty = (tag_count_q == '0);
+  assign tag_full  = (32'(tag_count_q) == TagDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q    <= '0;
+      tag_rd_q    <= '0;
+      tag_count_q <= '0;
+    end else begin
+      if (tag_push) begin
+        tag_wr_q <= TagPtrW'((32'(tag_wr_q) + 1) % TagDepth);
+      end
+      if (b_take) begin
+        tag_rd_q <= TagPtrW'((32'(tag_rd_q) + 1) % TagDepth);
+      end
+      tag_count_q <= tag_count_q + TagCountW'(tag_push) - TagCountW'(b_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_push) begin
+      tag_q[tag_wr_q] <= beat.bank;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,8 +256,8 @@ module car_bin_axi_wr
               beat.last == (first_beat ? (beat.len == '0) : (beats_left_q == 2'd1)))
   `CAR_ASSERT(wr_burst_len_a, take && first_beat |-> beat.len != 2'd3)
   `CAR_ASSERT(wr_b_expected_a, b_take |-> !tag_empty && outstanding_q[tag_head] != '0)
-  `CAR_ASSERT(wr_count_range_a, 32'(outstanding_q[0]) <= CarBinWrOutstanding &&
-                                32'(outstanding_q[1]) <= CarBinWrOutstanding)
+  `CAR_ASSERT(wr_count_range_a, 32'(outstanding_q[0]) <= Outstanding &&
+                                32'(outstanding_q[1]) <= Outstanding)
   `CAR_ASSERT(wr_b_id_a, m_axi_bvalid_i |-> m_axi_bid_i == '0)
   `CAR_ASSERT_KNOWN(wr_bvalid_known_a, m_axi_bvalid_i)
   `CAR_ASSERT_KNOWN(wr_awvalid_known_a, m_axi_awvalid_o)
@@ -243,8 +267,8 @@ module car_bin_axi_wr
   `CAR_COVER(wr_aw_ahead_c, m_axi_awvalid_o && m_axi_awready_i && !m_axi_wvalid_o)
   `CAR_COVER(wr_w_ahead_c, m_axi_wvalid_o && m_axi_wready_i && m_axi_awvalid_o && !m_axi_awready_i)
   `CAR_COVER(wr_both_banks_c, !wr_idle_o[0] && !wr_idle_o[1])
-  `CAR_COVER(wr_bank_full_c, 32'(outstanding_q[0]) == CarBinWrOutstanding ||
-                             32'(outstanding_q[1]) == CarBinWrOutstanding)
+  `CAR_COVER(wr_bank_full_c, 32'(outstanding_q[0]) == Outstanding ||
+                             32'(outstanding_q[1]) == Outstanding)
   `CAR_COVER(wr_back_to_idle_c, $rose(wr_idle_o[0]) || $rose(wr_idle_o[1]))
 
 endmodule

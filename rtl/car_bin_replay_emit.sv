@@ -79,19 +79,20 @@ module car_bin_replay_emit
     end
   end
 
+  // One adder for both kinds, with the base and the scaled index chosen ahead of it
+  car_bin_addr_t read_base;
+  car_bin_addr_t read_offset;
+
+  assign read_base   = head_tri ? pass_i.region.rec_base : pass_i.region.tok_base;
+  assign read_offset = car_bin_addr_t'(car_replay_index(pend_head.data)) <<
+                       (head_tri ? CarBinRecShift : CarBinTokShift);
+
   always_ff @(posedge clk_i) begin
     if (pend_pop) begin
-      iss_item_q <= pend_head;
-      iss_read_q <= head_tri || head_state;
-      if (head_tri) begin
-        iss_req_q.addr <= pass_i.region.rec_base +
-                          (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinRecShift);
-        iss_req_q.len  <= 4'(CarBinRecBeats - 1);
-      end else begin
-        iss_req_q.addr <= pass_i.region.tok_base +
-                          (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinTokShift);
-        iss_req_q.len  <= 4'd0;
-      end
+      iss_item_q     <= pend_head;
+      iss_read_q     <= head_tri || head_state;
+      iss_req_q.addr <= read_base + read_offset;
+      iss_req_q.len  <= head_tri ? 4'(CarBinRecBeats - 1) : 4'd0;
     end
   end
 

@@ -72,10 +72,13 @@ module car_bin_replay
   logic             creq_valid_q;
   car_bin_rd_req_t  creq_q;
 
+  // The pass record is complete and unchanging once its bank is ready, so a copy is taken at
+  // replay_start to keep the bank unit's outputs off the address adders.
+  car_bin_pass_t    pass_q;
   car_bin_pass_t    pass;
   car_bin_grid_t    grid;
 
-  assign pass = bank_pass_i[bank_q];
+  assign pass = pass_q;
   assign grid = pass.grid;
 
   // LINKS FROM THE DECODER
@@ -258,6 +261,7 @@ module car_bin_replay
   // Bin position and the list being chained
   always_ff @(posedge clk_i) begin
     if (start) begin
+      pass_q <= bank_pass_i[next_bank_q];
       bin_q <= '0;
       bx_q  <= '0;
       by_q  <= '0;

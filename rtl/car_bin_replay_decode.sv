@@ -83,7 +83,7 @@ module car_bin_replay_decode
                  (kind_link && (!in_link_slot || job_chunk_q == job_tail_q));
     bad_record = kind_tri && (entry_record >= pass_i.rec_count);
     bad_token  = kind_state && ({1'b0, entry_value[CarBinTokIdxW-1:0]} >= pass_i.tok_count);
-    bad_link   = kind_link && (car_bin_num_t'(next_chunk) < pass_i.grid.count ||
+    bad_link   = kind_link && (next_chunk < car_bin_chunk_t'(pass_i.grid.count) ||
                                {1'b0, next_chunk} >= pass_i.chunk_top ||
                                next_chunk <= job_chunk_q ||
                                next_chunk > job_tail_q);

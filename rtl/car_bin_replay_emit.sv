@@ -79,19 +79,20 @@ module car_bin_replay_emit
     end
   end
 
-  // One adder for both kinds, with the base and the scaled index chosen ahead of it
-  car_bin_addr_t read_base;
-  car_bin_addr_t read_offset;
+  // Both addresses are formed and the kind picks one, which keeps the decode off the adders.
+  car_bin_addr_t rec_addr;
+  car_bin_addr_t tok_addr;
 
-  assign read_base   = head_tri ? pass_i.region.rec_base : pass_i.region.tok_base;
-  assign read_offset = car_bin_addr_t'(car_replay_index(pend_head.data)) <<
-                       (head_tri ? CarBinRecShift : CarBinTokShift);
+  assign rec_addr = pass_i.region.rec_base +
+                    (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinRecShift);
+  assign tok_addr = pass_i.region.tok_base +
+                    (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinTokShift);
 
   always_ff @(posedge clk_i) begin
     if (pend_pop) begin
       iss_item_q     <= pend_head;
       iss_read_q     <= head_tri || head_state;
-      iss_req_q.addr <= read_base + read_offset;
+      iss_req_q.addr <= head_tri ? rec_addr : tok_addr;
       iss_req_q.len  <= head_tri ? 4'(CarBinRecBeats - 1) : 4'd0;
     end
   end
@@ -122,7 +123,7 @@ module car_bin_replay_emit
   logic [CarAxisDataW-1:0] cur_tok_q;
   logic                    pending_q;     // a state entry's token has not been sent yet
   logic                    prev_valid_q;  // a triangle of this bin has been sent
-  car_prim_id_t            prev_id_q;
+  car_prim_id_t            prev_next_q;   // one past the ID of the bin's last triangle sent
   logic                    dead_q;        // the bin's list has ended
   logic [1:0]              beat_idx_q;
   logic                    tok_done_q;
@@ -138,7 +139,7 @@ module car_bin_replay_emit
   always_comb begin
     bin      = car_replay_bin_t'(item.data);
     prim     = car_replay_prim(item.data);
-    need_tok = pending_q || !prev_valid_q || (prim != prev_id_q + 1'b1);
+    need_tok = pending_q || !prev_valid_q || (prim != prev_next_q);
 
     bin_tok            = '0;
     bin_tok[7]         = 1'b1;
@@ -315,7 +316,7 @@ module car_bin_replay_emit
       cur_tok_q[7] <= 1'b0;
     end
     if (tri_end && !dead_q && !err_any) begin
-      prev_id_q <= prim;
+      prev_next_q <= prim + 1'b1;
     end
   end
 

@@ -382,6 +382,8 @@ module car_bin_replay_tb;
     int unsigned items;
     car_bin_tail_t tails[] = new[n];
     longint unsigned list_addr[$];
+    longint unsigned link_addr[$];
+    longint unsigned end_addr[$];
 
     pass = '0;
     pass.frame  = 16'(frame_num);
@@ -458,6 +460,7 @@ module car_bin_replay_tb;
             if (slot[b] == 63) begin
               write_entry(chunk_addr(pass, chunk[b], 63), link_entry(alloc));
               list_addr.push_back(chunk_addr(pass, chunk[b], 63));
+              link_addr.push_back(chunk_addr(pass, chunk[b], 63));
               chunk[b] = alloc;
               slot[b]  = 0;
               alloc++;
@@ -477,6 +480,7 @@ module car_bin_replay_tb;
       if (has_list[b]) begin
         write_entry(chunk_addr(pass, chunk[b], slot[b]), end_entry());
         list_addr.push_back(chunk_addr(pass, chunk[b], slot[b]));
+        end_addr.push_back(chunk_addr(pass, chunk[b], slot[b]));
         tails[b].nonempty = 1'b1;
         tails[b].fill     = 7'(slot[b] + 1);
         tails[b].tail     = 20'(chunk[b]);
@@ -490,10 +494,19 @@ module car_bin_replay_tb;
     // CORRUPTION
     if (corrupt >= 0 && list_addr.size() != 0) begin
       for (int tries = 0; tries < 40; tries++) begin
-        longint unsigned a = list_addr[$urandom_range(list_addr.size() - 1)];
-        entry_t e = read_entry(a);
-        int unsigned s = (a >> 3) & 63;
+        longint unsigned a;
+        entry_t e;
+        int unsigned s;
         bit done = 1;
+        // Links and end entries are rare, so the cases that change them pick from their own lists.
+        a = list_addr[$urandom_range(list_addr.size() - 1)];
+        if (corrupt % 9 inside {3, 5, 8} && link_addr.size() != 0) begin
+          a = link_addr[$urandom_range(link_addr.size() - 1)];
+        end else if (corrupt % 9 == 4) begin
+          a = end_addr[$urandom_range(end_addr.size() - 1)];
+        end
+        e = read_entry(a);
+        s = (a >> 3) & 63;
         unique case (corrupt % 9)
           0: e[63:60] = ($urandom_range(1) != 0) ? 4'h0 : 4'(5 + $urandom_range(10));
           1: if (e[63:60] == 4'h1) e[55:32] = 24'(recs + $urandom_range(3)); else done = 0;
@@ -742,9 +755,11 @@ module car_bin_replay_tb;
     wait_idle();
     check_counts("random");
     for (int h = 0; h < HitCount; h++) begin
-      $display("  %s: %0d", hit_e'(h), hits[h]);
+      hit_e hit;
+      hit = hit_e'(h);
+      $display("  %s: %0d", hit.name(), hits[h]);
       if (hits[h] == 0) begin
-        $error("no case of %s in the random passes", hit_e'(h));
+        $error("no case of %s in the random passes", hit.name());
         errors++;
       end
     end

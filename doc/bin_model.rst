@@ -223,8 +223,9 @@ the list's line writes ahead of the front's last record. We decided that the ban
 flushing to draining in the cycle after ``pass_close``, so the states are still visited in order.
 The bank's unit testbench repeats this trace as a directed case.
 
-A drain that ignores ``wr_idle`` fails the invariant that a ready bank has no write in flight,
-which shows that the write-response checks can fail.
+Two more changes to a copy of the model show that the other checks can fail. A drain that ignores
+``wr_idle`` breaks the invariant that a ready bank has no write in flight, and a replay that
+starts with bank B fails the order check at its first ``replay_start``.
 
 The replay frees its bank only when every read that it issued has its data, including reads
 that a list error made useless. Otherwise the next pass of that bank could be written while a
@@ -238,9 +239,13 @@ Size and what it leaves out
 
 At two banks, two bins and passes of up to two triangles, with one item between the front and
 the list, one write waiting at each port, two unanswered bursts and one read in flight on each
-ID, the checker explores 10,188,828 states in 203 s with two threads and finds no error, no
-deadlock and no liveness failure. Two writes waiting at the front's port and two items in the
-walk took more than five minutes, so those depths were cut to one.
+ID, ``make model-car_bin_bank`` explores 5,096,156 states in 141.9 s and finds no error, no
+deadlock and no liveness failure. That run shared the machine with other jobs. Two writes
+waiting at the front's port and two items in the walk took more than five minutes, so those
+depths were cut to one. With pass numbers kept modulo 4 the model had 10,188,828 states, which
+took 203 s in one run and more than five minutes in another on the loaded machine, so the pass
+numbers are kept modulo 2. A pass number then says which bank holds the pass, and the order
+check compares it with the bank that the replay expects.
 
 The model leaves out the contents of lists and the list checks, line writes before the pass end,
 more than one read in flight on each ID, bursts of several beats, the output stream and the

@@ -5,7 +5,7 @@ const
   NBank:   2;
   NBin:    2;
   MaxTri:  2;    -- triangles in a pass
-  NTag:    4;    -- pass numbers are kept modulo NTag
+  NTag:    2;    -- pass numbers are kept modulo NTag
   FrontQ:  1;    -- writes waiting at the front's port
   ListQ:   1;    -- writes waiting at the list's port
   WalkQ:   1;    -- items between the front and the list
@@ -603,12 +603,6 @@ end;
 
 invariant "only the replay's bank is replaying"
   forall b: bank_t do bank[b].state = Replaying -> (rp.active & rp.bank = b) end;
-
-invariant "passes in flight are the two after the last replayed"
-  forall b: bank_t do
-    (bank[b].state != Free & bank[b].state != Replaying) ->
-      (bank[b].tag = rp.expect_tag | bank[b].tag = (rp.expect_tag + 1) % NTag)
-  end;
 
 liveness "the block can always return to idle"
   quiet();

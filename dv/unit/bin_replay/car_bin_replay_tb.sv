@@ -341,6 +341,7 @@ module car_bin_replay_tb;
   int unsigned     pass_num;
   bit              frame_first;
   int unsigned     next_bank;
+  int unsigned     alloc_skip;     // continuation chunks start this far above the list heads
 
   function automatic car_bin_grid_t make_grid(int unsigned x0, int unsigned y0, int unsigned w,
                                               int unsigned h, int unsigned lbw, int unsigned lbh);
@@ -373,7 +374,7 @@ module car_bin_replay_tb;
     int unsigned n = grid.count;
     int unsigned recs = 0;
     int unsigned toks = 0;
-    int unsigned alloc = n;
+    int unsigned alloc = n + alloc_skip;
     int unsigned cur_tok_idx = 0;
     bit          has_list[] = new[n];
     int unsigned chunk[] = new[n];
@@ -706,6 +707,7 @@ module car_bin_replay_tb;
     flush_bank     = 1'b0;
     chunk_top      = '0;
     wr_idle        = 2'b11;
+    alloc_skip     = 0;
     frame_num      = 0;
     current_token  = {8{32'h1234_5670}};
     prim_counter   = 32'h100;
@@ -726,6 +728,9 @@ module car_bin_replay_tb;
     run_pass(ShapeRandom, 0, -1, 0, 1);
     run_pass(ShapeRandom, 1, -1, 0, 0);
     run_pass(ShapeExact, 1, -1, 0, 0);
+    alloc_skip = 8192 - grid.count;   // the first continuation chunk is 8,192
+    run_pass(ShapeLong, 1, -1, 0, 0);
+    alloc_skip = 0;
     wait_idle();
     check_counts("directed");
 
@@ -771,8 +776,9 @@ module car_bin_replay_tb;
     while (bank_state[1] != CarBankReplaying || beats_out == 0) @(posedge clk_i);
     repeat (5) @(posedge clk_i);
     do_reset();
-    if (bank_state != '{CarBankFree, CarBankFree} || out_valid || arvalid) begin
-      $error("reset left state %p, output valid %b, read valid %b", bank_state, out_valid, arvalid);
+    if (bank_state[0] != CarBankFree || bank_state[1] != CarBankFree || out_valid || arvalid) begin
+      $error("reset left banks %0d %0d, output valid %b, read valid %b", bank_state[0],
+             bank_state[1], out_valid, arvalid);
       errors++;
     end
     run_pass(ShapeRandom, 1, 3, 1, 0);

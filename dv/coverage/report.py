@@ -71,17 +71,25 @@ def main():
         print("coverage: no RTL points found in the data")
         return 1
 
+    # The binner's own files are judged apart from the rasterizer's, which include the modules
+    # that both blocks share.
+    def block(name):
+        return "binner" if name.split("/")[-1].startswith("car_bin_") else "rasterizer"
+
     per_file = collections.defaultdict(lambda: [0, 0])
     totals = collections.defaultdict(lambda: [0, 0])
+    block_totals = collections.defaultdict(lambda: [0, 0])
     missed = []
     for point, count in sorted(hits.items()):
         if (point[0], point[1]) in excluded:
             continue
         per_file[point[0]][1] += 1
         totals[point[4]][1] += 1
+        block_totals[(block(point[0]), point[4])][1] += 1
         if count > 0:
             per_file[point[0]][0] += 1
             totals[point[4]][0] += 1
+            block_totals[(block(point[0]), point[4])][0] += 1
         else:
             missed.append(point)
 
@@ -94,6 +102,13 @@ def main():
         print(f"COVERAGE {kind} covered={covered} total={total} pct={share:.2f}")
         if total == 0 or share < args.require:
             status = 1
+    for name in sorted({key[0] for key in block_totals}):
+        for kind in ("line", "branch"):
+            covered, total = block_totals[(name, kind)]
+            share = 100.0 * covered / total if total else 0.0
+            print(f"COVERAGE {name} {kind} covered={covered} total={total} pct={share:.2f}")
+            if total == 0 or share < args.require:
+                status = 1
 
     # Cover points of the test plan: every one must be hit
     covered, total = totals["cover"]

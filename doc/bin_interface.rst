@@ -411,7 +411,7 @@ Reads
 The replay reads with two AXI IDs. ID 0 reads chunks: a chunk that is not the list's tail is read
 as one 16-beat burst, and the tail chunk as one burst of the ceil(F / 4) beats that hold its F
 entries (end entry included), from its first beat. ID 1 reads records (one 3-beat burst) and
-tokens (one beat), in the order in which the list needs them. The replay keeps ``m_axi_rready_o``
+tokens (one beat), in list order. The replay keeps ``m_axi_rready_o``
 high and every read it issues has buffer space reserved. It never reads outside the regions of
 the bank that it replays: chunk reads below pool base + 512 C_top, where C_top is one past the
 highest chunk that the pass allocated, record reads below record base + 128 R, and token reads
@@ -431,8 +431,11 @@ list therefore never reads more chunks than its pass allocated, and never loops.
 A chunk read beat with a response other than OKAY ends the bin's list before the first entry of
 that beat. A token read with an error ends the bin's list at its state entry. A record read with
 an error drops that triangle: nothing is sent for it, and the token that would have preceded it
-stays pending. Each read (one burst) with at least one such beat sets the read-error flag and
-counts once in ``CNT_RD_ERR``, whatever the number of its error beats. Entries
+stays pending. Each read (one burst) that the replay acts on and that has at least one such
+beat sets the read-error flag and counts once in ``CNT_RD_ERR``, whatever the number of its error
+beats. The replay reads ahead, so when a list ends early it may already have issued reads for
+entries after that point. Those reads stay inside the bank's regions, their data is dropped and
+their errors are not counted. Entries
 before the point where a list ends are sent normally, and the replay goes on with the next bin.
 
 When the replay of a bank ends, the bank is free.
@@ -601,7 +604,7 @@ Unused bits read as zero and ignore writes. Counters are 32 bits and wrap.
      - ``CNT_RD_ERR``
      - RO
      - 0
-     - reads with at least one beat whose response is not OKAY
+     - reads acted on with at least one beat whose response is not OKAY
    * - 0x130
      - ``CNT_LIST_ERR``
      - RO

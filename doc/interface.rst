@@ -336,8 +336,8 @@ follows:
 
 - A token arriving inside a packet ends that packet as damaged. The token itself is processed
   normally. The vertex beats after the token, up to and including the next vertex beat with
-  ``tlast``, form a second damaged packet. Further tokens among those beats are processed
-  normally and do not end it.
+  ``tlast``, form a second damaged packet. A further token that arrives after at least one of
+  those beats ends that packet as damaged in the same way, and the beats after it form another.
 - A vertex beat with ``tlast`` as the first or second beat ends a damaged packet.
 - A third vertex beat without ``tlast`` makes the packet damaged, and it continues up to and
   including the next vertex beat with ``tlast``.

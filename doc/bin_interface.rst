@@ -396,8 +396,11 @@ all other bits zero:
 The frame-end token has bits 7, 9 and 11 set, bits 8 and 10 clear, a zero bin index and
 rectangle, the frame's number and the pass number of the frame's last pass.
 
-A list is sent entry by entry. A state entry makes its token the bin's current token and marks it
-pending. For a triangle entry the replay sends, when a token is pending or when the triangle's
+A list is sent entry by entry. Each bin starts with an all-zero current token, which a list as
+the binner writes it always replaces before its first triangle. A state entry makes its token,
+as read from memory with bit 7 cleared, the bin's current token and marks it pending. Bit 7 is
+cleared because memory that does not hold what the binner wrote could otherwise turn a state
+token into a bin token at the rasterizer. For a triangle entry the replay sends, when a token is pending or when the triangle's
 primitive ID is not one more than the ID of the previous triangle sent for this bin in this pass,
 the bin's current token with bits [63:32] replaced by the triangle's primitive ID, and then the
 three vertex beats of its record (``tuser`` = 0, ``tlast`` on the third beat only); the pending

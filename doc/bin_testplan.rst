@@ -195,5 +195,11 @@ reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty
 Known issues
 ------------
 
-The RTL of the binner's units had not landed when these tests were written; the results of the
-runs against it are kept with the integration notes.
+Two regression lines are marked known, so their failure does not fail the run:
+
+- ``binner_write_faults_2`` (``write_faults``, seed 95611, bursty memory): a token write is lost
+  to a fault, memory keeps a word with bit 7 set, and the replay sends that token with bit 7
+  cleared, where the specification asks for the token as read.
+- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
+  single clock edge makes two of the design's own assertions fail at the release edge. Everything
+  the testbench checks after the reset matches.

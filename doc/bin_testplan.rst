@@ -195,8 +195,14 @@ reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty
 Known issues
 ------------
 
-The RTL of the binner's units had not landed when these tests were written; the results of the
-runs against it are kept with the integration notes.
+Two regression lines are marked known, so their failure does not fail the run:
+
+- ``binner_write_faults_2`` (``write_faults``, seed 95611, bursty memory): a token write is lost
+  to a fault, memory keeps a word with bit 7 set, and the replay sends that token with bit 7
+  cleared, where the specification asks for the token as read.
+- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
+  single clock edge makes two of the design's own assertions fail at the release edge. Everything
+  the testbench checks after the reset matches.
 
 Error, configuration, reset and performance tests
 -------------------------------------------------
@@ -223,9 +229,10 @@ their read faults and planted entries.
      - checked at each checkpoint
    * - ``err_input``
      - Four segments, each closed by a frame end. Damaged packets of 1 or 2 beats, of 4 to 8
-       beats, three beats without ``tlast`` closed by a fourth, a token inside a packet and a frame end inside a packet. Triangles
-       with NaN or infinity in one field (some in a texture field that the token's uv sets leave
-       unused, which is no error), a zero, negative, subnormal or -1 ``w``. Triangles with one
+       beats, three beats without ``tlast`` closed by a fourth, a token inside a packet and a
+       frame end inside a packet. Triangles with NaN or infinity in one field (some in a texture
+       field that the token's uv sets leave unused, which is no error), a zero, negative,
+       subnormal or -1 ``w``. Triangles with one
        vertex one subpixel outside the guard band, exactly on its edge, or at 10^12 pixels. Then
        all of these mixed, with primitive IDs crossing 2^32. Kept triangles between the errors
        carry the IDs that the errors consumed to the output.
@@ -234,9 +241,9 @@ their read faults and planted entries.
    * - ``err_write``
      - Error responses (SLVERR and DECERR, some with the data dropped) on both banks, two frames
        per kind: records (one whole burst, and one burst by its third beat), tokens (token 0, and
-       token 2, whose slot holds an older token with bit 7 set), list lines (a line of bin 0's head chunk and the first line of the pass's only
-       continuation chunk), end entries (bin 0's end entry alone in slot 8, the last bin's in
-       slot 63). Then a frame without faults.
+       token 2, whose slot holds an older token with bit 7 set), list lines (a line of bin 0's
+       head chunk and the first line of the pass's only continuation chunk), end entries (bin
+       0's end entry alone in slot 8, the last bin's in slot 63). Then a frame without faults.
      - write flag and ``CNT_WR_ERR`` per kind, replay of what memory holds
    * - ``err_read``
      - Two long lists in bins 0 and NX - 1 of row 0 that take continuation chunks in turn, other

@@ -153,6 +153,10 @@ Tests
      - Three frames, a reset of 1 to 20 cycles at a random point among them, then a new
        configuration and a clean frame. The memory model is reset with the block.
      -
+   * - ``config_frames``
+     - Ten frames, each under a new random grid, bin size, capacities and regions, committed as
+       soon as the previous frame's last beat is taken.
+     - ten frames
    * - ``passes_wrap``
      - One bin and one record a pass: 300 triangles make a frame of 300 passes.
      - more than 256 passes in a frame

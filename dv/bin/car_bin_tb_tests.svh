@@ -502,6 +502,20 @@ task automatic test_reset_mid();
   front.frame_end();
 endtask
 
+// A new grid, bin size and set of regions for every frame, each committed as soon as the
+// previous frame's last beat is in, while that frame still bins, flushes and replays
+task automatic test_config_frames();
+  for (int f = 0; f < 10; f++) begin
+    car_bin_cfg cfg = random_grid(rng.range(1, 600), rng.chance(30) ? rng.range(1, 20) : 4096,
+                                  rng.chance(30) ? rng.range(2, 6) : 512);
+    while (!front_idle()) @(posedge clk_i);
+    configure(cfg);
+    front.token(draw_plain(rng.u32()));
+    random_tris(scaled(rng.range(5, 60)), 150);
+    front.frame_end();
+  end
+endtask
+
 // One bin and one record a pass: a frame of 300 passes, so the pass number wraps
 task automatic test_passes_wrap();
   configure(grid(rng.range(0, 16000), rng.range(0, 16000), rng.range(1, 16), rng.range(1, 16), 0, 0, 1, 2, 0));
@@ -689,6 +703,7 @@ function automatic void check_goal(string name);
                              "culled, rejected and unlisted kept triangles");
     "bin_sizes":        goal(model.cnt_frames == 25, "25 frames");
     "passes_wrap":      goal(model.pass_count > 256, "more than 256 passes in a frame");
+    "config_frames":    goal(model.cnt_frames == 10, "ten frames");
     "frames_wrap":      goal(model.frame > 0 && model.cnt_frames > 65536, "the frame number wrapped");
     "max_grid":         goal(model.max_listed == 4096, "a triangle over the whole largest grid");
     "frames":           goal(model.cnt_frames > 1, "several frames");
@@ -722,6 +737,7 @@ task automatic run_test(string name);
     "all_bins":         test_all_bins();
     "commit_mid_frame": test_commit_mid_frame();
     "passes_wrap":      test_passes_wrap();
+    "config_frames":    test_config_frames();
     "frames_wrap":      test_frames_wrap();
     "max_grid":         test_max_grid();
     "reset_mid":        test_reset_mid();

@@ -28,6 +28,9 @@ self-test as kind ``binref``.
      - scales the item counts of the random tests
    * - ``+MEM=<mode>``
      - memory timing: 0 fixed, 1 random (the default), 2 bursty, 3 100-cycle reads
+   * - ``+DRIVER=<mode>``, ``+SINK=<mode>``
+     - input driver 0 back to back, 1 random gaps, 2 bursts; sink 0 ready, 1 random, 2 bursty,
+       3 long stalls (by default both chosen at random)
    * - ``+AW_WAITS_W``, ``+W_WAITS_AW``
      - the memory takes an AW only after its data, or data only after its AW
    * - ``+RESET_CYCLES=<n>``
@@ -55,7 +58,8 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
        bursts (chosen per run). Idle cycles carry random data, ``tuser`` and ``tlast``. Frame-end
        beats carry random data, ``tlast`` and ``tuser[0]``.
    * - output sink
-     - ``m_axis_tready_i`` always high, random (60 %), or bursty (runs of 20 to 300 cycles).
+     - ``m_axis_tready_i`` always high, random (60 %), bursty (runs of 20 to 300 cycles), or
+       with long stalls (1,000 to 8,000 cycles stalled, 10 to 400 ready).
    * - APB host
      - One access at a time, random ``pprot_i`` and random address bits 1 and 0.
    * - memory model
@@ -194,7 +198,8 @@ Tests
 
 The regression runs these with fixed seeds under the names ``binner_<test>``, ``mesh`` also with bursty memory, with 100-cycle
 reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
-``random`` with seven seeds under every memory mode, one of them with ``+AW_WAITS_W``.
+``random`` with eight seeds under every memory mode, one of them with ``+AW_WAITS_W`` and one
+with long sink stalls, which ``overflow_mix`` also gets.
 
 Known issues
 ------------

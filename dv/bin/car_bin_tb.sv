@@ -345,7 +345,7 @@ module car_bin_tb;
   endfunction
 
   // OUTPUT SINK
-  int sink_mode;       // 0 always ready, 1 random, 2 bursty
+  int sink_mode;       // 0 always ready, 1 random, 2 bursty, 3 long stalls
   int sink_ready_pct = 60;
   int sink_run;
   bit sink_stall_run;
@@ -357,6 +357,14 @@ module car_bin_tb;
         if (sink_run <= 0) begin
           sink_stall_run = !sink_stall_run;
           sink_run = rng.range(20, 300);
+        end
+        sink_run--;
+        m_axis_tready_i <= !sink_stall_run;
+      end
+      3: begin
+        if (sink_run <= 0) begin
+          sink_stall_run = !sink_stall_run;
+          sink_run = sink_stall_run ? rng.range(1000, 8000) : rng.range(10, 400);
         end
         sink_run--;
         m_axis_tready_i <= !sink_stall_run;
@@ -741,6 +749,8 @@ module car_bin_tb;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400_000 + 20_000 * longint'(scale_pct);
     drv_mode  = rng.range(0, 2);
     sink_mode = rng.range(0, 2);
+    void'($value$plusargs("SINK=%d", sink_mode));
+    void'($value$plusargs("DRIVER=%d", drv_mode));
     $display("TB: test %s seed %0d scale %0d%% driver %0d sink %0d", test_name, seed, scale_pct, drv_mode, sink_mode);
     stage_reset();
     do_reset();

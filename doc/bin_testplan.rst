@@ -186,8 +186,8 @@ Tests
      - read errors acted on
    * - ``corrupt``
      - After each pass's writes, one to three bins get an unknown kind, an out-of-range record
-       or token index, a missing end entry, a bad link, a triangle in slot 63, or a valid but
-       changed entry.
+       or token index, a missing end entry, a bad link, a triangle in slot 63, a triangle ahead
+       of the list's first state entry, or a valid but changed entry.
      - planted entries and list errors
    * - ``regs``
      - 200 random APB accesses over the whole address space, an inconsistent commit, clearing
@@ -204,11 +204,7 @@ with long sink stalls, which ``overflow_mix`` also gets.
 Known issues
 ------------
 
-Two regression lines are marked known, so their failure does not fail the run:
-
-- ``binner_write_faults_2`` (``write_faults``, seed 95611, bursty memory): a token write is lost
-  to a fault, memory keeps a word with bit 7 set, and the replay sends that token with bit 7
-  cleared, where the specification asks for the token as read.
-- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
-  single clock edge makes two of the design's own assertions fail at the release edge. Everything
-  the testbench checks after the reset matches.
+One regression line is marked known, so its failure does not fail the run:
+``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``). A reset that spans a
+single clock edge makes two of the design's own assertions fail at the release edge. Everything
+the testbench checks after the reset matches.

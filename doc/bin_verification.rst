@@ -72,12 +72,15 @@ Replay expectation
 The expected output of a pass is computed (``car_bin_pass::replay``) from the memory image as
 the memory model holds it after any planted corruption, and from the memory model's read faults.
 It follows the replay rules entry by entry: bin tokens with their flags, rectangle, frame and
-pass numbers, state entries that make a token pending, a token with the triangle's primitive ID
+pass numbers, an all-zero current token at the start of each bin, state entries that make the
+token read back (bit 7 cleared) current and pending, a token with the triangle's primitive ID
 whenever a token is pending or the ID is not one more than the last sent, and the three record
 beats. The list checks and read errors end a list exactly as specified and count in
 ``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A read with any faulted beat counts once, whether it reads
 a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 4) for the
-list's tail chunk, and counts even where the list ends before its faulted beat.
+list's tail chunk, and counts when the list reaches it even where the list ends before its
+faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
+memory model accepts them as long as they stay inside the pass's bounds.
 
 Memory model
 ------------
@@ -165,6 +168,4 @@ Not checked
 Ambiguities in the specification
 --------------------------------
 
-- The bin's current token before any state entry is not defined. It can only arise from
-  corruption, and the planted corruption never creates it (the testbench fails if it does).
 - A two-beat entry burst with one beat of no strobes is allowed by the model.

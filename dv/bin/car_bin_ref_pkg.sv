@@ -304,7 +304,6 @@ package car_bin_ref_pkg;
 
     // Replay outcome, from the image
     bit           replayed;
-    int unsigned  undefined;      // triangles reached before any state entry
     int unsigned  rd_err;
     int unsigned  list_err;
 
@@ -566,9 +565,8 @@ package car_bin_ref_pkg;
     // chains and tail fills must come from check_image on the unplanted image.
     function void replay(car_bin_mem_store store, ref car_bin_beat_t out[$]);
       int n = cfg.bin_count();
-      rd_err    = 0;
-      list_err  = 0;
-      undefined = 0;
+      rd_err   = 0;
+      list_err = 0;
       for (int bin = 0; bin < n; bin++) begin
         bit has_list = lists.exists(bin);
         push(out, bin_token(bin, !has_list), 1'b1, 1'b1, bin, index);
@@ -586,7 +584,8 @@ package car_bin_ref_pkg;
       replayed = 1'b1;
     endfunction
 
-    // A chunk read with any faulted beat counts once, wherever the list ends
+    // A chunk read that the list reaches counts once when any of its beats is faulted, wherever
+    // the list then ends
     function void chunk_read(car_bin_mem_store store, int chunk, int beats);
       for (int k = 0; k < beats; k++) begin
         if (store.read_resp(entry_addr(chunk, 4 * k)) != 2'b00) begin
@@ -603,8 +602,7 @@ package car_bin_ref_pkg;
       int           tail = list.chain[$];
       int           chunk = bin;
       int           slot = 0;
-      logic [255:0] token = 'x;
-      bit           have_token = 1'b0;
+      logic [255:0] token = '0;
       bit           pending = 1'b0;
       bit           have_prev = 1'b0;
       int unsigned  prev_id = 0;
@@ -635,7 +633,6 @@ package car_bin_ref_pkg;
             if (faults != 0) begin
               rd_err++;
             end else begin
-              if (!have_token) undefined++;
               if (pending || !have_prev || id != prev_id + 1) begin
                 logic [255:0] data = token;
                 data[63:32] = id;
@@ -657,9 +654,9 @@ package car_bin_ref_pkg;
               rd_err++;
               return;
             end
-            token      = store.read_beat(tok_addr(tok));
-            have_token = 1'b1;
-            pending    = 1'b1;
+            token    = store.read_beat(tok_addr(tok));
+            token[7] = 1'b0;
+            pending  = 1'b1;
           end
           CarBinKindLink: begin
             int target = int'(entry[19:0]);

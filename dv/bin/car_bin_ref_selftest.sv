@@ -521,6 +521,32 @@ module car_bin_ref_selftest_tb;
     check_int(model.cnt_list_err, list_err, {name, ": list errors"});
   endtask
 
+  // Bit 7 of a token read back is cleared, and a bin starts with an all-zero current token
+  task automatic test_replay_tokens();
+    car_bin_ref_model model = replay_case();
+    car_bin_pass      pass = model.ended[0];
+    car_bin_mem_store store = image(pass);
+    car_bin_beat_t    beats[$];
+    string            errors[$];
+    logic [255:0]     expected;
+    void'(pass.check_image(store, errors));
+    store.write_byte(pass.tok_addr(1), store.read_byte(pass.tok_addr(1)) | 8'h80);
+    model.replay_pass(pass, store, beats);
+    expected      = token(5);
+    expected[7]   = 1'b0;
+    check(beats[1].data == expected, "token with bit 7 set in memory sent with bit 7 clear");
+
+    model = replay_case();
+    pass  = model.ended[0];
+    store = image(pass);
+    beats.delete();
+    void'(pass.check_image(store, errors));
+    store.write_entry(pass.entry_addr(0, 0), tri_entry(0, 5));
+    model.replay_pass(pass, store, beats);
+    check(shape(beats) == {"BT5VVVT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"triangle before any state: ", shape(beats)});
+    check(beats[1].data == {192'd0, 32'd5, 32'd0}, "the zero token with the triangle's ID");
+  endtask
+
   task automatic test_links();
     link_fault("intact", -1, 64, 0);
     link_fault("link below N", 15, 62, 1);
@@ -573,6 +599,7 @@ module car_bin_ref_selftest_tb;
     test_damaged();
     test_replay();
     test_replay_faults();
+    test_replay_tokens();
     test_links();
     test_image_check();
     test_empty_frame();

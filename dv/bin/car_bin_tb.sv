@@ -484,7 +484,6 @@ module car_bin_tb;
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
       expected[index] = beats;
-      if (pass.undefined != 0) bin_fail($sformatf("pass %0d: planted corruption left a token undefined", index));
       expected_ready[index] = 1'b1;
       passes_checked++;
     end

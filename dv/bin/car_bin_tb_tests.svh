@@ -162,8 +162,8 @@ function automatic void plant(car_bin_pass pass);
         end
       end
       5: begin
-        // A valid triangle entry with another record and ID, never ahead of the list's first state
-        if (old[63:60] == CarBinKindTri && !(ci == 0 && slot == 0)) begin
+        // A valid triangle entry with another record and ID, at the head sent with the zero token
+        if (old[63:60] == CarBinKindTri || (ci == 0 && slot == 0)) begin
           plant_entry(pass, chunk, slot, {CarBinKindTri, 4'd0, 24'(rng.range(0, pass.records - 1)), 32'(rng.u32())});
         end
       end

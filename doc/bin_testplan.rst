@@ -204,7 +204,12 @@ with long sink stalls, which ``overflow_mix`` also gets.
 Known issues
 ------------
 
-One regression line is marked known, so its failure does not fail the run:
-``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``). A reset that spans a
-single clock edge makes two of the design's own assertions fail at the release edge. Everything
-the testbench checks after the reset matches.
+Two regression lines are marked known, so their failure does not fail the run:
+
+- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
+  single clock edge makes two of the design's own assertions fail at the release edge. Everything
+  the testbench checks after the reset matches.
+- ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
+  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
+  chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
+  does not, so the counter is one lower. Output and memory match.

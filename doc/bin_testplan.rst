@@ -367,18 +367,13 @@ Limits of these tests
 Known issues of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Against the first RTL of the binner, run by the regression runner of ``make test`` under the
-simulator, every test but these passed,
-``perf_bin_mesh`` at 3.364 cycles a triangle, ``perf_bin_wide`` at 1.908 listed bins a cycle,
-``perf_replay`` at 0.976 beats a cycle and ``perf_overlap`` with every beat of the next frame.
-``err_input``, ``err_read``, ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change``
-also passed with two or three further seeds, the performance tests with one, at the same
-figures. These fail and are marked ``known`` in ``dv/regress.list``:
-
-- ``err_write`` (both lines): a token that memory holds with bit 7 set, because its write was
-  answered with an error and dropped, is replayed with bit 7 clear. The specification says that
-  the replay sends what memory holds; it does not say that bit 7 is cleared on the way out.
-- ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.
+Against the binner's RTL, run by the regression runner of ``make test`` under the simulator,
+every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triangle,
+``perf_bin_wide`` at 1.908 listed bins a cycle, ``perf_replay`` at 0.977 beats a cycle and
+``perf_overlap`` with every beat of the next frame. ``err_input``, ``err_write``, ``err_read``,
+``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change`` also passed with two or three
+further seeds, the performance tests with one, at the same figures. ``perf_flush`` fails and is
+marked ``known`` in ``dv/regress.list``: 1.004 cycles a bin against a limit of 1.0.
 
 Under Verilator (``make vbin``), ``err_config``, ``err_corrupt`` and ``perf_replay`` passed with
 their regression seeds, but with some start seeds a ``unique case`` assertion of the setup edge
@@ -389,6 +384,6 @@ there until the bank's previous pass has been read, so by default no test checks
 that opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. ``+OPEN_WAIT``
 turns on a check of it in every test of this testbench: when the model opens pass k, pass k - 2
 must have all its bytes written and answered, no read open, and at least one read if it has a
-list. The first RTL fails it in ``err_input``, ``reset_states`` and ``cfg_change`` with their
+list. The RTL fails it in ``err_input``, ``reset_states`` and ``cfg_change`` with their
 regression seeds. In ``cfg_change`` the triangle that overflows pass 1 is taken, and pass 2 opens
 in bank A, while pass 0 is still being written there.

@@ -43,7 +43,7 @@ FILE_TESTS = {
     "car_fp_mul.sv": "unit:fp",
     "car_fp_add.sv": "unit:fp",
     "car_int2fp.sv": "unit:fp",
-    "car_issue.sv": "top:random",
+    "car_issue.sv": "unit:order",
     "car_delay.sv": "unit:bary",
     "car_fifo.sv": "unit:fifo",
     "car_ram_1r1w.sv": "unit:ram",
@@ -145,6 +145,7 @@ def main():
     parser.add_argument("--data", type=int, help="data rows to draw, the rest of --count by default")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--files", help="draw only from these files of the units, all of them by default")
     args = parser.parse_args()
     control_count = args.count // 2 if args.control is None else args.control
     data_count = args.count - control_count if args.data is None else args.data
@@ -156,10 +157,20 @@ def main():
     existing = {(fields[2], fields[5]) for fields in rows}
     numbers = [int(fields[0][1:]) for fields in rows + retired]
 
+    # A unit with its own testbench can be a subset of a draw unit's files
+    units = args.units.split(",")
+    chosen = set(args.files.split(",")) if args.files else None
+    if chosen:
+        unknown = chosen - {name for unit in units for name in UNITS[unit][0]}
+        if unknown:
+            parser.error("not a file of " + args.units + ": " + ", ".join(sorted(unknown)))
+
     control, data = [], []
-    for unit in args.units.split(","):
+    for unit in units:
         files, test = UNITS[unit]
         for name in files:
+            if chosen and name not in chosen:
+                continue
             path = os.path.join(ROOT, "rtl", name)
             if not os.path.exists(path):
                 continue

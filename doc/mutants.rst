@@ -1,25 +1,31 @@
 Mutation testing
 ================
 
-We measure the unit testbenches by planting faults in the RTL and checking that a test fails.
-The faults in ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line change of
-an RTL statement, and it is applied only to a copy of the tree under ``build/mutants/``, never to
-the product.
+We measure the testbenches by planting faults in the RTL and checking that a test fails. The
+faults in ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line change of an RTL
+statement, and it is applied only to a copy of the tree under ``build/mutants/``, never to the
+product.
 
 The table
 ---------
 
-The table holds 30 live rows, half of them in control logic. ``dv/mutants/draw.py`` collects
-the statements of every unit's files that one of its fault operators can change, splits them into
-control lines (those that name a valid, ready, pointer, count, state or similar signal) and data
-lines, and draws each group with ``shuf`` from a seeded random source. The fault of a line is the
-first operator of a fixed list that applies, starting at a place set by a hash of the unit, file
-and line number. Lines already in the table are matched by their text and not drawn again.
+The table holds 46 live rows, 25 of them in control logic. ``dv/mutants/draw.py`` collects the
+statements of a unit's files that one of its fault operators can change, splits them into control
+lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
+draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
+of a unit, so that a file group with a testbench of its own can be drawn alone. The fault of a line
+is the first operator of a fixed list that applies, starting at a place set by a hash of the unit,
+file and line number. Lines already in the table are matched by their text and not drawn again.
 
 Rows are never redrawn or reordered, and a later draw only appends rows, with ids that continue
 past every earlier row. A row leaves the table only when its copy does not build or its old text
 is gone from the file. It then moves to ``dv/mutants/retired.tsv`` with its reason, and a new draw
-of the same class keeps 30 live rows.
+of the same unit and class takes its place.
+
+Every RTL unit with its own testbench, or with a top-level test of its own, must have at least
+one live control row and one live data row. Rows M01 to M39 were drawn over the whole block,
+which put most of them in setup and coarse, so M40 to M55 were drawn unit by unit to fill the
+gaps.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +33,7 @@ of the same class keeps 30 live rows.
    * - column
      - meaning
    * - ``id``, ``unit``, ``class``
-     - row name, unit it was drawn from, control or data
+     - row name, unit of ``draw.py`` it was drawn from, control or data
    * - ``file``, ``line``
      - file under ``rtl/`` and the line where the text was drawn
    * - ``old``, ``new``
@@ -40,65 +46,111 @@ of the same class keeps 30 live rows.
 Units and tests
 ~~~~~~~~~~~~~~~
 
-Each file is drawn under one unit, and a fault in it is given the test that exercises that file.
+Each file is drawn under one unit of ``draw.py``, and a fault in it is given the test that
+exercises that file. The table lists the live rows of each file group.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 16 10 20 20
 
-   * - unit
-     - files
+   * - files
      - test
-   * - setup
-     - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``
+     - unit
+     - control rows
+     - data rows
+   * - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``
      - ``unit:setup_front``
-   * - setup
-     - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
+     - setup
+     - M08, M15, M32
+     - M16, M19, M20, M22, M23, M34, M35, M39
+   * - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
      - ``unit:setup_weight``
-   * - setup
-     - ``car_setup``
+     - setup
+     - M54
+     - M30
+   * - ``car_setup``
      - ``top:smoke``
-   * - coarse
-     - ``car_coarse``, ``car_coarse_pkg``, ``car_coarse_prep``, ``car_coarse_walk``,
+     - setup
+     - none
+     - none
+   * - ``car_coarse``, ``car_coarse_pkg``, ``car_coarse_prep``, ``car_coarse_walk``,
        ``car_coarse_test``
      - ``unit:coarse``
-   * - fine
-     - ``car_fine``, ``car_fine_pkg``, ``car_fine_walk``, ``car_fine_test``, ``car_fine_pack``
+     - coarse
+     - M01, M02, M09, M12, M14
+     - M18, M26, M28
+   * - ``car_fine``, ``car_fine_pkg``, ``car_fine_walk``, ``car_fine_test``, ``car_fine_pack``
      - ``unit:fine``
-   * - order
-     - ``car_order``
+     - fine
+     - M03, M05, M13, M31
+     - M49
+   * - ``car_order``
      - ``unit:order``
-   * - order
-     - ``car_issue``
-     - ``top:random``
-   * - recip
-     - ``car_recip``
+     - order
+     - M10
+     - M50
+   * - ``car_issue``
+     - ``unit:order``
+     - order
+     - M51
+     - M52
+   * - ``car_recip``
      - ``unit:recip``
-   * - recip
-     - ``car_fp_mul``, ``car_fp_add``, ``car_int2fp``
+     - recip
+     - M48 (waived), M55
+     - M33
+   * - ``car_fp_mul``, ``car_fp_add``, ``car_int2fp``
      - ``unit:fp``
-   * - bary
-     - ``car_bary``, ``car_bary_pixel``, ``car_bary_eval``, ``car_bary_add3``
+     - recip
+     - M46
+     - M47
+   * - ``car_bary``, ``car_bary_pixel``, ``car_bary_eval``, ``car_bary_add3``
      - ``unit:bary``
-   * - lod
-     - ``car_lod``, ``car_lod_level``
+     - bary
+     - M40
+     - M41
+   * - ``car_lod``, ``car_lod_level``
      - ``unit:lod``
-   * - regs
-     - ``car_regs``
+     - lod
+     - M06, M07
+     - M38
+   * - ``car_regs``
      - ``top:regs``
-   * - shared
-     - ``car_delay``
+     - regs
+     - M53
+     - M29
+   * - ``car_delay``
      - ``unit:bary``
-   * - shared
-     - ``car_fifo``
+     - shared
+     - none
+     - none
+   * - ``car_fifo``
      - ``unit:fifo``
-   * - shared
-     - ``car_ram_1r1w``
+     - shared
+     - M42, M43
+     - none
+   * - ``car_ram_1r1w``
      - ``unit:ram``
+     - shared
+     - M44
+     - M45
 
-The delay line, the FIFO and the RAM wrapper are used by several units, so they form a unit of
-their own. Note that ``car_delay`` gives a single candidate line, the ``Cycles == 0`` choice of
-its generate block, because no operator of the list changes its plain register moves.
-``car_issue`` is instantiated only in ``car_top``, so its faults go to a top-level test.
+A row's test is the unit testbench of its file, or the extra testbench of that unit
+(``coarse_extra``, ``lod_extra``) that was written for it. ``car_issue`` is instantiated by the
+``order`` testbench, so its faults go there. Before M40 its faults were to go to
+``top:random``, but no row was ever drawn in it. The delay line, the FIFO and the RAM wrapper are
+used by several units, so they form a unit of their own.
+
+Three file groups fall short of the rule, for reasons of the draw rather than of the tests:
+
+- ``car_fifo`` has no data line. Every candidate names a pointer, count, push, pop or pending
+  signal, and its data moves (``out_q[0] <= out_q[1]``, ``head_o``) hold no operator of the list.
+  It carries two control rows instead.
+- ``car_delay`` gives a single candidate line, the ``Cycles == 0`` choice of its generate block,
+  because no operator of the list changes its plain register moves. It has no testbench of its
+  own and no row.
+- ``car_setup`` joins the front end and the weighting stage and gives one candidate line, its
+  busy output. It has no testbench of its own and no row.
 
 Some files of ``rtl/car.f`` are not drawn from. ``car_pkg`` and ``car_setup_weight_pkg`` hold
 types and constants with no candidate statement. ``car_recip_table`` and ``car_lod_log2_table``
@@ -127,10 +179,50 @@ Draws
    * - M38, M39
      - ``draw.py --control 0 --data 2 --seed 7``
      - M25 and M37 (data) retired after the timing closure of the setup edge
+   * - M40, M41
+     - ``draw.py --units bary --control 1 --data 1 --seed 11``
+     - ``car_bary`` had no row
+   * - M42, M43
+     - ``draw.py --units shared --files car_fifo.sv --control 2 --data 0 --seed 13``
+     - ``car_fifo`` had no row and has no data line
+   * - M44, M45
+     - ``draw.py --units shared --files car_ram_1r1w.sv --control 1 --data 1 --seed 15``
+     - ``car_ram_1r1w`` had no row
+   * - M46, M47
+     - ``draw.py --units recip --files car_fp_mul.sv,car_fp_add.sv,car_int2fp.sv --control 1
+       --data 1 --seed 17``
+     - the FP32 blocks had no row
+   * - M48
+     - ``draw.py --units recip --files car_recip.sv --control 1 --data 0 --seed 19``
+     - ``car_recip`` had no control row
+   * - M49
+     - ``draw.py --units fine --control 0 --data 1 --seed 21``
+     - ``fine`` had no data row
+   * - M50
+     - ``draw.py --units order --files car_order.sv --control 0 --data 1 --seed 23``
+     - ``car_order`` had no data row
+   * - M51, M52
+     - ``draw.py --units order --files car_issue.sv --control 1 --data 1 --seed 25``
+     - ``car_issue`` had no row
+   * - M53
+     - ``draw.py --units regs --control 1 --data 0 --seed 27``
+     - ``car_regs`` had no control row
+   * - M54
+     - ``draw.py --units setup --files car_setup_weight_mul.sv,car_setup_weight_csa.sv,``
+       ``car_setup_weight_cpa.sv,car_setup_weight_wprod.sv --control 1 --data 0 --seed 29``
+     - ``setup_weight`` had no control row
+   * - M55
+     - ``draw.py --units recip --files car_recip.sv --control 1 --data 0 --seed 31``
+     - M48, the control row of ``car_recip``, is waived and measures nothing
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
-operators of their own, before M37 was drawn.
+operators of their own, before M37 was drawn. ``--files`` was added, and ``car_issue`` given to
+the ``order`` testbench, in a commit of their own before M40 was drawn. Each draw from M40 on was
+committed before its rows were run.
+
+M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
+file is to be split into several files, and a row drawn in it would lose its line.
 
 Retired rows
 ~~~~~~~~~~~~
@@ -208,10 +300,11 @@ it fails when the runner or any proof fails.
 Results
 -------
 
-The figures below come from one ``MUTANT_JOBS=3 make mutants`` run on the table of this commit,
-with every unit at its final RTL. The run gave 30 passed and 0 failed: 27 rows killed and 3
-proved equivalent, with no waiver. The three proofs passed in the same run, and ``make mutants``
-exited with zero.
+The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table of this
+commit. The run gave 46 passed and 0 failed: 41 rows killed, 4 proved equivalent and 1 waived. The
+four proofs passed in the same run, and ``make mutants`` exited with zero. The run took 12 minutes
+of wall-clock time on a machine shared with other jobs (load average of about 12 to 18), about 3
+minutes for the 46 rows and 9 for the four proofs, most of it M32.
 
 .. list-table::
    :header-rows: 1
@@ -337,12 +430,6 @@ exited with zero.
      - ID consumed on the wrong beat
      - ``unit:setup_front``
      - killed
-   * - M25
-     - setup
-     - data
-     - partial product sign bit set
-     - ``unit:setup_front``
-     - killed
    * - M26
      - coarse
      - data
@@ -409,13 +496,112 @@ exited with zero.
      - late stage advance with ``||``
      - ``unit:setup_front``
      - killed
+   * - M40
+     - bary
+     - control
+     - token flag with ``||``
+     - ``unit:bary``
+     - killed (assertion)
+   * - M41
+     - bary
+     - data
+     - adder segment subtracts the carry word
+     - ``unit:bary``
+     - killed
+   * - M42
+     - shared
+     - control
+     - RAM read only when the RAM is empty
+     - ``unit:fifo``
+     - killed (assertion)
+   * - M43
+     - shared
+     - control
+     - ``rd_pending_q`` resets to one
+     - ``unit:fifo``
+     - killed (assertion)
+   * - M44
+     - shared
+     - control
+     - row select kept for a single row
+     - ``unit:ram``
+     - proved equivalent, survives its test
+   * - M45
+     - shared
+     - data
+     - 32x46 tiles chosen for the other macros
+     - ``unit:ram``
+     - killed
+   * - M46
+     - recip
+     - control
+     - leading-zero count within a group subtracted
+     - ``unit:fp``
+     - killed
+   * - M47
+     - recip
+     - data
+     - conversion leading-zero count two too high
+     - ``unit:fp``
+     - killed
+   * - M48
+     - recip
+     - control
+     - estimate range checked on special operands
+     - ``unit:recip``
+     - waived, survives its test
+   * - M49
+     - fine
+     - data
+     - carry-save majority with ``|``
+     - ``unit:fine``
+     - killed
+   * - M50
+     - order
+     - data
+     - uv beat count rises
+     - ``unit:order``
+     - killed (assertion)
+   * - M51
+     - order
+     - control
+     - issue gap with ``||``
+     - ``unit:order``
+     - killed (watchdog)
+   * - M52
+     - order
+     - data
+     - end items take a quad queue credit
+     - ``unit:order``
+     - killed (watchdog)
+   * - M53
+     - regs
+     - control
+     - APB access with ``||``
+     - ``top:regs``
+     - killed
+   * - M54
+     - setup
+     - control
+     - ``base_last_q`` compare inverted
+     - ``unit:setup_weight``
+     - killed (assertion)
+   * - M55
+     - recip
+     - control
+     - infinity and NaN swapped
+     - ``unit:recip``
+     - killed
 
-The draw is over lines, not units, so the live rows fall mostly in setup (12) and coarse (8).
-No live row lies in bary or in the shared files, so this table does not measure the ``bary``,
-``fifo`` and ``ram`` testbenches.
+Every live row but the waived M48 is killed or proved, and each file group of the units
+table with a testbench of its own has at least one killed or proved row of each class, apart
+from the gaps named there. The ``ram`` testbench kills no control fault, because the wrapper's
+only control line is the row select, and M44 proves that fault harmless at every shape of the
+block.
 
-Files are still being retimed, so most rows matched away from their recorded line (M19 at line
-411 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the line it used.
+Files are still being retimed, so 19 of the rows up to M34 matched away from their recorded line
+(M19 at line 441 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the
+line it used.
 
 New tests
 ---------
@@ -437,19 +623,20 @@ come from the interface specification, not from the RTL.
   resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
   written for M24, which has left the table, and it stays in the regression.
 
-No new test was needed for M31 to M39. Every one of them was killed by its own test or proved.
+No new test was needed for M31 to M55. Each of them was killed by its own unit test, or by
+``top:regs`` for ``car_regs``, or was proved or waived.
 
 Equivalence proofs
 ------------------
 
-M20, M32 and M38 cannot be killed by any test, because the faulty design computes the same outputs.
-Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold) with the
-copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every row
-whose result starts with ``proved:``, or of the ids given. It first checks that the copy differs
-from ``rtl/`` in the row's file alone, and runs ``dv/mutants/run.sh ID`` to remake it when not.
-A row is proved only when eqy ends with ``DONE (PASS, rc=0)``. A failed or undecided partition,
-an error or the time limit (``PROOF_TIMEOUT``, 1,800 s by default) gives ``not proved``, and
-the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by default.
+M20, M32, M38 and M44 cannot be killed by any test, because the faulty design computes the same
+outputs. Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold)
+with the copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every
+row whose result starts with ``proved:``, or of the ids given. It first checks that the copy
+differs from ``rtl/`` in the row's file alone, and runs ``dv/mutants/run.sh ID`` to remake it when
+not. A row is proved only when eqy ends with ``DONE (PASS, rc=0)``. A failed or undecided
+partition, an error or the time limit (``PROOF_TIMEOUT``, 1,800 s by default) gives ``not
+proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by default.
 
 .. list-table::
    :header-rows: 1
@@ -461,22 +648,26 @@ the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by defa
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 33 s
+     - 77 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 107 s
+     - 385 s
    * - M38
      - ``car_lod_level``
      - combinational, registers matched by name, ``sat`` strategy
-     - 29 s
+     - 69 s
+   * - M44
+     - ``car_ram_1r1w`` at the block's five RAM shapes, macro path
+     - registers matched by name, ``sat`` strategy
+     - 23 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.
 
-Both jobs keep ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their sources are
-the same in both trees, which the copy check ensures, so their outputs are matched by instance
-name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader makes of the
+The jobs of M20 and M32 keep ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their
+sources are the same in both trees, which the copy check ensures, so their outputs are matched by
+instance name. ``opt_dff`` turns the asynchronous loads that the SystemVerilog reader makes of the
 resets back into resets, so that the registers keep their names and eqy can match them.
 
 M20 changes a compare whose two sides are equal only where the assignment leaves the value as it
@@ -503,7 +694,40 @@ the FP32 blocks, the delay line and the log table of ``car_lod_level`` as black 
 the registers one cycle deep. As a check of the method, the job was run on a copy with the
 compare turned into ``<``, and eqy failed it.
 
+M44 turns the generate choice ``Rows > 1`` into ``Rows >= 1``, so a wrapper with one row of
+macros also registers the row of each read and selects its output by that register. The register
+has no reset and only ever loads row 0. Every RAM of the block has one row on the macro path
+(``doc/memories.rst``), so the fault reaches all of them, and without ``CAR_RAM_MACROS`` it changes
+nothing. The job reads ``dv/mutants/equiv/ram_shapes.sv``, which instantiates the wrapper at the
+five shapes of the block with widths and depths taken from ``car_pkg``, with ``CAR_RAM_MACROS``
+set and the macros as black boxes from their port lists (``macro_ports.sv``). ``opt_dff`` replaces
+the row register by the constant it loads, which takes its undefined power-up value to be row 0.
+The proof therefore holds from the first read on. Before the first read the wrapper's output is
+not defined, and the macro model gives X there in both designs. As a check of the method, the job
+was run on a copy that carries M44 and loads the inverted row, so that the register holds row 1
+after a read. eqy failed the ``rdata_o`` partition of all five shapes and failed the job.
+
 Waived rows
 -----------
 
-No row carries a waiver.
+M48 is waived, the only waiver of the table. Its line lies in the simulation-only checks of
+``car_recip`` (inside ```ifndef SYNTHESIS``) and feeds only the assertion
+``estimate_in_range_a``, which checks that the second Newton-Raphson estimate lies in [0.5, 1). The
+design and its outputs are unchanged, so neither a test nor a proof of the design can tell the two
+apart. The fault moves the range check from normal operands to zero, infinite and NaN ones, which
+go through the same mantissa path, and the ``recip`` testbench sends both kinds. The row is still
+run and survives its test. M55 was drawn so that ``car_recip`` keeps a control row that measures
+its testbench.
+
+Known limits
+------------
+
+- ``draw.py`` skips the lines of an assertion but not the other simulation-only code inside
+  ```ifndef SYNTHESIS``, which is how M48 was drawn. Excluding those blocks would change the
+  candidate lists of later draws, so it has not been done.
+- The units table has three gaps: no data row for ``car_fifo`` and no row for ``car_delay`` or
+  ``car_setup``, for the reasons given there.
+- M44 is proved for the five RAM shapes of the block at their present widths and depths, not for
+  every parameter of the wrapper, and from the first read on.
+- The rows measure the tests named in the table only. A fault in ``car_issue``, for example, is
+  run against the ``order`` testbench, not against the top-level tests that also reach it.

@@ -694,18 +694,19 @@ the FP32 blocks, the delay line and the log table of ``car_lod_level`` as black 
 the registers one cycle deep. As a check of the method, the job was run on a copy with the
 compare turned into ``<``, and eqy failed it.
 
-M44 turns the generate choice ``Rows > 1`` into ``Rows >= 1``, so a wrapper with one row of
-macros also registers the row of each read and selects its output by that register. The register
-has no reset and only ever loads row 0. Every RAM of the block has one row on the macro path
+M44 turns the generate choice ``Rows > 1`` into ``Rows >= 1``, so a wrapper with one row of macros
+also registers the row of each read and selects its output by that register. The register has no
+reset and only ever loads row 0. Every RAM of the block has one row on the macro path
 (``doc/memories.rst``), so the fault reaches all of them, and without ``CAR_RAM_MACROS`` it changes
 nothing. The job reads ``dv/mutants/equiv/ram_shapes.sv``, which instantiates the wrapper at the
-five shapes of the block with widths and depths taken from ``car_pkg``, with ``CAR_RAM_MACROS``
-set and the macros as black boxes from their port lists (``macro_ports.sv``). ``opt_dff`` replaces
-the row register by the constant it loads, which takes its undefined power-up value to be row 0.
-The proof therefore holds from the first read on. Before the first read the wrapper's output is
-not defined, and the macro model gives X there in both designs. As a check of the method, the job
-was run on a copy that carries M44 and loads the inverted row, so that the register holds row 1
-after a read. eqy failed the ``rdata_o`` partition of all five shapes and failed the job.
+five shapes of the block with widths and depths taken from ``car_pkg``, with ``CAR_RAM_MACROS`` set
+and the macros as black boxes from their port lists (``macro_ports.sv``). It elaborates to the 53
+macros that ``doc/memories.rst`` lists. ``opt_dff`` replaces the row register by the constant it
+loads, which takes its undefined power-up value to be row 0. The proof therefore holds from the
+first read on. Before the first read the wrapper's output is not defined, and the macro model gives
+X there in both designs. As a check of the method, the job was run on a copy that carries M44 and
+loads the inverted row, so that the register holds row 1 after a read. eqy failed the ``rdata_o``
+partition of all five shapes and failed the job.
 
 Waived rows
 -----------

@@ -52,11 +52,11 @@ Pipeline
      - handshake, register snapshot taken with every beat
    * - B1
      - exponent shift of x and y with round and sticky bits, then one adder that applies
-       rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle
-       and sample box of a token
+       rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle,
+       sample box and bin clip of a token
    * - B2
-     - packet parser, primitive ID counter, draw state, rejection, token FIFO push, operands of
-       the first gamma product
+     - packet parser, primitive ID counter, draw state and bin clip, rejection, token FIFO push,
+       operands of the first gamma product
    * - T0 to T2
      - alpha, beta, pixel box, box against clip; gamma_i partial products in Ti
    * - T1 to T4
@@ -103,6 +103,16 @@ FIFO from B2, and the draw state and register snapshot are applied there, so eve
 parsed under the draw state that is in force in stream order. The edge record of a token has
 kind ``CarItemToken`` and all other fields zero.
 
+A bin token (``doc/interface.rst``, Bin token) is decoded in B1 from bit 7 and the ``bin_en`` of
+its snapshot, and its rectangle is turned into inclusive bounds there. The bin clip itself is held
+in B2 beside the draw state, as the full 32768-pixel square while it is off, so that immediate mode
+intersects with a rectangle that changes nothing. The draw state's clip rectangle is intersected
+with it in B2 rather than in B1, because a bin token right ahead of a token can change it. The
+sample box is formed in B1 for the 4x pattern whatever the mode, since a bin token keeps the 4x
+mode of the token before it, and the output register puts in the pixel center for a 1x draw. The
+clip rectangle that reaches coarse and fine therefore already holds the bin clip, so neither
+unit knows about bins.
+
 Timing
 ------
 
@@ -148,6 +158,37 @@ pieces. After that split the plain negate of the orientation kept 36.7 ps in the
 (``edge_q`` of ``car_setup_front``), so it was given the segmented add. In the whole design
 (``make synth``) no endpoint of ``car_setup_edge`` or ``car_setup_front`` is then among the 100
 worst, which end at 133.8 ps.
+
+The bin clip adds 129 registers in B2 and a compare and select of 17 bits ahead of the draw
+state. ``make synth SYNTH_TOP=car_setup`` run on the RTL just before and just after that change
+gave the following, both with WNS 0 and TNS 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before the bin clip
+     - with the bin clip
+   * - worst endpoint slack (ps)
+     - 159.7
+     - 197.6
+   * - worst endpoint slack in ``car_setup_front`` (ps)
+     - 204.4
+     - 311.8
+   * - area (um^2)
+     - 28,840.5
+     - 28,927.8
+   * - cells
+     - 195,664
+     - 197,027
+   * - registers
+     - 45,150
+     - 45,279
+
+Both worst endpoints are in the weighting stage. The worst endpoints of ``car_setup_front`` are in
+``car_setup_edge`` and start at ``tok_full_i``, and none of the new B2 logic is among the 100
+worst. The synthesis tool's own layout estimate gave 140 ps and 7 ps to spare, both times on the
+orientation negate of E in T7, which the change does not touch.
 
 The figures below were taken before the weighting stage and the FP32 blocks were reworked, when
 the default goal mapped for speed. That goal builds the netlist for a period shorter than the
@@ -246,11 +287,17 @@ is written from the interface specification. The directed phases cover:
 - NaN in enabled and disabled uv sets, and bad z and w,
 - every cull mode and winding, zero area, and empty viewport and scissor,
 - the damaged-packet examples,
-- register commits in the same cycle as a token.
+- register commits in the same cycle as a token,
+- bin tokens with the enable on and off, ordinary tokens that keep the bin clip, empty and
+  full-screen bins, the bin's last pixel row and column, tokens back to back, a bin token inside
+  a packet, and the enable committed in the same cycle as a bin token.
 
 The rate phase checks that 300 triangles, 200 tokens and 100 triangle-token pairs are accepted
-without a gap. The random phases add backpressure, token FIFO full, and slow slot frees that fill
-the ring.
+without a gap, and a second one does the same for 100 groups of a bin token, a triangle, an
+ordinary token and a triangle, then 100 bin tokens back to back. The random phases add
+backpressure, token FIFO full, and slow slot frees that fill the ring. Their register sets turn
+the bin enable on at random, and a third of their tokens are built as bin tokens, some with
+random bits in the fields that the block ignores.
 
 Two phases test reset. The first asserts reset at an idle point. The second asserts it while the
 sink stalls and the pipeline is backed up to the input, with at least three records in flight,

@@ -300,11 +300,11 @@ it fails when the runner or any proof fails.
 Results
 -------
 
-The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table of this
-commit. The run gave 46 passed and 0 failed: 41 rows killed, 4 proved equivalent and 1 waived. The
-four proofs passed in the same run, and ``make mutants`` exited with zero. The run took 12 minutes
-of wall-clock time on a machine shared with other jobs (load average of about 12 to 18), about 3
-minutes for the 46 rows and 9 for the four proofs, most of it M32.
+The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table and
+RTL of this commit. The run gave 46 passed and 0 failed: 41 rows killed, 4 proved equivalent and 1
+waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
+10 minutes of wall-clock time on a machine shared with other jobs (load average of about 18 to 24),
+about 3 minutes for the 46 rows and 7 for the four proofs, most of it M32.
 
 .. list-table::
    :header-rows: 1
@@ -599,7 +599,7 @@ from the gaps named there. The ``ram`` testbench kills no control fault, because
 only control line is the row select, and M44 proves that fault harmless at every shape of the
 block.
 
-Files are still being retimed, so 19 of the rows up to M34 matched away from their recorded line
+Files are still being retimed, so 22 of the rows up to M35 matched away from their recorded line
 (M19 at line 441 of ``car_setup_edge.sv`` instead of 355, for example). The runner prints the
 line it used.
 
@@ -648,19 +648,19 @@ proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver r
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 77 s
+     - 65 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 385 s
+     - 269 s
    * - M38
      - ``car_lod_level``
      - combinational, registers matched by name, ``sat`` strategy
-     - 69 s
+     - 66 s
    * - M44
      - ``car_ram_1r1w`` at the block's five RAM shapes, macro path
      - registers matched by name, ``sat`` strategy
-     - 23 s
+     - 19 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.

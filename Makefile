@@ -5,13 +5,15 @@ include tools/tools.mk
 BUILD   ?= build
 RTL_F   := rtl/car.f
 TOP     := car_top
+BIN_RTL_F := rtl/car_bin.f
+BIN_TOP   := car_bin_top
 TB_F    := dv/tb/files.f
 TB_TOP  := car_tb
 UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants
+.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants model
 
 all: lint test elab
 
@@ -23,9 +25,14 @@ lint:
 	$(call vl_lint,$(RTL_F),$(TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
 	$(call slang_lint,$(RTL_F),$(TOP),)
 	$(call slang_lint,$(RTL_F),$(TOP),-DSYNTHESIS)
+	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),$(LINT_WAIVERS))
+	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
+	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),)
+	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS)
 
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
+	$(call elab_cmd,$(BIN_TOP),$(BIN_RTL_F))
 
 test:
 	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)
@@ -40,6 +47,16 @@ mutants:
 formal:
 	$(call formal_cmd,car_fifo.sby,)
 	$(call formal_cmd,car_order.sby,)
+
+# Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
+# of its own under $(BUILD)/model and must end without an error within five minutes.
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+
+model: $(addprefix model-,$(MODELS))
+	@[ -n "$(MODELS)" ] || { echo "model: no model in model/"; exit 1; }
+
+model-%:
+	$(call model_cmd,model/$*.m,$(BUILD)/model/$*)
 
 # One unit testbench under the simulator or Verilator
 unit:

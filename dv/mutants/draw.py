@@ -27,6 +27,8 @@ UNITS = {
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
     "regs": (["car_regs.sv"], "top:regs"),
     "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
+    "bin_front": (["car_bin_front.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
+    "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),
 }
 
 # Files whose faults another testbench catches

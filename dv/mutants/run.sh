@@ -34,6 +34,9 @@ run_test() {
   elif [ $rc -eq 0 ] && [ "$last" = "TEST PASSED" ]; then echo "survived|TEST PASSED"
   elif [ $rc -ne 0 ] && [ $rc -lt 128 ] && grep -qE '^(ERROR|FATAL):' "$log"; then
     echo "killed|$(grep -m1 -E '^(ERROR|FATAL):' "$log" | cut -c1-110)"
+  # The binner testbenches end a failing run with TEST FAILED and exit status zero
+  elif [ $rc -eq 0 ] && [ "$last" = "TEST FAILED" ] && grep -qE '^(ERROR|FATAL)\b' "$log"; then
+    echo "killed|$(grep -m1 -E '^(ERROR|FATAL)\b' "$log" | cut -c1-110)"
   else echo "no verdict|exit $rc, last line: ${last:0:80}"
   fi
 }

@@ -9,7 +9,7 @@ product.
 The table
 ---------
 
-The table holds 46 live rows, 25 of them in control logic. ``dv/mutants/draw.py`` collects the
+The table holds 50 live rows, 27 of them in control logic. ``dv/mutants/draw.py`` collects the
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
@@ -25,7 +25,7 @@ of the same unit and class takes its place.
 Every RTL unit with its own testbench, or with a top-level test of its own, must have at least
 one live control row and one live data row. Rows M01 to M39 were drawn over the whole block,
 which put most of them in setup and coarse, so M40 to M55 were drawn unit by unit to fill the
-gaps.
+gaps. M56 to M59 were drawn for the two binner units that have a testbench of their own.
 
 .. list-table::
    :header-rows: 1
@@ -134,6 +134,16 @@ exercises that file. The table lists the live rows of each file group.
      - shared
      - M44
      - M45
+   * - ``car_bin_front``, ``car_bin_front_pass``
+     - ``unit:bin_front``
+     - bin_front
+     - M56
+     - M57
+   * - ``car_bin_walk``
+     - ``unit:bin_walk``
+     - bin_walk
+     - M58
+     - M59
 
 A row's test is the unit testbench of its file, or the extra testbench of that unit
 (``coarse_extra``, ``lod_extra``) that was written for it. ``car_issue`` is instantiated by the
@@ -152,11 +162,12 @@ Three file groups fall short of the rule, for reasons of the draw rather than of
 - ``car_setup`` joins the front end and the weighting stage and gives one candidate line, its
   busy output. It has no testbench of its own and no row.
 
-Some files of ``rtl/car.f`` are not drawn from. ``car_pkg`` and ``car_setup_weight_pkg`` hold
-types and constants with no candidate statement. ``car_recip_table`` and ``car_lod_log2_table``
-are generated constant tables. ``car_top`` only connects the units. The register-file macro
-models in ``dv/models/`` are simulation models of the kit's macros, not RTL, and the ``ram``
-testbench checks one of them directly.
+The other files of the binner (``rtl/car_bin.f``) have no testbench of their own yet and are not
+drawn from. Some files of ``rtl/car.f`` are not drawn from either. ``car_pkg`` and
+``car_setup_weight_pkg`` hold types and constants with no candidate statement. ``car_recip_table``
+and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only connects the units. The
+register-file macro models in ``dv/models/`` are simulation models of the kit's macros, not RTL, and
+the ``ram`` testbench checks one of them directly.
 
 Draws
 ~~~~~
@@ -214,11 +225,18 @@ Draws
    * - M55
      - ``draw.py --units recip --files car_recip.sv --control 1 --data 0 --seed 31``
      - M48, the control row of ``car_recip``, is waived and measures nothing
+   * - M56, M57
+     - ``draw.py --units bin_front --control 1 --data 1 --seed 33``
+     - binner front end, first draw
+   * - M58, M59
+     - ``draw.py --units bin_walk --control 1 --data 1 --seed 35``
+     - binner bin walk, first draw
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
 operators of their own, before M37 was drawn. ``--files`` was added, and ``car_issue`` given to
-the ``order`` testbench, in a commit of their own before M40 was drawn. Each draw from M40 on was
+the ``order`` testbench, in a commit of their own before M40 was drawn, and the two binner units
+were added the same way before M56. Each draw from M40 on was
 committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
@@ -274,7 +292,7 @@ is gone, and fails when a line is gone.
      - rule
    * - killed
      - the test ran and failed with an error, a fatal or an assertion message, including the
-       testbench's cycle watchdog
+       testbench's cycle watchdog, or it printed an error and ended with ``TEST FAILED``
    * - survived
      - the test printed ``TEST PASSED`` last and exited with zero
    * - proved
@@ -290,7 +308,9 @@ is gone, and fails when a line is gone.
    * - no verdict
      - any other ending, such as a crash
 
-A build error or a wall-clock time-out is never a kill. The runner prints one line per row and
+The binner testbenches end a failing run with ``TEST FAILED`` and exit status zero, so a run that
+printed an ``ERROR`` line and ended that way is a kill whatever its exit status. A build error or a
+wall-clock time-out is never a kill. The runner prints one line per row and
 closes with ``N passed, M failed``. Killed, proved and waived rows count as passed and every
 other verdict as failed. A waiver is a result that starts with ``waived:`` followed by its
 reason, and at most two rows may carry one. A waived row is still run, and its line shows what
@@ -301,10 +321,11 @@ Results
 -------
 
 The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table and
-RTL of this commit. The run gave 46 passed and 0 failed: 41 rows killed, 4 proved equivalent and 1
+RTL of this commit. The run gave 50 passed and 0 failed: 45 rows killed, 4 proved equivalent and 1
 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
-10 minutes of wall-clock time on a machine shared with other jobs (load average of about 18 to 24),
-about 3 minutes for the 46 rows and 7 for the four proofs, most of it M32.
+19 minutes of wall-clock time and 17 minutes of processor time on a machine shared with other jobs
+(load average of about 25 on 8 cores), about 4 minutes for the 50 rows and 15 for the four proofs,
+most of it M32. An earlier run of the same proofs under a lighter load took 7 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -592,6 +613,30 @@ about 3 minutes for the 46 rows and 7 for the four proofs, most of it M32.
      - infinity and NaN swapped
      - ``unit:recip``
      - killed
+   * - M56
+     - bin_front
+     - control
+     - token taken only when the job queue is full
+     - ``unit:bin_front``
+     - killed (watchdog)
+   * - M57
+     - bin_front
+     - data
+     - bin box width two short
+     - ``unit:bin_front``
+     - killed (assertion)
+   * - M58
+     - bin_walk
+     - control
+     - triangle item test inverted
+     - ``unit:bin_walk``
+     - killed
+   * - M59
+     - bin_walk
+     - data
+     - downward step with carry-in
+     - ``unit:bin_walk``
+     - killed
 
 Every live row but the waived M48 is killed or proved, and each file group of the units
 table with a testbench of its own has at least one killed or proved row of each class, apart
@@ -623,7 +668,7 @@ come from the interface specification, not from the RTL.
   resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
   written for M24, which has left the table, and it stays in the regression.
 
-No new test was needed for M31 to M55. Each of them was killed by its own unit test, or by
+No new test was needed for M31 to M59. Each of them was killed by its own unit test, or by
 ``top:regs`` for ``car_regs``, or was proved or waived.
 
 Equivalence proofs
@@ -648,19 +693,19 @@ proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver r
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 65 s
+     - 178 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 269 s
+     - 553 s
    * - M38
      - ``car_lod_level``
      - combinational, registers matched by name, ``sat`` strategy
-     - 66 s
+     - 141 s
    * - M44
      - ``car_ram_1r1w`` at the block's five RAM shapes, macro path
      - registers matched by name, ``sat`` strategy
-     - 19 s
+     - 46 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.
@@ -730,5 +775,8 @@ Known limits
   ``car_setup``, for the reasons given there.
 - M44 is proved for the five RAM shapes of the block at their present widths and depths, not for
   every parameter of the wrapper, and from the first read on.
+- ``make unit UNIT=bin_front`` and ``make unit UNIT=bin_walk`` exit with zero after ``TEST
+  FAILED``, which the runner allows for (the regression judges by the last line). The other
+  binner units have no row until they have a testbench of their own.
 - The rows measure the tests named in the table only. A fault in ``car_issue``, for example, is
   run against the ``order`` testbench, not against the top-level tests that also reach it.

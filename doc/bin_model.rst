@@ -99,17 +99,17 @@ Results
      - rules fired
      - time
    * - as committed (``make model``, 2 threads)
-     - 229,235
-     - 14,061,200
-     - 66 s
+     - 229,431
+     - 14,063,552
+     - 50 s
    * - 8 entries a chunk, 3 token changes (by hand)
-     - 432,541
-     - 24,931,226
-     - 96 s
+     - 432,940
+     - 24,936,056
+     - 160 s
    * - 2 open lines, 3 refs a pass (by hand)
-     - 50,997
-     - 3,121,898
-     - 29 s
+     - 51,123
+     - 3,123,410
+     - 21 s
 
 The committed configuration has one line to a chunk, so every line change is also a chunk
 change, and it reaches every case of the link slot: a link before a state and a triangle entry,
@@ -120,8 +120,8 @@ list of four refs never reaches slot 7 before a ref, so it misses the cases that
 link. Five refs a pass in that configuration ran past five minutes. The third run sets ``OPEN``
 to 2 and ``MAXREFS`` to 3.
 
-To see that the checks can fail, seven faults were put into copies of the model, one at a time.
-Each copy was stopped by a check: without forwarding, the state RAM is read and written at one
+To see that the checks can fail, seven faults were put into copies of the committed model, one
+at a time. Each copy was stopped by a check: without forwarding, the state RAM is read and written at one
 address; a victim dropped instead of queued leaves an entry missing; a tail fill without the end
 entry differs from the list; a flush done before the output beat is taken leaves an entry
 missing; a tail read of floor(F / 2) beats is out of range; a data read issued without its
@@ -145,6 +145,8 @@ What the model decided
 - At a pass end the open lines drain into queue B while the walk sends end entries into queue A.
   A line and an end entry can then write one beat with disjoint strobes, which the interface
   specification allows.
+- The flush walk sends an empty bin's tail word without waiting for queue A, since it writes no
+  entry.
 - The flush is done only once the output register has handed its last beat to the write port.
 - The tail word of an empty bin is zero.
 - On the read side, chunk reads go out in list order. The sequencer reads a bin's head chunk,
@@ -223,8 +225,9 @@ the list's line writes ahead of the front's last record. We decided that the ban
 flushing to draining in the cycle after ``pass_close``, so the states are still visited in order.
 The bank's unit testbench repeats this trace as a directed case.
 
-A drain that ignores ``wr_idle`` fails the invariant that a ready bank has no write in flight,
-which shows that the write-response checks can fail.
+Two more changes to a copy of the model show that the other checks can fail. A drain that ignores
+``wr_idle`` breaks the invariant that a ready bank has no write in flight, and a replay that
+starts with bank B fails the order check at its first ``replay_start``.
 
 The replay frees its bank only when every read that it issued has its data, including reads
 that a list error made useless. Otherwise the next pass of that bank could be written while a
@@ -238,9 +241,13 @@ Size and what it leaves out
 
 At two banks, two bins and passes of up to two triangles, with one item between the front and
 the list, one write waiting at each port, two unanswered bursts and one read in flight on each
-ID, the checker explores 10,188,828 states in 203 s with two threads and finds no error, no
-deadlock and no liveness failure. Two writes waiting at the front's port and two items in the
-walk took more than five minutes, so those depths were cut to one.
+ID, ``make model-car_bin_bank`` explores 5,096,156 states in 141.9 s and finds no error, no
+deadlock and no liveness failure. That run shared the machine with other jobs. Two writes
+waiting at the front's port and two items in the walk took more than five minutes, so those
+depths were cut to one. With pass numbers kept modulo 4 the model had 10,188,828 states, which
+took 203 s in one run and more than five minutes in another on the loaded machine, so the pass
+numbers are kept modulo 2. A pass number then says which bank holds the pass, and the order
+check compares it with the bank that the replay expects.
 
 The model leaves out the contents of lists and the list checks, line writes before the pass end,
 more than one read in flight on each ID, bursts of several beats, the output stream and the

@@ -9,7 +9,7 @@ product.
 The table
 ---------
 
-The table holds 50 live rows, 27 of them in control logic. ``dv/mutants/draw.py`` collects the
+The table holds 54 live rows, 29 of them in control logic. ``dv/mutants/draw.py`` collects the
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
@@ -25,7 +25,7 @@ of the same unit and class takes its place.
 Every RTL unit with its own testbench, or with a top-level test of its own, must have at least
 one live control row and one live data row. Rows M01 to M39 were drawn over the whole block,
 which put most of them in setup and coarse, so M40 to M55 were drawn unit by unit to fill the
-gaps. M56 to M59 were drawn for the two binner units that have a testbench of their own.
+gaps. M56 to M63 were drawn for the four binner units that have a testbench of their own.
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +144,17 @@ exercises that file. The table lists the live rows of each file group.
      - bin_walk
      - M58
      - M59
+   * - ``car_bin_list``, ``car_bin_list_lines``, ``car_bin_list_out``
+     - ``unit:bin_list``
+     - bin_list
+     - M60
+     - M61
+   * - ``car_bin_replay``, ``car_bin_replay_pkg``, ``car_bin_replay_decode``,
+       ``car_bin_replay_emit``, ``car_bin_replay_out``
+     - ``unit:bin_replay``
+     - bin_replay
+     - M62
+     - M63
 
 A row's test is the unit testbench of its file, or the extra testbench of that unit
 (``coarse_extra``, ``lod_extra``) that was written for it. ``car_issue`` is instantiated by the
@@ -162,8 +173,10 @@ Three file groups fall short of the rule, for reasons of the draw rather than of
 - ``car_setup`` joins the front end and the weighting stage and gives one candidate line, its
   busy output. It has no testbench of its own and no row.
 
-The other files of the binner (``rtl/car_bin.f``) have no testbench of their own yet and are not
-drawn from. Some files of ``rtl/car.f`` are not drawn from either. ``car_pkg`` and
+The binner's AXI ports, bank and registers (``car_bin_axi_rd``, ``car_bin_axi_wr``,
+``car_bin_bank``, ``car_bin_regs``) and ``car_bin_top`` have no testbench of their own yet and are
+not drawn from. The ``bin_list`` and ``bin_replay`` testbenches drive the AXI ports and the bank
+beside their units, not inside them. Some files of ``rtl/car.f`` are not drawn from either. ``car_pkg`` and
 ``car_setup_weight_pkg`` hold types and constants with no candidate statement. ``car_recip_table``
 and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only connects the units. The
 register-file macro models in ``dv/models/`` are simulation models of the kit's macros, not RTL, and
@@ -231,12 +244,18 @@ Draws
    * - M58, M59
      - ``draw.py --units bin_walk --control 1 --data 1 --seed 35``
      - binner bin walk, first draw
+   * - M60, M61
+     - ``draw.py --units bin_list --control 1 --data 1 --seed 37``
+     - binner list append, first draw
+   * - M62, M63
+     - ``draw.py --units bin_replay --control 1 --data 1 --seed 39``
+     - binner replay, first draw
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
 operators of their own, before M37 was drawn. ``--files`` was added, and ``car_issue`` given to
 the ``order`` testbench, in a commit of their own before M40 was drawn, and the two binner units
-were added the same way before M56. Each draw from M40 on was
+were added the same way before M56, and the next two before M60. Each draw from M40 on was
 committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
@@ -637,6 +656,30 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - downward step with carry-in
      - ``unit:bin_walk``
      - killed
+   * - M60
+     - bin_list
+     - control
+     - line fill count falls
+     - ``unit:bin_list``
+     - killed (assertion)
+   * - M61
+     - bin_list
+     - data
+     - write address subtracts the offset
+     - ``unit:bin_list``
+     - killed
+   * - M62
+     - bin_replay
+     - control
+     - read job never pushed
+     - ``unit:bin_replay``
+     - killed
+   * - M63
+     - bin_replay
+     - data
+     - bin token bit 7 cleared
+     - ``unit:bin_replay``
+     - killed
 
 Every live row but the waived M48 is killed or proved, and each file group of the units
 table with a testbench of its own has at least one killed or proved row of each class, apart
@@ -668,7 +711,7 @@ come from the interface specification, not from the RTL.
   resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
   written for M24, which has left the table, and it stays in the regression.
 
-No new test was needed for M31 to M59. Each of them was killed by its own unit test, or by
+No new test was needed for M31 to M63. Each of them was killed by its own unit test, or by
 ``top:regs`` for ``car_regs``, or was proved or waived.
 
 Equivalence proofs
@@ -777,6 +820,6 @@ Known limits
   every parameter of the wrapper, and from the first read on.
 - ``make unit UNIT=bin_front`` and ``make unit UNIT=bin_walk`` exit with zero after ``TEST
   FAILED``, which the runner allows for (the regression judges by the last line). The other
-  binner units have no row until they have a testbench of their own.
+  binner files named under the units table have no row until they have a testbench of their own.
 - The rows measure the tests named in the table only. A fault in ``car_issue``, for example, is
   run against the ``order`` testbench, not against the top-level tests that also reach it.

@@ -340,10 +340,10 @@ Results
 -------
 
 The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table and
-RTL of this commit. The run gave 50 passed and 0 failed: 45 rows killed, 4 proved equivalent and 1
+RTL of this commit. The run gave 54 passed and 0 failed: 49 rows killed, 4 proved equivalent and 1
 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
-19 minutes of wall-clock time and 17 minutes of processor time on a machine shared with other jobs
-(load average of about 25 on 8 cores), about 4 minutes for the 50 rows and 15 for the four proofs,
+16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
+(load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
 most of it M32. An earlier run of the same proofs under a lighter load took 7 minutes.
 
 .. list-table::
@@ -736,19 +736,19 @@ proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver r
    * - M20
      - ``car_setup_front``
      - combinational, registers matched by name, ``sat`` strategy
-     - 178 s
+     - 124 s
    * - M32
      - ``car_setup_front``
      - from reset, the B2 valid and last bits in one partition, ``abc pdr``
-     - 553 s
+     - 399 s
    * - M38
      - ``car_lod_level``
      - combinational, registers matched by name, ``sat`` strategy
-     - 141 s
+     - 100 s
    * - M44
      - ``car_ram_1r1w`` at the block's five RAM shapes, macro path
      - registers matched by name, ``sat`` strategy
-     - 46 s
+     - 24 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
 on a shared machine.

@@ -47,6 +47,8 @@ mutants:
 formal:
 	$(call formal_cmd,car_fifo.sby,)
 	$(call formal_cmd,car_order.sby,)
+	$(call formal_cmd,car_bin_axi_rd.sby,)
+	$(call formal_cmd,car_bin_axi_wr.sby,)
 
 # Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
 # of its own under $(BUILD)/model and must end without an error within five minutes.

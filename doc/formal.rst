@@ -31,6 +31,14 @@ Harnesses
      - ``car_order_formal``
      - ``car_issue`` and ``car_order``
      - both queues 2 entries, both 4 entries, and for the credit group both 64 entries
+   * - ``formal/car_bin_axi_rd.sby``
+     - ``car_bin_axi_rd_formal``
+     - ``car_bin_axi_rd``
+     - chunk and data buffers of 2 and 3 beats, and of 4 and 4 beats
+   * - ``formal/car_bin_axi_wr.sby``
+     - ``car_bin_axi_wr_formal``
+     - ``car_bin_axi_wr``
+     - 2 and 4 outstanding bursts a bank
 
 ``car_order`` takes its queue depths as parameters (``QqDepth``, ``UvqDepth``), which default to
 the package depths ``CarQuadQDepth`` and ``CarUvQDepth`` (64). The count widths follow from the
@@ -118,6 +126,25 @@ In the credit group, stored means written and not yet taken by the serializer, c
 queues' own pop strobes. The order group checks the same balance from the port, where a beat
 counts as taken once it shows on ``m_axis``.
 
+Binner read and write ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The binner's read port keeps ``m_axi_rready_o`` high, which is only safe if every read has its
+beats reserved in its own stream's buffer before it goes out. ``car_bin_axi_rd_formal`` drives
+``car_bin_axi_rd`` with any requests and pops and a memory that answers each ID in order, in any
+interleaving, only with beats that it owes. It proves that each stream's reservation equals the
+beats waiting in the address register, owed by the memory and held in the buffer, that it never
+exceeds the buffer, and that no beat arrives at a full buffer. The buffer sizes are parameters
+and the job runs them at 2 and 3 beats and at 4 and 4 beats.
+
+``car_bin_axi_wr_formal`` drives ``car_bin_axi_wr`` with whole bursts of either bank at both
+inputs and a memory that answers in AW order, each burst after its AW. It proves that each
+bank's count of unanswered bursts equals the bursts accepted at the inputs minus the responses
+charged to that bank, never exceeds its limit, and is zero exactly when ``wr_idle_o`` is high,
+that every response finds a bank tag, and that the tags of each bank in the ring equal its count.
+The per-bank limit is a parameter (``Outstanding``), proved at 2 and 4. The induction needs the
+queues' own invariants, which the harness asserts as the FIFO's proof states them.
+
 Internal invariants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -158,6 +185,8 @@ from ``formal/`` and write their work folders under ``build/formal/``. ``make fo
    cd formal
    sby -f --prefix ../build/formal/car_fifo car_fifo.sby
    sby -f --prefix ../build/formal/car_order car_order.sby
+   sby -f --prefix ../build/formal/car_bin_axi_rd car_bin_axi_rd.sby
+   sby -f --prefix ../build/formal/car_bin_axi_wr car_bin_axi_wr.sby
 
 ``sby`` returns non-zero when a task fails, times out, ends undecided or leaves a cover statement
 unreached. Every task has a ``timeout`` in its job file, and a timeout counts as a failure.
@@ -220,6 +249,49 @@ running. SymbiYosys runs the tasks of one job file side by side, and the whole t
      - cover, up to 20 steps
      - 22 s
      - all three reached
+
+The binner's jobs were run alone with ``sby`` from ``formal/``, each task once, on the same
+loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job and task
+     - size
+     - engine
+     - kind
+     - wall time
+     - result
+   * - ``car_bin_axi_rd.sby`` ``b2``
+     - 2 and 3 beats
+     - ``abc pdr``
+     - unbounded
+     - under 10 s
+     - pass
+   * - ``car_bin_axi_rd.sby`` ``b4``
+     - 4 and 4 beats
+     - ``abc pdr``
+     - unbounded
+     - under 10 s
+     - pass
+   * - ``car_bin_axi_wr.sby`` ``o2``
+     - 2 a bank
+     - ``smtbmc yices``
+     - unbounded, k-induction (6 steps)
+     - under 1 min
+     - pass
+   * - ``car_bin_axi_wr.sby`` ``o4``
+     - 4 a bank
+     - ``smtbmc yices``
+     - unbounded, k-induction (6 steps)
+     - under 1 min
+     - pass
+
+The read port's proof did not finish in ten minutes at 8 and 16 beats, and the write port's
+did not finish under ``abc pdr`` in ten minutes, before the harness stated the queues'
+invariants. A read port with a request allowed one beat more than its free space, and a write
+port that charged each response to the wrong bank, each applied to a copy of the RTL, fail
+their proofs within four steps.
 
 With ``smtbmc yices`` the depth-4 induction did not finish within seven minutes. Bitwuzla took
 under a minute for the same job.

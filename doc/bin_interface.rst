@@ -413,8 +413,10 @@ Reads
 
 The replay reads with two AXI IDs. ID 0 reads chunks: a chunk that is not the list's tail is read
 as one 16-beat burst, and the tail chunk as one burst of the ceil(F / 4) beats that hold its F
-entries (end entry included), from its first beat. ID 1 reads records (one 3-beat burst) and
-tokens (one beat), in list order. The replay keeps ``m_axi_rready_o``
+entries (end entry included), from its first beat. Chunk reads go out in list order: every
+chunk of a bin's list is requested before any chunk of a later bin, and a continuation chunk is
+requested once the beat that carries its link has arrived. ID 1 reads records (one 3-beat burst)
+and tokens (one beat), in list order. The replay keeps ``m_axi_rready_o``
 high and every read it issues has buffer space reserved. It never reads outside the regions of
 the bank that it replays: chunk reads below pool base + 512 C_top, where C_top is one past the
 highest chunk that the pass allocated, record reads below record base + 128 R, and token reads

@@ -176,11 +176,11 @@ Three file groups fall short of the rule, for reasons of the draw rather than of
 The binner's AXI ports, bank and registers (``car_bin_axi_rd``, ``car_bin_axi_wr``,
 ``car_bin_bank``, ``car_bin_regs``) and ``car_bin_top`` have no testbench of their own yet and are
 not drawn from. The ``bin_list`` and ``bin_replay`` testbenches drive the AXI ports and the bank
-beside their units, not inside them. Some files of ``rtl/car.f`` are not drawn from either. ``car_pkg`` and
-``car_setup_weight_pkg`` hold types and constants with no candidate statement. ``car_recip_table``
-and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only connects the units. The
-register-file macro models in ``dv/models/`` are simulation models of the kit's macros, not RTL, and
-the ``ram`` testbench checks one of them directly.
+beside their units, not inside them. Some files of ``rtl/car.f`` are not drawn from either.
+``car_pkg`` and ``car_setup_weight_pkg`` hold types and constants with no candidate statement.
+``car_recip_table`` and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only
+connects the units. The register-file macro models in ``dv/models/`` are simulation models of the
+kit's macros, not RTL, and the ``ram`` testbench checks one of them directly.
 
 Draws
 ~~~~~

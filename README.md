@@ -94,7 +94,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | six of seven units proved equal; `car_setup` gave no answer within its 1,800 s budget (known issue) | every unit proved | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke and random pass, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
-| mutation run, 54 deliberate test bugs, a control and a data row or more in every unit with its own testbench | 49 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
+| mutation run, 54 deliberate test bugs, a control and a data row or more in every unit with its own testbench (two control rows in the FIFO, which has no data line) | 49 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and

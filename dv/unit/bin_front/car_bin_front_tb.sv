@@ -809,12 +809,12 @@ module car_bin_front_tb;
       if (cycle - last_progress > StallLimit) begin
         $display("ERROR: no progress for %0d cycles at cycle %0d", StallLimit, cycle);
         $display("TEST FAILED");
-        $finish;
+        $fatal(1, "test failed");
       end
       if (cycle > MaxCycles) begin
         $display("ERROR: watchdog at cycle %0d", cycle);
         $display("TEST FAILED");
-        $finish;
+        $fatal(1, "test failed");
       end
     end
   end
@@ -1013,6 +1013,7 @@ module car_bin_front_tb;
     end else begin
       $display("errors: %0d", errors);
       $display("TEST FAILED");
+      $fatal(1, "test failed");
     end
     $finish;
   end

@@ -1017,6 +1017,7 @@ module car_bin_list_tb;
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "test failed");
     end
     $finish;
   end

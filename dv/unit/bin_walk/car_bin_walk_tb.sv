@@ -447,12 +447,12 @@ module car_bin_walk_tb;
       if (cycle - last_progress > StallLimit) begin
         $display("ERROR: no progress for %0d cycles at cycle %0d", StallLimit, cycle);
         $display("TEST FAILED");
-        $finish;
+        $fatal(1, "test failed");
       end
       if (cycle > MaxCycles) begin
         $display("ERROR: watchdog at cycle %0d", cycle);
         $display("TEST FAILED");
-        $finish;
+        $fatal(1, "test failed");
       end
     end
   end
@@ -614,6 +614,7 @@ module car_bin_walk_tb;
     end else begin
       $display("errors: %0d", errors);
       $display("TEST FAILED");
+      $fatal(1, "test failed");
     end
     $finish;
   end

@@ -169,3 +169,7 @@ Ambiguities in the specification
 --------------------------------
 
 - A two-beat entry burst with one beat of no strobes is allowed by the model.
+- A chunk read whose faulted beat lies beyond the point where its list has already ended (for
+  example at a faulted token read) counts in ``CNT_RD_ERR`` in the model, as a read that the
+  replay acted on with an error beat. The design counts it only when the list reaches the
+  faulted beat (regression line ``binner_read_faults_2``, marked known).

@@ -375,9 +375,11 @@ every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triang
 further seeds, the performance tests with one, at the same figures. ``perf_flush`` fails and is
 marked ``known`` in ``dv/regress.list``: 1.004 cycles a bin against a limit of 1.0.
 
-Under Verilator (``make vbin``), ``err_config``, ``err_corrupt`` and ``perf_replay`` passed with
-their regression seeds, but with some start seeds a ``unique case`` assertion of the setup edge
-unit inside the binner's front end stops the run at time 0, before any stimulus.
+Under Verilator (``make vbin``), with the first RTL of the binner and the testbench of that
+time, ``err_config``, ``err_corrupt`` and ``perf_replay`` (0.977 beats a cycle) passed with their
+regression seeds. With two of six start seeds tried in ``smoke``, and in ``perf_bin_mesh``, a
+``unique case`` assertion of the setup edge unit inside the binner's front end stops the run at
+time 0, before any stimulus.
 
 The memory model lets a pass open before its bank is free, as long as the pass writes nothing
 there until the bank's previous pass has been read, so by default no test checks that the beat

@@ -25,7 +25,6 @@ module car_bin_walk
   localparam int unsigned ShiftBase = CarSubpixBits;
   localparam int unsigned LeapShift = 3;  // a leap crosses eight bins
   localparam int unsigned LeapBins = 1 << LeapShift;
-  localparam int unsigned OffW = CarAbW + 2 * CarSubpixBits;  // alpha times up to 2^16
 
   // Edge value at a bin's best corner, with the carry out of its low half held for one step, so
   // no add in the loop is wider than 26 bits. Its value is (high + carry) 2^26 + low.
@@ -34,8 +33,6 @@ module car_bin_walk
     logic [LowW-1:0]  low;
     logic             carry;
   } walk_f_t;
-
-  typedef logic signed [OffW-1:0] off_t;
 
   typedef enum logic [2:0] {
     MoveDone     = 3'd0,
@@ -91,6 +88,14 @@ module car_bin_walk
   // The held carry changes the sign only when it ripples through the whole high half.
   function automatic logic f_negative(logic [HighW-1:0] high, logic carry);
     return high[HighW-1] ^ (carry && (&high[HighW-2:0]));
+  endfunction
+
+  function automatic logic [2:0] f_signs(walk_f_t [2:0] f);
+    logic [2:0] signs;
+    for (int i = 0; i < 3; i++) begin
+      signs[i] = f_negative(f[i].high, f[i].carry);
+    end
+    return signs;
   endfunction
 
   // INPUT SKID
@@ -184,22 +189,23 @@ module car_bin_walk
   // PREP 2: CORNER OFFSETS AND COUNTS
   // The best corner of edge i is the one where E_i is largest, so F_i = E_i + off_x + off_y
   // with off_x = alpha (256 BW - 1) for alpha > 0 and zero otherwise, and likewise in y.
+  // The offsets are 41-bit differences, formed in split form like F.
   logic                   p2_valid_q;
   walk_tri_t              p2_q;
   car_bin_edge_t [2:0]    p2_e_q;
-  car_bin_edge_t [2:0]    p2_off_x_q;
-  car_bin_edge_t [2:0]    p2_off_y_q;
+  walk_f_t       [2:0]    p2_off_x_q;
+  walk_f_t       [2:0]    p2_off_y_q;
   car_bin_idx_t           p2_row_base_q;  // by0 times the grid's columns
 
-  off_t [2:0] off_x;
-  off_t [2:0] off_y;
+  walk_f_t [2:0] off_x;
+  walk_f_t [2:0] off_y;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      off_x[i] = '0;
-      off_y[i] = '0;
-      if (p1_alpha_pos_q[i]) off_x[i] = off_t'(p1_q.step_x[i]) - off_t'(p1_alpha_q[i]);
-      if (p1_beta_pos_q[i]) off_y[i] = off_t'(p1_q.step_y[i]) - off_t'(p1_beta_q[i]);
+      off_x[i] = f_add(f_load(p1_alpha_pos_q[i] ? p1_q.step_x[i] : '0),
+                       p1_alpha_pos_q[i] ? ~car_bin_edge_t'(p1_alpha_q[i]) : '0, p1_alpha_pos_q[i]);
+      off_y[i] = f_add(f_load(p1_beta_pos_q[i] ? p1_q.step_y[i] : '0),
+                       p1_beta_pos_q[i] ? ~car_bin_edge_t'(p1_beta_q[i]) : '0, p1_beta_pos_q[i]);
     end
   end
 
@@ -217,15 +223,14 @@ module car_bin_walk
       p2_q.box_bins <= p1_width_q * p1_height_q;
       p2_row_base_q <= car_bin_idx_t'(p1_q.by0) * p1_q.columns;
       p2_e_q        <= p1_e_q;
-      for (int i = 0; i < 3; i++) begin
-        p2_off_x_q[i] <= car_bin_edge_t'(off_x[i]);
-        p2_off_y_q[i] <= car_bin_edge_t'(off_y[i]);
-      end
+      p2_off_x_q    <= off_x;
+      p2_off_y_q    <= off_y;
     end
   end
 
   // PREP 3 AND 4: VALUE AT THE FIRST BIN
-  // Added in split form, one offset a stage, so no add is wider than 26 bits.
+  // Added in split form, one offset a stage, so no add is wider than 26 bits. Prep 3 takes the
+  // split x offset as it is and folds the held carry of the y offset into its high half.
   logic                p3_valid_q;
   walk_tri_t           p3_q;
   car_bin_idx_t        p3_row_base_q;
@@ -250,9 +255,9 @@ module car_bin_walk
     if (prep_adv && p2_valid_q) begin
       p3_q          <= p2_q;
       p3_row_base_q <= p2_row_base_q;
-      p3_off_y_q    <= p2_off_y_q;
       for (int i = 0; i < 3; i++) begin
-        p3_f_q[i] <= f_add(f_load(p2_e_q[i]), p2_off_x_q[i], 1'b0);
+        p3_f_q[i]     <= f_add(p2_off_x_q[i], p2_e_q[i], 1'b0);
+        p3_off_y_q[i] <= {p2_off_y_q[i].high + HighW'(p2_off_y_q[i].carry), p2_off_y_q[i].low};
       end
     end
     if (prep_adv && p3_valid_q) begin
@@ -314,6 +319,20 @@ module car_bin_walk
   walk_f_t        [2:0] jump_far_q;
   walk_f_t        [2:0] saved_far_q;
 
+  // Signs of the held values and the position tests of x_q and y_q, registered with them so
+  // the move decision starts from flops. Each add's result is read by its sign as well as by
+  // the select, which also keeps synthesis from sharing one adder behind the select.
+  logic           [2:0] neg_c_q;
+  logic           [2:0] neg_l_q;
+  logic           [2:0] neg_r_q;
+  logic           [2:0] neg_d_q;
+  logic           [2:0] neg_far_q;
+  logic                 at_x0_q;
+  logic                 at_x1_q;
+  logic                 at_y1_q;
+  logic                 leap_room_q;  // x_q at or left of the last leap column
+  logic                 right_longer_q;  // x_q past the right limit
+
   // BIN TESTS
   logic       [2:0] neg_c;
   logic       [2:0] neg_l;
@@ -335,16 +354,15 @@ module car_bin_walk
   logic             leap;
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      neg_c[i] = f_negative(c_q[i].high, c_q[i].carry);
-      neg_l[i] = f_negative(l_q[i].high, l_q[i].carry);
-      neg_r[i] = f_negative(r_q[i].high, r_q[i].carry);
-      neg_d[i] = f_negative(d_q[i].high, d_q[i].carry);
-    end
+    neg_c         = neg_c_q;
+    neg_l         = neg_l_q;
+    neg_r         = neg_r_q;
+    neg_d         = neg_d_q;
+    neg_far       = neg_far_q;
     is_tri        = tri_q.kind == CarBinItemTri;
-    at_x0         = x_q == tri_q.bx0;
-    at_x1         = x_q == tri_q.bx1;
-    at_y1         = y_q == tri_q.by1;
+    at_x0         = at_x0_q;
+    at_x1         = at_x1_q;
+    at_y1         = at_y1_q;
     listed        = is_tri && !(|neg_c);
     stop_left     = |(neg_l & tri_q.worse_left);
     stop_right    = |(neg_r & tri_q.worse_right);
@@ -352,12 +370,9 @@ module car_bin_walk
     left_end      = leftward_q && (at_x0 || stop_left);
     right_blocked = at_x1 || stop_right;
     right_none    = first_q ? right_blocked : right_empty_q;
-    right_longer  = {1'b0, x_q} > right_limit_q;
-    for (int i = 0; i < 3; i++) begin
-      neg_far[i] = f_negative(far_q[i].high, far_q[i].carry);
-    end
+    right_longer  = right_longer_q;
     // Every bin up to the far one fails an edge that improves rightwards, so none is listed.
-    leap = $signed({1'b0, x_q}) <= tri_q.leap_max && |(neg_far & tri_q.worse_left);
+    leap = leap_room_q && |(neg_far & tri_q.worse_left);
   end
 
   // NEXT MOVE
@@ -402,7 +417,71 @@ module car_bin_walk
   assign prep_adv  = !p4_valid_q || start;
   assign save_next = !found_q && (below_listed || (!hit_q && (listed || left_end)));
 
+  // NEXT POSITION
+  car_bin_coord_t        x_d;
+  car_bin_coord_t        y_d;
+  logic [CarBinCoordW:0] right_limit_d;
+  car_bin_coord_t        next_bx0;  // box of the item that x_d and y_d belong to
+  car_bin_coord_t        next_bx1;
+  car_bin_coord_t        next_by1;
+  logic signed [CarBinCoordW:0] next_leap_max;
+
+  always_comb begin
+    x_d           = x_q;
+    y_d           = y_q;
+    right_limit_d = right_limit_q;
+    next_bx0      = start ? p4_q.bx0 : tri_q.bx0;
+    next_bx1      = start ? p4_q.bx1 : tri_q.bx1;
+    next_by1      = start ? p4_q.by1 : tri_q.by1;
+    next_leap_max = start ? p4_q.leap_max : tri_q.leap_max;
+    if (start) begin
+      if (p4_valid_q) begin
+        x_d = p4_q.bx0;
+        y_d = p4_q.by0;
+      end
+    end else if (adv && valid_q) begin
+      if (left_end) begin
+        right_limit_d = {start_x_q, 1'b0} - {1'b0, x_q};
+      end
+      unique case (move)
+        MoveLeft:     x_d = x_q - 1'b1;
+        MoveRight:    x_d = x_q + 1'b1;
+        MoveJump:     x_d = start_x_q + 1'b1;
+        MoveLeap:     x_d = x_q + car_bin_coord_t'(LeapBins);
+        MoveRowNear:  y_d = y_q + 1'b1;
+        MoveRowSaved: begin
+          x_d = saved_x_q;
+          y_d = y_q + 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // CONTROL UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q            <= '0;
+      y_q            <= '0;
+      right_limit_q  <= '0;
+      at_x0_q        <= 1'b0;
+      at_x1_q        <= 1'b0;
+      at_y1_q        <= 1'b0;
+      leap_room_q    <= 1'b0;
+      right_longer_q <= 1'b0;
+    end else begin
+      x_q            <= x_d;
+      y_q            <= y_d;
+      right_limit_q  <= right_limit_d;
+      at_x0_q        <= x_d == next_bx0;
+      at_x1_q        <= x_d == next_bx1;
+      at_y1_q        <= y_d == next_by1;
+      leap_room_q    <= $signed({1'b0, x_d}) <= next_leap_max;
+      right_longer_q <= {1'b0, x_d} > right_limit_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= 1'b0;
@@ -411,11 +490,8 @@ module car_bin_walk
       hit_q         <= 1'b0;
       found_q       <= 1'b0;
       right_empty_q <= 1'b0;
-      x_q           <= '0;
-      y_q           <= '0;
       start_x_q     <= '0;
       saved_x_q     <= '0;
-      right_limit_q <= '0;
       row_base_q    <= '0;
       listed_q      <= '0;
     end else if (start) begin
@@ -426,8 +502,6 @@ module car_bin_walk
       found_q    <= 1'b0;
       listed_q   <= '0;
       if (p4_valid_q) begin
-        x_q        <= p4_q.bx0;
-        y_q        <= p4_q.by0;
         start_x_q  <= p4_q.bx0;
         row_base_q <= p4_row_base_q;
       end
@@ -438,33 +512,17 @@ module car_bin_walk
       if (first_q) begin
         right_empty_q <= right_blocked;
       end
-      if (left_end) begin
-        right_limit_q <= {start_x_q, 1'b0} - {1'b0, x_q};
-      end
       if (save_next) begin
         saved_x_q <= x_q;
         found_q   <= below_listed;
       end
 
       unique case (move)
-        MoveLeft: begin
-          x_q <= x_q - 1'b1;
-        end
-        MoveRight: begin
-          x_q        <= x_q + 1'b1;
+        MoveRight, MoveJump: begin
           leftward_q <= 1'b0;
-        end
-        MoveJump: begin
-          x_q        <= start_x_q + 1'b1;
-          leftward_q <= 1'b0;
-        end
-        MoveLeap: begin
-          x_q <= x_q + car_bin_coord_t'(LeapBins);
         end
         MoveRowNear, MoveRowSaved: begin
-          x_q        <= (move == MoveRowNear) ? x_q : saved_x_q;
           start_x_q  <= (move == MoveRowNear) ? x_q : saved_x_q;
-          y_q        <= y_q + 1'b1;
           row_base_q <= row_base_q + tri_q.columns;
           leftward_q <= 1'b1;
           first_q    <= 1'b1;
@@ -512,12 +570,17 @@ module car_bin_walk
   always_ff @(posedge clk_i) begin
     if (start) begin
       if (p4_valid_q) begin
-        tri_q <= p4_q;
-        c_q   <= start_c;
-        l_q   <= start_l;
-        r_q   <= start_r;
-        d_q   <= start_d;
-        far_q <= start_far;
+        tri_q     <= p4_q;
+        c_q       <= start_c;
+        l_q       <= start_l;
+        r_q       <= start_r;
+        d_q       <= start_d;
+        far_q     <= start_far;
+        neg_c_q   <= f_signs(start_c);
+        neg_l_q   <= f_signs(start_l);
+        neg_r_q   <= f_signs(start_r);
+        neg_d_q   <= f_signs(start_d);
+        neg_far_q <= f_signs(start_far);
       end
     end else if (adv && valid_q) begin
       if (first_q) begin
@@ -537,46 +600,76 @@ module car_bin_walk
 
       unique case (move)
         MoveLeft: begin
-          c_q   <= l_q;
-          l_q   <= l_left;
-          r_q   <= c_q;
-          d_q   <= l_down;
-          far_q <= far_left;
+          c_q       <= l_q;
+          l_q       <= l_left;
+          r_q       <= c_q;
+          d_q       <= l_down;
+          far_q     <= far_left;
+          neg_c_q   <= neg_l_q;
+          neg_l_q   <= f_signs(l_left);
+          neg_r_q   <= neg_c_q;
+          neg_d_q   <= f_signs(l_down);
+          neg_far_q <= f_signs(far_left);
         end
         MoveRight: begin
-          c_q   <= r_q;
-          l_q   <= c_q;
-          r_q   <= r_right;
-          d_q   <= r_down;
-          far_q <= far_right;
+          c_q       <= r_q;
+          l_q       <= c_q;
+          r_q       <= r_right;
+          d_q       <= r_down;
+          far_q     <= far_right;
+          neg_c_q   <= neg_r_q;
+          neg_l_q   <= neg_c_q;
+          neg_r_q   <= f_signs(r_right);
+          neg_d_q   <= f_signs(r_down);
+          neg_far_q <= f_signs(far_right);
         end
         MoveJump: begin
-          c_q   <= jump_q;
-          l_q   <= jump_l_q;
-          r_q   <= jump_r_q;
-          d_q   <= jump_d_q;
-          far_q <= jump_far_q;
+          c_q       <= jump_q;
+          l_q       <= jump_l_q;
+          r_q       <= jump_r_q;
+          d_q       <= jump_d_q;
+          far_q     <= jump_far_q;
+          neg_c_q   <= f_signs(jump_q);
+          neg_l_q   <= f_signs(jump_l_q);
+          neg_r_q   <= f_signs(jump_r_q);
+          neg_d_q   <= f_signs(jump_d_q);
+          neg_far_q <= f_signs(jump_far_q);
         end
         MoveLeap: begin
-          c_q   <= far_q;
-          l_q   <= far_left;
-          r_q   <= far_right;
-          d_q   <= far_down;
-          far_q <= far_leap;
+          c_q       <= far_q;
+          l_q       <= far_left;
+          r_q       <= far_right;
+          d_q       <= far_down;
+          far_q     <= far_leap;
+          neg_c_q   <= neg_far_q;
+          neg_l_q   <= f_signs(far_left);
+          neg_r_q   <= f_signs(far_right);
+          neg_d_q   <= f_signs(far_down);
+          neg_far_q <= f_signs(far_leap);
         end
         MoveRowNear: begin
-          c_q   <= d_q;
-          l_q   <= d_left;
-          r_q   <= d_right;
-          d_q   <= d_down;
-          far_q <= far_down;
+          c_q       <= d_q;
+          l_q       <= d_left;
+          r_q       <= d_right;
+          d_q       <= d_down;
+          far_q     <= far_down;
+          neg_c_q   <= neg_d_q;
+          neg_l_q   <= f_signs(d_left);
+          neg_r_q   <= f_signs(d_right);
+          neg_d_q   <= f_signs(d_down);
+          neg_far_q <= f_signs(far_down);
         end
         MoveRowSaved: begin
-          c_q   <= saved_q;
-          l_q   <= saved_l_q;
-          r_q   <= saved_r_q;
-          d_q   <= saved_d_q;
-          far_q <= saved_far_q;
+          c_q       <= saved_q;
+          l_q       <= saved_l_q;
+          r_q       <= saved_r_q;
+          d_q       <= saved_d_q;
+          far_q     <= saved_far_q;
+          neg_c_q   <= f_signs(saved_q);
+          neg_l_q   <= f_signs(saved_l_q);
+          neg_r_q   <= f_signs(saved_r_q);
+          neg_d_q   <= f_signs(saved_d_q);
+          neg_far_q <= f_signs(saved_far_q);
         end
         default: begin
         end
@@ -683,6 +776,14 @@ module car_bin_walk
   `CAR_ASSERT_KNOWN(ready_known_a, tri_ready_o)
   `CAR_ASSERT_KNOWN(unlisted_valid_known_a, unlisted_valid_o)
   `CAR_ASSERT(walk_fields_known_a, valid_q && is_tri |-> !$isunknown({x_q, y_q, c_q, l_q, r_q, d_q, move}))
+  `CAR_ASSERT(signs_held_a,
+              valid_q && is_tri |-> neg_c_q == f_signs(c_q) && neg_l_q == f_signs(l_q) &&
+              neg_r_q == f_signs(r_q) && neg_d_q == f_signs(d_q) && neg_far_q == f_signs(far_q))
+  `CAR_ASSERT(position_held_a,
+              valid_q && is_tri |-> at_x0_q == (x_q == tri_q.bx0) && at_x1_q == (x_q == tri_q.bx1) &&
+              at_y1_q == (y_q == tri_q.by1) &&
+              leap_room_q == ($signed({1'b0, x_q}) <= tri_q.leap_max) &&
+              right_longer_q == ({1'b0, x_q} > right_limit_q))
   `CAR_ASSERT(ref_known_a, ref_valid_o |-> !$isunknown(ref_o))
   `CAR_COVER(jump_c, valid_q && adv && move == MoveJump)
   `CAR_COVER(leap_c, valid_q && adv && move == MoveLeap)

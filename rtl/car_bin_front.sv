@@ -142,6 +142,8 @@ module car_bin_front
   // that beat has reached pass control, so every item in the pipeline uses one copy.
   car_bin_region_t [1:0] regions_q;
   car_bin_grid_t grid_q;
+  clip_t         grid_x1_q;  // last pixel of the grid, loaded with grid_q
+  clip_t         grid_y1_q;
   logic          frame_start_q;
   logic          frame_end_wait_q;
   logic          frame_end_taken;
@@ -200,6 +202,8 @@ module car_bin_front
     if (accept && frame_start_q) begin
       regions_q <= cfg_i.bank;
       grid_q    <= grid_i;
+      grid_x1_q <= clip_t'(grid_i.x0) + clip_t'(grid_i.w) - clip_t'(1);
+      grid_y1_q <= clip_t'(grid_i.y0) + clip_t'(grid_i.h) - clip_t'(1);
     end
     if (!adv && accept) begin
       skid_q <= in_beat;
@@ -466,8 +470,8 @@ module car_bin_front
 
   assign grid_x0 = clip_t'(grid_q.x0);
   assign grid_y0 = clip_t'(grid_q.y0);
-  assign grid_x1 = clip_t'(grid_q.x0) + clip_t'(grid_q.w) - clip_t'(1);
-  assign grid_y1 = clip_t'(grid_q.y0) + clip_t'(grid_q.h) - clip_t'(1);
+  assign grid_x1 = grid_x1_q;
+  assign grid_y1 = grid_y1_q;
 
   // Stage 0: offsets of the clipped box into the grid
   logic [RelW-1:0] rel_x0_q;

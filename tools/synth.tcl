@@ -51,6 +51,11 @@ if {$top in {car_top car_bin_top}} {
 } else {
   read_sdc $root/syn/car_unit.sdc
 }
+if {$rams eq "macros"} {
+  # By default the buffer trees to register and macro data pins are left to layout, which leaves
+  # a read address driving 32 macro pins from one gate in the timing report. Build them here.
+  set_layout_estimate -figures {pin_trees 4}
+}
 
 synthesize -effort medium -goal $goal
 

@@ -25,8 +25,11 @@ BIN_UNITS = {
     "u_axi_rd": "car_bin_axi_rd",
 }
 TOPS = {"car_top": CAR_UNITS, "car_bin_top": BIN_UNITS}
-OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
-INSTANCE = re.compile(r"^\s+(\w+_ASAP7_\w+)\s+(\S+)\s*\($")
+OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rdata_out"}
+CLOCK_PINS = {"CLK", "rclk", "wclk"}
+# Register-file macros of the macro mode count like registers
+MACRO = re.compile(r"fakeregfile_\w+$")
+INSTANCE = re.compile(r"^\s+(\w+_ASAP7_\w+|fakeregfile_\w+)\s+(\S+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 
 
@@ -49,7 +52,7 @@ def read_log(path, top):
                 in_top = True
             elif in_top and len(fields) == 3 and fields[2] == "cells":
                 total = (int(fields[0]), float(fields[1]))
-            elif in_top and len(fields) == 3 and "_ASAP7_" in fields[2]:
+            elif in_top and len(fields) == 3 and ("_ASAP7_" in fields[2] or MACRO.match(fields[2])):
                 cell_area[fields[2]] = float(fields[1]) / int(fields[0])
             elif in_top and line.strip().startswith("Chip area"):
                 in_top = False
@@ -83,12 +86,18 @@ def read_netlist(path):
             if not match:
                 fail(f"unparsed netlist line: {line.strip()}")
             pin, net = match.group(1), match.group(2).strip()
+            nets = [part.strip() for part in net.strip("{} ").split(",")] if net.startswith("{") else [net]
             if pin in OUTPUT_PINS:
-                driver[net] = len(cells)
+                for part in nets:
+                    driver[part] = len(cells)
                 outputs += 1
-            elif pin != "CLK":
-                current[2].append(net)
+            elif pin not in CLOCK_PINS:
+                current[2].extend(nets)
     return cells, driver
+
+
+def is_sink(kind):
+    return kind.startswith("DFF") or MACRO.match(kind) is not None
 
 
 def main():
@@ -107,7 +116,7 @@ def main():
     mask = [0] * len(cells)
     work = []
     for index, (kind, name, _) in enumerate(cells):
-        if kind.startswith("DFF"):
+        if is_sink(kind):
             label = units.get(name.split(".")[0], top)
             mask[index] = 1 << labels.index(label)
             work.append(index)
@@ -115,13 +124,13 @@ def main():
         index = work.pop()
         for net in cells[index][2]:
             source = driver.get(net)
-            if source is None or cells[source][0].startswith("DFF"):
+            if source is None or is_sink(cells[source][0]):
                 continue
             if mask[source] | mask[index] != mask[source]:
                 mask[source] |= mask[index]
                 work.append(source)
 
-    rows = {label: [0.0, 0, 0, 0] for label in labels + ["between units"]}
+    rows = {label: [0.0, 0, 0, 0, 0] for label in labels + ["between units"]}
     for index, (kind, name, _) in enumerate(cells):
         if kind not in cell_area:
             fail(f"cell {kind} is missing from the cell report")
@@ -134,15 +143,18 @@ def main():
             row[2] += 1
         elif kind.startswith("DFF"):
             row[3] += 1
-    whole = [sum(row[i] for row in rows.values()) for i in range(4)]
+        elif MACRO.match(kind):
+            row[4] += 1
+    whole = [sum(row[i] for row in rows.values()) for i in range(5)]
     if whole[1] != total[0] or abs(whole[0] - total[1]) > 0.5:
         fail(f"netlist gives {whole[1]} cells and {whole[0]:.1f} um2, the log {total[0]} and {total[1]}")
     for label in units.values():
         if rows[label][1] == 0:
             fail(f"no cell of {label} in the netlist")
 
-    head = ("unit", "area (um2)", "cells", "flops, async reset", "flops, no reset")
-    body = [(label, f"{v[0]:,.1f}", f"{v[1]:,}", f"{v[2]:,}", f"{v[3]:,}")
+    macros = whole[4] > 0
+    head = ("unit", "area (um2)", "cells", "flops, async reset", "flops, no reset") + (("macros",) if macros else ())
+    body = [(label, f"{v[0]:,.1f}", f"{v[1]:,}", f"{v[2]:,}", f"{v[3]:,}") + ((f"{v[4]:,}",) if macros else ())
             for label, v in list(rows.items()) + [("whole design", whole)] if v[1] or label in units.values()
             or label == "whole design"]
     widths = [max(len(row[i]) for row in [head] + body) for i in range(len(head))]

@@ -30,6 +30,14 @@ synth_cmd = mkdir -p $(1) && \
   { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
     { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
+# Synthesis with the register-file macros kept as cells, timed with them. $(1) output folder,
+# $(2) top module. A top also gets its per-unit table, with the macros counted per unit.
+synth_macros_top_cmd = mkdir -p $(1) && \
+  { SYNTH_RAMS=macros gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
+  tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+    { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
+
 # Proofs. $(1) job file in formal/, $(2) tasks; work folders go under $(BUILD)/formal
 formal_cmd = mkdir -p $(BUILD)/formal && cd formal && \
   sby -f --prefix $(CURDIR)/$(BUILD)/formal/$(basename $(1)) $(1) $(2)

@@ -88,6 +88,12 @@ SYNTH_TOP ?= car_top
 synth:
 	$(call synth_cmd,$(BUILD)/synth_$(SYNTH_TOP),$(SYNTH_TOP))
 
+# The same with the RAMs above 4,096 bits on the register-file macros, timed with them
+.PHONY: synth-macros
+
+synth-macros:
+	$(call synth_macros_top_cmd,$(BUILD)/synth_macros_$(SYNTH_TOP),$(SYNTH_TOP))
+
 # Whole-design netlist with the register-file macros, and one top-level test on it from X
 NETLIST_DIR := $(BUILD)/netlist
 

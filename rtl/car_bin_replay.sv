@@ -300,12 +300,17 @@ module car_bin_replay
 
   always_ff @(posedge clk_i) begin
     if (head_go || link_go) begin
-      creq_q.addr <= pass.region.pool_base +
-                     (car_bin_addr_t'(req_chunk) << CarBinChunkShift);
+      creq_q.addr <= {pass.region.pool_base[CarBinAddrW-1:CarBinChunkShift] +
+                      (CarBinAddrW - CarBinChunkShift)'(req_chunk), CarBinChunkShift'(0)};
       creq_q.len  <= (req_chunk == req_tail) ? 4'((req_fill - 1'b1) >> 2) :
                                                4'(CarBinChunkBeats - 1);
     end
   end
+
+  // The pool base is chunk-aligned in every configuration that the register check accepts, so
+  // the address add starts at the chunk bit.
+  `CAR_ASSERT(pool_aligned_a,
+              (head_go || link_go) |-> pass.region.pool_base[CarBinChunkShift-1:0] == '0)
 
   assign chunk_req_valid_o = creq_valid_q;
   assign chunk_req_o       = creq_q;

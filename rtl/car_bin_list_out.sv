@@ -160,12 +160,12 @@ module car_bin_list_out
   // OUTPUT BEAT
   // The burst address is that of its first beat, which is the line's upper beat when the lower
   // one holds no new entry.
-  logic [CarBinAddrW-1:0] offset;
+  logic [CarBinChunkShift-1:0] offset;  // within the chunk
   logic [CarBinStrbW-1:0] strb;
   car_bin_entry_t [CarBinBeatEntries-1:0] beat_data;
   logic [CarBinBeatEntries-1:0] beat_mask;
 
-  assign offset    = CarBinAddrW'({head.chunk, head.line, !low_used, 5'b0});
+  assign offset    = {head.line, !low_used, 5'b0};
   assign beat_data = beat ? head.data[LineEntries-1:CarBinBeatEntries] :
                             head.data[CarBinBeatEntries-1:0];
   assign beat_mask = beat ? head.mask[LineEntries-1:CarBinBeatEntries] :
@@ -180,7 +180,8 @@ module car_bin_list_out
   always_ff @(posedge clk_i) begin
     if (load) begin
       wr_o.bank <= bank_i;
-      wr_o.addr <= pool_base_i + offset;
+      wr_o.addr <= {pool_base_i[CarBinAddrW-1:CarBinChunkShift] +
+                    (CarBinAddrW - CarBinChunkShift)'(head.chunk), offset};
       wr_o.len  <= {1'b0, low_used && high_used};
       wr_o.data <= beat_data;
       wr_o.strb <= strb;
@@ -198,6 +199,9 @@ module car_bin_list_out
   `CAR_ASSERT(out_count_full_a, (32'(a_count_q) == QueueDepth) == a_full_o &&
                                 (32'(b_count_q) == QueueDepth) == b_full_o)
   `CAR_ASSERT(out_beat_entries_a, load |-> beat_mask != '0)
+  // The pool base is chunk-aligned in every configuration that the register check accepts, so
+  // the address add starts at the chunk bit.
+  `CAR_ASSERT(out_pool_aligned_a, load |-> pool_base_i[CarBinChunkShift-1:0] == '0)
   `CAR_ASSERT_KNOWN(out_valid_known_a, wr_valid_o)
   `CAR_COVER(out_two_beats_c, load && (sel_q == SelNone) && low_used && high_used)
   `CAR_COVER(out_upper_beat_only_c, load && (sel_q == SelNone) && !low_used)

@@ -58,7 +58,9 @@ module car_bin_replay_emit
   logic             iss_valid_q;
   logic             iss_read_q;
   car_replay_item_t iss_item_q;
-  car_bin_rd_req_t  iss_req_q;
+  logic             iss_tri_q;
+  car_bin_addr_t    iss_rec_addr_q;
+  car_bin_addr_t    iss_tok_addr_q;
   logic             iss_go;
   logic             iss_load;
   logic             wait_full;
@@ -79,7 +81,8 @@ module car_bin_replay_emit
     end
   end
 
-  // Both addresses are formed and the kind picks one, which keeps the decode off the adders.
+  // Both addresses are registered and the kind picks one behind the flops. A choice ahead of the
+  // flops let synthesis share one adder behind it, with the kind decode in front of the carry.
   car_bin_addr_t rec_addr;
   car_bin_addr_t tok_addr;
 
@@ -92,13 +95,15 @@ module car_bin_replay_emit
     if (pend_pop) begin
       iss_item_q     <= pend_head;
       iss_read_q     <= head_tri || head_state;
-      iss_req_q.addr <= head_tri ? rec_addr : tok_addr;
-      iss_req_q.len  <= head_tri ? 4'(CarBinRecBeats - 1) : 4'd0;
+      iss_tri_q      <= head_tri;
+      iss_rec_addr_q <= rec_addr;
+      iss_tok_addr_q <= tok_addr;
     end
   end
 
   assign data_req_valid_o = iss_valid_q && iss_read_q && !wait_full;
-  assign data_req_o       = iss_req_q;
+  assign data_req_o.addr  = iss_tri_q ? iss_rec_addr_q : iss_tok_addr_q;
+  assign data_req_o.len   = iss_tri_q ? 4'(CarBinRecBeats - 1) : 4'd0;
 
   // ENTRIES WAITING FOR THEIR DATA
   logic             wait_empty;

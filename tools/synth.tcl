@@ -64,6 +64,16 @@ report_tns -max
 report_wns -min
 report_checks -path_delay max -group_path_count 100 -format end
 report_checks -path_delay max -path_count 1
+if {$rams eq "macros"} {
+  # Worst paths into the macros' pins (setup) and out of their read data
+  set macro_cells [get_cells -hierarchical -filter {ref_name =~ fakeregfile_*}]
+  if {[llength $macro_cells] > 0} {
+    puts "macro inputs:"
+    report_checks -path_delay max -to $macro_cells -group_path_count 10 -format end
+    puts "macro read data:"
+    report_checks -path_delay max -from $macro_cells -group_path_count 10 -format end
+  }
+}
 report_design_area
 report_cell_usage
 write_netlist $out/$top.v

@@ -115,6 +115,21 @@ module car_bin_list_out
   logic  beat;
   logic  last;
 
+  // One beat stage sits before the output register, which adds the pool base to its chunk
+  logic                                   stage_valid_q;
+  logic                                   stage_bank_q;
+  car_bin_chunk_t                         stage_chunk_q;
+  logic [CarBinChunkShift-1:0]            stage_offset_q;
+  logic [1:0]                             stage_len_q;
+  car_bin_entry_t [CarBinBeatEntries-1:0] stage_data_q;
+  logic [CarBinStrbW-1:0]                 stage_strb_q;
+  logic                                   stage_last_q;
+  logic                                   out_free;
+  logic                                   stage_move;
+
+  assign out_free   = !wr_valid_o || wr_ready_i;
+  assign stage_move = stage_valid_q && out_free;
+
   always_comb begin
     if (sel_q != SelNone) begin
       sel = sel_q;
@@ -132,7 +147,7 @@ module car_bin_list_out
   assign high_used = |head.mask[LineEntries-1:CarBinBeatEntries];
   assign beat      = (sel_q != SelNone) ? beat_q : !low_used;
   assign last      = beat || !high_used;
-  assign load      = (sel != SelNone) && (!wr_valid_o || wr_ready_i);
+  assign load      = (sel != SelNone) && (!stage_valid_q || out_free);
   assign a_pop     = load && last && (sel == SelA);
   assign b_pop     = load && last && (sel == SelB);
 
@@ -140,14 +155,19 @@ module car_bin_list_out
     if (!rst_ni) begin
       sel_q      <= SelNone;
       beat_q     <= 1'b0;
-      prefer_b_q <= 1'b0;
-      wr_valid_o <= 1'b0;
+      prefer_b_q    <= 1'b0;
+      stage_valid_q <= 1'b0;
+      wr_valid_o    <= 1'b0;
     end else begin
       if (wr_ready_i) begin
         wr_valid_o <= 1'b0;
       end
+      if (stage_move) begin
+        wr_valid_o    <= 1'b1;
+        stage_valid_q <= 1'b0;
+      end
       if (load) begin
-        wr_valid_o <= 1'b1;
+        stage_valid_q <= 1'b1;
         sel_q      <= last ? SelNone : sel;
         beat_q     <= 1'b1;
         if (sel_q == SelNone) begin
@@ -179,17 +199,27 @@ module car_bin_list_out
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      wr_o.bank <= bank_i;
+      stage_bank_q   <= bank_i;
+      stage_chunk_q  <= head.chunk;
+      stage_offset_q <= offset;
+      stage_len_q    <= {1'b0, low_used && high_used};
+      stage_data_q   <= beat_data;
+      stage_strb_q   <= strb;
+      stage_last_q   <= last;
+    end
+    if (stage_move) begin
+      wr_o.bank <= stage_bank_q;
       wr_o.addr <= {pool_base_i[CarBinAddrW-1:CarBinChunkShift] +
-                    (CarBinAddrW - CarBinChunkShift)'(head.chunk), offset};
-      wr_o.len  <= {1'b0, low_used && high_used};
-      wr_o.data <= beat_data;
-      wr_o.strb <= strb;
-      wr_o.last <= last;
+                    (CarBinAddrW - CarBinChunkShift)'(stage_chunk_q), stage_offset_q};
+      wr_o.len  <= stage_len_q;
+      wr_o.data <= stage_data_q;
+      wr_o.strb <= stage_strb_q;
+      wr_o.last <= stage_last_q;
     end
   end
 
-  assign idle_o = (a_count_q == '0) && (b_count_q == '0) && (sel_q == SelNone) && !wr_valid_o;
+  assign idle_o = (a_count_q == '0) && (b_count_q == '0) && (sel_q == SelNone) && !stage_valid_q &&
+                  !wr_valid_o;
 
   // CHECKS
   `CAR_ASSERT(out_hold_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
@@ -201,7 +231,8 @@ module car_bin_list_out
   `CAR_ASSERT(out_beat_entries_a, load |-> beat_mask != '0)
   // The pool base is chunk-aligned in every configuration that the register check accepts, so
   // the address add starts at the chunk bit.
-  `CAR_ASSERT(out_pool_aligned_a, load |-> pool_base_i[CarBinChunkShift-1:0] == '0)
+  `CAR_ASSERT(out_pool_aligned_a, stage_move |-> pool_base_i[CarBinChunkShift-1:0] == '0)
+  `CAR_ASSERT(out_stage_bank_a, stage_valid_q |-> stage_bank_q == bank_i)
   `CAR_ASSERT_KNOWN(out_valid_known_a, wr_valid_o)
   `CAR_COVER(out_two_beats_c, load && (sel_q == SelNone) && low_used && high_used)
   `CAR_COVER(out_upper_beat_only_c, load && (sel_q == SelNone) && !low_used)

@@ -60,6 +60,7 @@ module car_bin_replay
   logic             bank_q;
   logic             tail_ok_q;     // tail_rd_i holds the word of bin_q
   car_bin_idx_t     bin_q;
+  car_bin_addr_t    bin_addr_q;    // head chunk of bin_q
   car_bin_coord_t   bx_q;
   car_bin_coord_t   by_q;
   car_replay_coord_t x0_q;
@@ -263,12 +264,14 @@ module car_bin_replay
     if (start) begin
       pass_q <= bank_pass_i[next_bank_q];
       bin_q <= '0;
+      bin_addr_q <= bank_pass_i[next_bank_q].region.pool_base;
       bx_q  <= '0;
       by_q  <= '0;
       x0_q  <= car_replay_coord_t'(bank_pass_i[next_bank_q].grid.x0);
       y0_q  <= car_replay_coord_t'(bank_pass_i[next_bank_q].grid.y0);
     end else if (bin_step && !last_bin) begin
       bin_q <= bin_q + 1'b1;
+      bin_addr_q <= {bin_addr_q[CarBinAddrW-1:CarBinChunkShift] + 1'b1, CarBinChunkShift'(0)};
       if (last_col) begin
         bx_q <= '0;
         by_q <= by_q + 1'b1;
@@ -300,15 +303,21 @@ module car_bin_replay
 
   always_ff @(posedge clk_i) begin
     if (head_go || link_go) begin
-      creq_q.addr <= {pass.region.pool_base[CarBinAddrW-1:CarBinChunkShift] +
-                      (CarBinAddrW - CarBinChunkShift)'(req_chunk), CarBinChunkShift'(0)};
+      creq_q.addr <= (seq_q == SeqLink) ?
+                     {pass.region.pool_base[CarBinAddrW-1:CarBinChunkShift] +
+                      (CarBinAddrW - CarBinChunkShift)'(link_chunk), CarBinChunkShift'(0)} :
+                     bin_addr_q;
       creq_q.len  <= (req_chunk == req_tail) ? 4'((req_fill - 1'b1) >> 2) :
                                                4'(CarBinChunkBeats - 1);
     end
   end
 
   // The pool base is chunk-aligned in every configuration that the register check accepts, so
-  // the address add starts at the chunk bit.
+  // the address add starts at the chunk bit. A head chunk's address is kept beside bin_q, so the
+  // only add left takes the link chunk straight from its register.
+  `CAR_ASSERT(bin_addr_a, seq_q == SeqBins |->
+              bin_addr_q == {pass.region.pool_base[CarBinAddrW-1:CarBinChunkShift] +
+                             (CarBinAddrW - CarBinChunkShift)'(bin_q), CarBinChunkShift'(0)})
   `CAR_ASSERT(pool_aligned_a,
               (head_go || link_go) |-> pass.region.pool_base[CarBinChunkShift-1:0] == '0)
 

@@ -113,6 +113,8 @@ module car_bin_front_pass
   // arrive in pass order, so a credit belongs to an ended pass while that pass still has some.
   slack_t          slack_q;
   pend_t           pend_q;
+  pend_t           pend_new_q;  // bins admitted in the last cycle, not yet in pend_q
+  logic            pend_none;
   car_bin_num_t    unl_wait_q;  // triangles of the open pass without their unlisted count
   pend_t           pend_old_q;
   car_bin_num_t    unl_wait_old_q;
@@ -216,7 +218,7 @@ module car_bin_front_pass
       end else if (item_tri_i) begin
         if (rec_fits && chunks_fit) begin
           admit = !job_full && walk_free;
-        end else if (!rec_fits || pend_q == '0) begin
+        end else if (!rec_fits || pend_none) begin
           overflow = 1'b1;
         end
       end else if (item_token_i) begin
@@ -358,7 +360,12 @@ module car_bin_front_pass
   assign unl_cur = unlisted_valid_i && !unl_old;
   assign res_cur = resolved_i && !res_old;
 
-  // Credits are summed first and the late admit and open decisions only select.
+  // Credits are summed first and the late admit and open decisions only select. The bins of an
+  // admitted triangle reach pend_q a cycle later through pend_new_q, which keeps the admit
+  // decision off the pending count's adder. A credit in between wraps pend_q for that cycle, and
+  // the sum of the two stays exact.
+  assign pend_none = (pend_q == '0) && (pend_new_q == '0);
+
   pend_t        pend_base;
   slack_t       slack_base;
   car_bin_num_t unl_wait_base;
@@ -368,7 +375,7 @@ module car_bin_front_pass
     slack_base    = slack_q + (unl_cur ? slack_t'(unlisted_i) : '0)
                   + slack_t'(res_cur && !resolved_alloc_i);
     unl_wait_base = unl_wait_q - car_bin_num_t'(unl_cur);
-    pend_d        = admit ? pend_base + pend_t'(item_bins_i) : pend_base;
+    pend_d        = pend_base + pend_new_q;
     slack_d       = admit ? slack_base - slack_t'(item_bins_i) : slack_base;
     unl_wait_d    = admit ? unl_wait_base + 1'b1 : unl_wait_base;
     if (open_now) begin
@@ -380,17 +387,19 @@ module car_bin_front_pass
     if (!rst_ni) begin
       slack_q        <= '0;
       pend_q         <= '0;
+      pend_new_q     <= '0;
       unl_wait_q     <= '0;
       pend_old_q     <= '0;
       unl_wait_old_q <= '0;
     end else begin
-      slack_q <= slack_d;
+      slack_q    <= slack_d;
+      pend_new_q <= admit ? pend_t'(item_bins_i) : '0;
       // No triangle is admitted while the pass end is sent, so the base counts are the final ones.
       if (end_send) begin
         pend_q         <= '0;
         unl_wait_q     <= '0;
         pend_old_q     <= pend_old_q - (unl_old ? pend_t'(unlisted_i) : '0) - pend_t'(res_old)
-                        + pend_base;
+                        + pend_base + pend_new_q;
         unl_wait_old_q <= unl_wait_old_q - car_bin_num_t'(unl_old) + unl_wait_base;
       end else begin
         pend_q         <= pend_d;
@@ -539,7 +548,7 @@ module car_bin_front_pass
   assign wr_valid_o  = beat_valid_q;
   assign writer_idle = (job_count_q == '0) && !beat_valid_q;
 
-  assign busy_o = (state_q != StateRun) || tri_valid_q || !writer_idle || (pend_q != '0)
+  assign busy_o = (state_q != StateRun) || tri_valid_q || !writer_idle || !pend_none
                 || (pend_old_q != '0) || (unl_wait_q != '0) || (unl_wait_old_q != '0);
 
   // ASSERTIONS
@@ -569,14 +578,14 @@ module car_bin_front_pass
   `CAR_ASSERT(rec_within_cap_a, open_q && state_q == StateRun |-> rec_q <= region.rec_cap)
   `CAR_ASSERT(tok_within_cap_a, open_q && state_q == StateRun |-> tok_q <= tok_count_t'(region.tok_cap))
   `CAR_ASSERT(slack_bound_a, open_q && state_q == StateRun |-> slack_q <= pool_limit)
-  `CAR_ASSERT(slack_covers_a, open_q && state_q == StateRun |-> 32'(slack_q) + 32'(pend_q) <= 32'(pool_limit))
+  `CAR_ASSERT(slack_covers_a, open_q && state_q == StateRun |-> 32'(slack_q) + 32'(pend_q) + 32'(pend_new_q) <= 32'(pool_limit))
   `CAR_ASSERT(unlisted_owed_a, unlisted_valid_i |-> (unl_wait_q != '0) || (unl_wait_old_q != '0))
-  `CAR_ASSERT(resolved_owed_a, resolved_i |-> (pend_q != '0) || (pend_old_q != '0))
-  `CAR_ASSERT(unlisted_in_range_a, unl_cur |-> pend_t'(unlisted_i) <= pend_q)
+  `CAR_ASSERT(resolved_owed_a, resolved_i |-> !pend_none || (pend_old_q != '0))
+  `CAR_ASSERT(unlisted_in_range_a, unl_cur |-> 32'(unlisted_i) <= 32'(pend_q) + 32'(pend_new_q))
   `CAR_ASSERT(close_after_writes_a, pass_close_o |-> job_empty && !beat_valid_q)
   `CAR_ASSERT(job_count_bound_a, 32'(job_count_q) <= JobDepth)
   `CAR_ASSERT(job_count_head_a, !job_empty |-> job_count_q != '0)
-  `CAR_ASSERT(pass_overflow_fits_a, overflow && item_tri_i && pend_q == '0 |-> (!rec_fits || !chunks_fit))
+  `CAR_ASSERT(pass_overflow_fits_a, overflow && item_tri_i && pend_none |-> (!rec_fits || !chunks_fit))
   `CAR_ASSERT_KNOWN(take_known_a, take_o)
   `CAR_ASSERT_KNOWN(open_known_a, pass_open_o)
   `CAR_ASSERT_KNOWN(close_known_a, pass_close_o)
@@ -586,8 +595,8 @@ module car_bin_front_pass
   `CAR_COVER(overflow_tri_chunks_c, overflow && item_tri_i && rec_fits)
   `CAR_COVER(overflow_tri_records_c, overflow && item_tri_i && !rec_fits)
   `CAR_COVER(overflow_token_c, overflow && item_token_i)
-  `CAR_COVER(wait_for_credits_c, state_q == StateRun && item_tri_i && open_q && rec_fits && !chunks_fit && pend_q != '0)
-  `CAR_COVER(fast_fit_with_pending_c, admit && pend_q != '0)
+  `CAR_COVER(wait_for_credits_c, state_q == StateRun && item_tri_i && open_q && rec_fits && !chunks_fit && !pend_none)
+  `CAR_COVER(fast_fit_with_pending_c, admit && !pend_none)
   `CAR_COVER(bank_busy_c, state_q == StateRun && need_pass && !open_q && !bank_free_i[bank_q])
   `CAR_COVER(empty_frame_pass_c, open_now && item_frame_end_i)
   `CAR_COVER(old_credit_c, unl_old || res_old)

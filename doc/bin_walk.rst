@@ -160,19 +160,22 @@ Timing
 F is 52 bits, kept as two 26-bit halves with the carry out of the low half held for one step and
 added into the high half on the next, so no add in the loop is wider than 26 bits. Its sign is
 the sign bit of the high half, flipped when the held carry ripples through every lower bit of
-that half. The loop path is the sign bits of the held values, the move decision with its 11-bit
-box compares, and a six-way select. The adds run beside the decision. The compare that picks
-the longer search of an empty row reads a limit (twice the start less the left end) registered
-when the left search ends, and the leap compares the column with a last leap column formed in
-prep 1, so each is one compare in the loop. Outside the loop, prep 3 and 4 add the two corner
-offsets to E in the same split form.
+that half.
+
+The signs of the five held sets are registered beside them, each taken from the value that is
+loaded. So are the position tests (column at bx0, at bx1, at or left of the last leap column and
+past the right limit, row at by1), formed from the next column and row. The move decision
+therefore starts from flops and ends in the six-way select. Each step add feeds its select input
+and its own sign, so synthesis cannot share one adder behind the select. It did so on the
+earlier RTL in ``make synth SYNTH_TOP=car_bin_top``, which put the decision in front of a 26-bit
+carry chain and missed by 78.8 ps. Prep 2 forms the corner offsets (41-bit differences) in split form, and prep 3 and 4
+add them to E.
 
 Figures
 -------
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
-ports at 500 ps) under the balanced goal. The file list of this branch names binner units that
-are not present yet, so the run read a copy of ``rtl/car_bin.f`` without them.
+ports at 500 ps) under the balanced goal. The binner's top is timed in ``bin_synthesis.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -187,23 +190,24 @@ are not present yet, so the run read a copy of ``rtl/car_bin.f`` without them.
    * - ``make synth SYNTH_TOP=car_bin_walk``
      - 0
      - 0
-     - 9.2
-     - 4,365.4
-     - 27,925
-     - 7,071
+     - 407.1
+     - 4,563.7
+     - 30,089
+     - 7,196
 
-The worst endpoints are the loop's held values, from the column register through the move
-decision (9.2 ps). The 100 worst endpoints end at 316.5 ps. Flops take about half the area: the
-walk holds thirteen sets of three 53-bit values, and the four prep stages each carry the
-triangle's fields. The margin in the loop is small, and a change there should be followed by a
-new run.
+The worst endpoints are the registered signs, from the steps through a 26-bit add and the sign
+test (407.1 ps). The 100 worst endpoints end at 646.1 ps. Flops take about half the area: the
+walk holds thirteen sets of three 53-bit values and five sets of signs, and the four prep stages
+each carry the triangle's fields.
 
 Earlier runs of the same synthesis missed the clock. With two prep stages the first bin's value
 (a three-term 52-bit sum) and the offsets straight from the input missed by 117.0 ps. Four prep
 stages with the split-form sums missed by 37.0 ps on the offsets' sign tests in prep 2. With
 those signs registered a stage earlier, the loop missed by 67.9 ps, because it added the steps
 after the move select. Forming every neighbour from held values ahead of the select cleared it,
-with 40.8 ps at the worst endpoint (3,612.4 um^2) before the leap was added.
+with 40.8 ps at the worst endpoint (3,612.4 um^2) before the leap was added. With the leap the
+unit alone had 9.2 ps (4,365.4 um^2), and the binner's top missed in the walk, as described
+under Timing.
 
 Verification
 ------------

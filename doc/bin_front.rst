@@ -120,7 +120,8 @@ P is not zero it waits, because the credits still to come can only raise the sla
 the slack is exact and a failing test ends the pass. A record test that fails ends the pass at
 once. A token needs T < token capacity. An admitted triangle adds B to P, and the walk's unlisted
 count and the list's resolved pulses take it back, each resolved pulse with an allocated chunk
-moving one from P to C. The passes of a frame thus depend only on the input and the
+moving one from P to C. B reaches the register of P in the cycle after the admit, through a
+register of its own, and P counts as zero only when both are zero. The passes of a frame thus depend only on the input and the
 configuration, as the specification requires.
 
 Credits arrive in pass order. At a pass end its remaining reservations move to a second set of

@@ -103,6 +103,9 @@ keeps the line lookup off the stall path.
 
 Queues A and B hold four lines each. The output stage takes whole bursts from them in turn and
 sends one beat a cycle. The burst address is the pool base plus the chunk, line and first beat.
+A beat passes one register stage before the output register, which adds the pool base to the
+chunk, so the queue choice of that cycle stays off the adder. The pool base is chunk-aligned in
+every accepted configuration, so the add starts at the chunk bit.
 
 Flush
 ~~~~~

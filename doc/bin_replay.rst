@@ -233,4 +233,4 @@ What is not done
 - The testbench models the tail tables and the bank events; the list, the front and the write
   port are not in it.
 - Synthesis cuts the RAMs above 4,096 bits to one word, so the timing of their read paths in
-  macros is not measured here.
+  macros is not measured here. ``bin_synthesis.rst`` times them in the binner's top.

@@ -561,6 +561,19 @@ module car_bin_front
   car_tile_box_t       tiles;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The edge unit shares its multipliers between stages 0 and 1, 2 and 3, 4 and 5, which never
+  // hold two triangles at once. The later stage of each pair is masked by the earlier, which
+  // changes nothing after reset but keeps the unit's one-hot selects one-hot on the random
+  // state a simulation starts from.
+  logic [EdgeStages-1:0] edge_stage;
+
+  always_comb begin
+    edge_stage = stage_tri[EdgeStages-1:0];
+    for (int pair = 0; pair < 3; pair++) begin
+      edge_stage[2*pair+1] = stage_tri[2*pair+1] && !stage_tri[2*pair];
+    end
+  end
+
   car_setup_edge #(
       .Stages(EdgeStages),
       .ClipW (ClipW)
@@ -569,7 +582,7 @@ module car_bin_front
       .rst_ni     (rst_ni),
       .adv_i      (adv),
       .entry_i    (tri_keep),
-      .stage_i    (stage_tri[EdgeStages-1:0]),
+      .stage_i    (edge_stage),
       .x_i        (entry_x),
       .y_i        (entry_y),
       .clip_x0_i  (grid_x0),
@@ -810,6 +823,8 @@ module car_bin_front
               !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_valid_q)
   `CAR_ASSERT(config_ok_at_copy_a, accept && frame_start_q |-> cfg_ok_i)
   `CAR_ASSERT(ring_write_only_when_moving_a, ring_we |-> !ring_stall)
+  `CAR_ASSERT(edge_pairs_apart_a, !(stage_tri[0] && stage_tri[1]) && !(stage_tri[2] && stage_tri[3]) &&
+                                 !(stage_tri[4] && stage_tri[5]))
   `CAR_ASSERT(tile_x_matches_box_a, stage_tri[StageEdge] |->
               int'(tiles.x0) * 8 == int'(grid_q.x0) + (int'(late_q.geom.bx0) << grid_q.log2_bw)
                                     - int'(late_q.dx))

@@ -39,25 +39,26 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
    * - ``make synth SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 140.2
-     - 28,878.5
-     - 183,845
+     - 123.0
+     - 28,865.9
+     - 183,739
    * - ``make synth-macros SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 159.0
-     - 58,824.3
-     - 184,220
+     - 64.5
+     - 58,759.9
+     - 184,595
 
-The worst endpoint of the first run is a stage register of the front's edge setup
-(``u_front.u_edge.e_part_q``), reached from the chunk slack of the pass control through the
-admit decision and the stall. In the macro mode it is the front's stage-8 edge value
-(``u_front.s8_e_q``). The walk's worst endpoint is no longer among the hundred worst in the first
-run, which end at 289.1 ps, and has 274.7 ps in the macro mode.
+The worst endpoint of the first run is the front's stage-8 edge value (``u_front.s8_e_q``),
+from the edge setup's last stage, and the next is the chunk slack of the front's pass control
+(126.3 ps). In the macro mode it is a flag of the list's flush walk (``u_list.walk_stored_q``,
+from ``u_list.bank_q``). The walk's worst endpoint has 316.8 ps in the first run and 301.9 ps in
+the macro mode.
 
 In the macro mode the paths into the macros and out of their read data are reported apart. The
-worst path into a macro pin has 436.0 ps of slack (the read enable of the chunk read buffer) and
-the worst from read data 688.8 ps (the list's state RAM into its next-chunk register). The area
+worst path into a macro pin has 561.0 ps of slack (the read enable of the replay's entry queue,
+from ``m_axi_arready_i``) and the worst from read data 847.6 ps (a tail table into the replay's
+job queue). The area
 of the macro mode includes 29,936.7 um^2 of macros.
 
 Per-unit figures
@@ -71,16 +72,16 @@ the unit of its instance path, and every other cell to the unit whose flops or m
 ==============  ==========  =======  ==================  ===============
 unit            area (um2)  cells    flops, async reset  flops, no reset
 ==============  ==========  =======  ==================  ===============
-car_bin_regs    1,266.7     7,402    1,355               566
-car_bin_bank    267.6       1,463    8                   608
-car_bin_front   5,089.2     33,493   648                 6,748
-car_bin_walk    4,515.4     29,251   115                 6,878
-car_bin_list    11,397.7    70,767   4,203               14,978
-car_bin_axi_wr  1,345.5     7,657    67                  2,445
-car_bin_replay  3,724.5     23,830   108                 7,037
-car_bin_axi_rd  1,040.0     6,659    49                  2,041
-between units   231.8       3,323    0                   0
-whole design    28,878.5    183,845  6,553               41,301
+car_bin_regs    1,263.3     7,364    1,355               566
+car_bin_bank    267.1       1,480    8                   608
+car_bin_front   5,086.4     33,624   648                 6,748
+car_bin_walk    4,506.8     29,108   115                 6,878
+car_bin_list    11,403.2    70,815   4,203               14,978
+car_bin_axi_wr  1,347.7     7,654    67                  2,445
+car_bin_replay  3,722.7     23,767   108                 7,037
+car_bin_axi_rd  1,039.0     6,648    49                  2,041
+between units   229.6       3,279    0                   0
+whole design    28,865.9    183,739  6,553               41,301
 ==============  ==========  =======  ==================  ===============
 
 ``make synth-macros SYNTH_TOP=car_bin_top``:
@@ -88,16 +89,16 @@ whole design    28,878.5    183,845  6,553               41,301
 ==============  ==========  =======  ==================  ===============  ======
 unit            area (um2)  cells    flops, async reset  flops, no reset  macros
 ==============  ==========  =======  ==================  ===============  ======
-car_bin_regs    1,265.8     7,398    1,355               566              0
-car_bin_bank    274.1       1,535    8                   608              0
-car_bin_front   5,369.6     32,885   653                 6,236            6
-car_bin_walk    4,506.8     29,343   115                 6,902            0
-car_bin_list    38,693.4    75,709   4,203               16,115           96
-car_bin_axi_wr  1,365.7     8,125    67                  2,445            0
-car_bin_replay  4,562.7     21,702   120                 6,219            14
-car_bin_axi_rd  2,465.8     3,735    61                  1,043            11
-between units   320.3       3,788    0                   0                0
-whole design    58,824.3    184,220  6,582               40,134           127
+car_bin_regs    1,265.7     7,404    1,355               566              0
+car_bin_bank    273.2       1,533    8                   608              0
+car_bin_front   5,373.2     32,803   653                 6,236            6
+car_bin_walk    4,508.0     29,331   115                 6,902            0
+car_bin_list    38,628.9    76,369   4,203               16,115           96
+car_bin_axi_wr  1,357.8     7,830    67                  2,445            0
+car_bin_replay  4,564.7     21,815   120                 6,219            14
+car_bin_axi_rd  2,467.0     3,739    61                  1,043            11
+between units   321.2       3,771    0                   0                0
+whole design    58,759.9    184,595  6,582               40,134           127
 ==============  ==========  =======  ==================  ===============  ======
 
 RAMs and macros
@@ -168,10 +169,10 @@ Timing closure
 
 On the commit "Coverage report: the binner's files judged apart from the rasterizer's, each
 against the required share" ``make synth SYNTH_TOP=car_bin_top`` missed with WNS -78.8 ps and TNS
--319.6 ps, and the macro mode missed with WNS -1,101.5 ps. Each fix below was followed by new runs
-of both targets, and each run moved the worst endpoint to another unit, because the balanced goal
-spends any slack that its estimate does not need. The estimate met the clock by 1 to 52 ps in every
-run, while the report differed from it by up to 92 ps on carry chains. So the fixes take
+-319.6 ps, and the macro mode missed with WNS -1,101.5 ps. After each round of fixes both targets
+were run again, and each run moved the worst endpoint to another unit, because the balanced goal
+spends any slack that its estimate does not need. The estimate met the clock by 1 to 52 ps in
+every run, while the report differed from it by up to 92 ps on carry chains. So the fixes take
 the late choice off the carry chain in the RTL, where synthesis cannot undo it, rather than
 making room.
 
@@ -203,10 +204,13 @@ making room.
   and macro data pins to layout. With those trees built in the macro mode, no path into or out
   of a macro was among the hundred worst of any later run.
 
-The unit testbenches of the walk, the front, the list and the replay (``make unit``), and the
-binner's top-level tests smoke, mesh, long_list, overflow_pool and overflow_mix (``make bin``,
-whose testbench is not on this branch yet and was run from a scratch copy) passed on the final
-RTL. The walk's rates are unchanged from ``bin_walk.rst``, as its cycle behaviour is.
+The unit testbenches of the walk, the front, the list and the replay (``make unit``, and
+``make vunit`` for the walk) and the binner's top-level tests smoke, mesh, long_list,
+overflow_pool and overflow_mix (``make bin``, whose testbench is not on this branch yet and was
+run from a scratch copy) passed on the RTL of these changes. After the last merge of main, which
+changed the front's edge stage selects, smoke and ``make vunit`` of the list, the replay and the
+front passed again, and both synthesis runs above were repeated. The walk's rates are unchanged
+from ``bin_walk.rst``, as its cycle behaviour is.
 
 Limits
 ------
@@ -214,8 +218,9 @@ Limits
 - Hold is not timed by synthesis, and the wires are estimated from fan-out. Layout has not been
   run on the binner.
 - Margins move from run to run by up to 220 ps on paths that did not change. The smallest
-  margin left is 140.2 ps, but a path with a late choice in front of a long add elsewhere in the
-  binner can still come out low after an unrelated edit.
+  margin left is 64.5 ps (macro mode), and the same endpoint had 115.7 to 265.1 ps in earlier
+  runs. A path with a late choice in front of a long add elsewhere in the binner can still come
+  out low after an unrelated edit.
 - The chunk slack of the front's pass control is still a loop through the admit decision (slack,
-  compare, admit, subtract). It had 28.7 ps in one macro-mode run and is not among the hundred
-  worst endpoints of the final runs.
+  compare, admit, subtract). It had 28.7 ps in one macro-mode run, and 126.3 ps and 273.7 ps in the
+  final runs of ``make synth`` and ``make synth-macros``.

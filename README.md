@@ -66,6 +66,9 @@ make lint test elab coverage formal mutants
   under Verilator.
 - `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
   per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
+- `make synth-macros SYNTH_TOP=car_bin_top`: synthesis of the binner's top with the RAMs above
+  4,096 bits on the register-file macros, timed with them, and its per-unit table
+  (`doc/bin_synthesis.rst`).
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
 - `make pnr`: synthesis, layout, equivalence of the routed netlist and the layout table, for every

@@ -122,8 +122,16 @@ The memory model checks, and counts as errors:
 - no read of a bank before its pass has written every byte and every write has its response,
   reads with ID 0 for chunks (16 beats, or ceil(F / 4) for a tail chunk of an intact pass) and
   ID 1 for records (3 beats) and tokens (1 beat), all below the pass's R, T and C_top,
-- no write to a bank while reads of its previous pass are outstanding, and no pass opened in a
-  bank whose previous pass has not written all its bytes.
+- no write to a bank while reads of its previous pass are outstanding, and no read of a pass
+  once the next pass of its bank has begun writing,
+- in a pass that is intact and without read faults, the order of the reads: chunks in list
+  order (every chunk of a bin before any of a later bin, a continuation chunk only after the
+  beat with its link has arrived), and the record and token reads in list order, one for each
+  triangle and state entry, all of them issued by the end of the test.
+
+A pass may open before its bank is free, but writes nothing until then, so the memory model
+gives a write to the oldest pass of its bank that has not written all its bytes, and a read to
+the newest pass that has.
 
 Faults are address ranges with a response and a kind. A faulted write may keep or drop its data;
 the image check then skips the dropped bytes and the replay sees what memory still holds.
@@ -162,8 +170,8 @@ Not checked
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
 - Counter wrap. Frame and pass numbers wrap in ``frames_wrap`` and ``passes_wrap``.
 - Tiled use with the rasterizer.
-- The order of record and token reads, and whether the replay reads a record or token more than
-  once.
+- The order of reads in passes with planted corruption or read faults, where the replay may
+  read ahead of a list's end.
 
 Ambiguities in the specification
 --------------------------------

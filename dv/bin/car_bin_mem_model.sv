@@ -38,6 +38,15 @@ package car_bin_mem_pkg;
     car_bin_mem_pass prev;      // the bank's previous and next passes
     car_bin_mem_pass next;
     int          chunk_beats[int];  // expected length of each chunk read, where the testbench knows it
+
+    // Read order of an intact pass, where the testbench knows it: chunks and the record and token
+    // addresses in list order, and for each continuation chunk the chunk that holds its link
+    int          chunk_seq[$];
+    longint      data_seq[$];
+    int          link_from[int];
+    int          chunk_next;
+    int          data_next;
+    int          chunk_beats_in[int];   // read beats delivered for each chunk
     bit          complete;
     longint      bytes_written;
     int unsigned writes_open;   // accepted AW without a B handshake
@@ -469,6 +478,7 @@ module car_bin_mem_model
     case (region)
       CarBinMemRegionRecord: begin
         offset = addr - pass.rec_base;
+        check_data_order(pass, addr);
         if (id !== 1'b1 || beats != 3 || offset % 128 != 0) begin
           fail($sformatf("record read 0x%010h: ID %0d, %0d beats", addr, id, beats));
         end
@@ -478,6 +488,7 @@ module car_bin_mem_model
       end
       CarBinMemRegionToken: begin
         offset = addr - pass.tok_base;
+        check_data_order(pass, addr);
         if (id !== 1'b1 || beats != 1) fail($sformatf("token read 0x%010h: ID %0d, %0d beats", addr, id, beats));
         if (pass.closed && offset / 32 >= pass.tokens) begin
           fail($sformatf("token read 0x%010h: token %0d of %0d", addr, offset / 32, pass.tokens));
@@ -494,11 +505,41 @@ module car_bin_mem_model
           fail($sformatf("chunk read 0x%010h: chunk %0d read as %0d beats, expected %0d", addr, offset / 512, beats,
                          pass.chunk_beats[int'(offset / 512)]));
         end
+        check_chunk_order(pass, int'(offset / 512));
       end
       default: fail($sformatf("read 0x%010h outside the regions of bank %0d", addr, pass.bank));
     endcase
     if (pass.region(addr + 32 * beats - 1) != region) fail($sformatf("read 0x%010h (%0d beats) leaves its region", addr, beats));
     return pass;
+  endfunction
+
+  // Chunks in list order, a continuation only after the beat with its link has arrived
+  function automatic void check_chunk_order(car_bin_mem_pass pass, int chunk);
+    if (pass.chunk_seq.size() == 0) return;
+    if (pass.chunk_next >= pass.chunk_seq.size()) begin
+      fail($sformatf("pass %0d: chunk %0d read after all %0d chunks of its lists", pass.index, chunk,
+                     pass.chunk_seq.size()));
+    end else if (pass.chunk_seq[pass.chunk_next] != chunk) begin
+      fail($sformatf("pass %0d: chunk %0d read where list order has chunk %0d", pass.index, chunk,
+                     pass.chunk_seq[pass.chunk_next]));
+    end else if (pass.link_from.exists(chunk) &&
+                 (!pass.chunk_beats_in.exists(pass.link_from[chunk]) || pass.chunk_beats_in[pass.link_from[chunk]] < 16)) begin
+      fail($sformatf("pass %0d: chunk %0d read before the link beat of chunk %0d arrived", pass.index, chunk,
+                     pass.link_from[chunk]));
+    end
+    pass.chunk_next++;
+  endfunction
+
+  function automatic void check_data_order(car_bin_mem_pass pass, longint addr);
+    if (pass.data_seq.size() == 0) return;
+    if (pass.data_next >= pass.data_seq.size()) begin
+      fail($sformatf("pass %0d: read 0x%010h after all %0d record and token reads of its lists", pass.index, addr,
+                     pass.data_seq.size()));
+    end else if (pass.data_seq[pass.data_next] != addr) begin
+      fail($sformatf("pass %0d: read 0x%010h where list order has 0x%010h (read %0d)", pass.index, addr,
+                     pass.data_seq[pass.data_next], pass.data_next));
+    end
+    pass.data_next++;
   endfunction
 
   // Strobes of one beat: every byte for records and tokens, whole entries in the pool
@@ -710,6 +751,15 @@ module car_bin_mem_model
         id = int'(m_axi_rid_o);
         r_q[id][0].sent++;
         if (m_axi_rresp_o != 2'b00) read_faults++;
+        if (r_q[id][0].burst.pass != null &&
+            r_q[id][0].burst.pass.region(r_q[id][0].burst.addr) == CarBinMemRegionPool) begin
+          car_bin_mem_pass pass;
+          int              chunk;
+          pass  = r_q[id][0].burst.pass;
+          chunk = int'((r_q[id][0].burst.addr - pass.pool_base) / 512);
+          if (!pass.chunk_beats_in.exists(chunk)) pass.chunk_beats_in[chunk] = 0;
+          pass.chunk_beats_in[chunk]++;
+        end
         if (r_q[id][0].sent == r_q[id][0].burst.beats) begin
           rburst_t done;
           done = r_q[id].pop_front();

@@ -489,13 +489,44 @@ module car_bin_tb;
     end
   end
 
-  // Length of every chunk read of an intact pass: 16 beats, or the beats of the tail's entries
+  // Length of every chunk read of an intact pass: 16 beats, or the beats of the tail's entries.
+  // Without read faults also the order of every read, which is then list order in full.
   function automatic void expect_chunk_reads(car_bin_pass pass);
     car_bin_mem_pass mem_pass = mem.store.passes[pass.index];
+    bit              faults = 1'b0;
+    foreach (mem.store.faults[i]) if (!mem.store.faults[i].write) faults = 1'b1;
     foreach (pass.lists[b]) begin
       foreach (pass.lists[b].chain[i]) begin
         mem_pass.chunk_beats[pass.lists[b].chain[i]] =
             (i == pass.lists[b].chain.size() - 1) ? (pass.lists[b].fill + 3) / 4 : 16;
+        if (!faults) begin
+          mem_pass.chunk_seq.push_back(pass.lists[b].chain[i]);
+          if (i > 0) mem_pass.link_from[pass.lists[b].chain[i]] = pass.lists[b].chain[i-1];
+        end
+      end
+      if (!faults) begin
+        foreach (pass.lists[b].entries[k]) begin
+          logic [63:0] entry = pass.lists[b].entries[k];
+          if (entry[63:60] == CarBinKindTri) mem_pass.data_seq.push_back(pass.rec_addr(int'(entry[55:32])));
+          else mem_pass.data_seq.push_back(pass.tok_addr(int'(entry[23:0])));
+        end
+      end
+    end
+    if (!faults) ordered_passes.push_back(pass.index);
+  endfunction
+
+  // Every read of an ordered pass was issued
+  int ordered_passes[$];
+
+  function automatic void check_read_counts();
+    foreach (ordered_passes[i]) begin
+      car_bin_mem_pass mem_pass;
+      if (!mem.store.passes.exists(ordered_passes[i])) continue;
+      mem_pass = mem.store.passes[ordered_passes[i]];
+      if (mem_pass.chunk_next != mem_pass.chunk_seq.size() || mem_pass.data_next != mem_pass.data_seq.size()) begin
+        bin_fail($sformatf("pass %0d: %0d of %0d chunk reads and %0d of %0d record and token reads issued",
+                           ordered_passes[i], mem_pass.chunk_next, mem_pass.chunk_seq.size(), mem_pass.data_next,
+                           mem_pass.data_seq.size()));
       end
     end
   endfunction
@@ -592,6 +623,7 @@ module car_bin_tb;
     stage_reset();
     prev_valid = 1'b0;
     pass_by_index.delete();
+    ordered_passes.delete();
     expected.delete();
     expected_ready.delete();
     sb_pass = 0;
@@ -696,8 +728,8 @@ module car_bin_tb;
   endtask
 
   function automatic void report();
-    $display("TB-STAT test=%s cycles=%0d passes=%0d checked=%0d out_beats=%0d mismatches=%0d image_errors=%0d mem_errors=%0d writes=%0d reads=%0d wr_faults=%0d rd_faults=%0d",
-             test_name, cycle, model.pass_count, passes_checked, out_beats, out_mismatches, image_errors,
+    $display("TB-STAT test=%s cycles=%0d passes=%0d checked=%0d ordered=%0d out_beats=%0d mismatches=%0d image_errors=%0d mem_errors=%0d writes=%0d reads=%0d wr_faults=%0d rd_faults=%0d",
+             test_name, cycle, model.pass_count, passes_checked, ordered_passes.size(), out_beats, out_mismatches, image_errors,
              mem.store.errors, mem.writes, mem.reads, mem.write_faults, mem.read_faults);
   endfunction
 
@@ -718,6 +750,7 @@ module car_bin_tb;
     end
     if (model.pass_count == 0) bin_fail("the test made no pass");
     if (model.unfit != 0) bin_fail($sformatf("%0d triangles accepted under an inconsistent configuration", model.unfit));
+    check_read_counts();
     check_goal(test_name);
     report();
     if (bin_errors == 0 && mem.store.errors == 0) begin

@@ -4,7 +4,7 @@ Tile binner test plan
 The binner's top-level testbench drives ``car_bin_top`` through its input stream, its APB port
 and its memory port, and checks its output stream, its memory traffic and its registers against
 the reference model and the memory model described in ``doc/bin_verification.rst``. It is
-written from the binner interface specification alone, runs under the team simulator and under
+written from the binner interface specification alone, runs under the simulator and under
 Verilator, selects its test with ``+TEST=<name>`` and prints ``TEST PASSED`` as its last line
 when every check held.
 
@@ -196,15 +196,17 @@ Tests
        the new one a cycle later.
      -
 
-The regression runs these with fixed seeds under the names ``binner_<test>``, ``mesh`` also with bursty memory, with 100-cycle
-reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
-``random`` with eight seeds under every memory mode, one of them with ``+AW_WAITS_W`` and one
-with long sink stalls, which ``overflow_mix`` also gets.
+The regression runs these with fixed seeds under the names ``binner_<test>``. It also runs
+``mesh`` with bursty memory, with 100-cycle reads and with ``+W_WAITS_AW``, ``corrupt`` and
+``read_faults`` with bursty memory, ``random`` with eight seeds under every memory mode (one of
+them with ``+AW_WAITS_W`` and one with long sink stalls), and ``overflow_mix`` with long sink
+stalls.
 
-Known issues
-------------
+Results and known issues
+------------------------
 
-Two regression lines are marked known, so their failure does not fail the run:
+Run on their own under the simulator, the binner lines of the regression list all pass except
+two that are marked known, so their failure does not fail the run:
 
 - ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
   single clock edge makes two of the design's own assertions fail at the release edge. Everything
@@ -213,3 +215,9 @@ Two regression lines are marked known, so their failure does not fail the run:
   read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
   chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
   does not, so the counter is one lower. Output and memory match.
+
+Under Verilator with random start values (``make vbin``, which adds
+``+verilator+rand+reset+2``), 7 of the regression lines' seeds stop at time 0, before the first
+reset edge, on a ``unique case`` check of ``car_setup_edge`` inside the front end that sees
+several matches in the random state. The other lines pass, and the same seeds pass with a zero
+or all-ones start.

@@ -38,7 +38,7 @@ clock edge, and it keeps the passes of every frame in integers.
        counters and ``ERR``
 
 The listed bins are found by evaluating the three oriented edge functions at the four corners
-of each bin's uncut square in 64-bit integers; a bin is dropped when one edge is negative at all
+of each bin's uncut square in 64-bit integers. A bin is dropped when one edge is negative at all
 four. Reservation follows the specification exactly: a triangle fits when R + 1 is within the
 record capacity and C + B is within the pool capacity less N, where C is the exact count of
 continuation chunks that earlier entries of the pass allocated. A token fits when T + 1 is
@@ -81,6 +81,18 @@ a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 
 list's tail chunk, and counts when the list reaches it even where the list ends before its
 faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
 memory model accepts them as long as they stay inside the pass's bounds.
+
+Self-test
+~~~~~~~~~
+
+``dv/bin/car_bin_ref_selftest.sv`` (regression line ``binner_ref_selftest``) checks the model on
+hand-worked cases: the consistency rule at each of its limits, listed bins of right triangles
+whose hypotenuse passes through a bin corner or one subpixel inside it, grid culling and a kept
+triangle listed in no bin, facing, zero area and rejection, the passes of a frame under record
+and token overflow with their tokens and entries, a list over two chunks and a pool overflow,
+damaged packets and a frame end inside a packet, and the replay of a written image with each
+kind of corruption and read fault. It also compares the listed bins of 300 random triangles on a
+cut grid with each edge's maximum over the bin and with a scan of points inside each bin.
 
 Memory model
 ------------

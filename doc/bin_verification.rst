@@ -38,7 +38,7 @@ clock edge, and it keeps the passes of every frame in integers.
        counters and ``ERR``
 
 The listed bins are found by evaluating the three oriented edge functions at the four corners
-of each bin's uncut square in 64-bit integers; a bin is dropped when one edge is negative at all
+of each bin's uncut square in 64-bit integers. A bin is dropped when one edge is negative at all
 four. Reservation follows the specification exactly: a triangle fits when R + 1 is within the
 record capacity and C + B is within the pool capacity less N, where C is the exact count of
 continuation chunks that earlier entries of the pass allocated. A token fits when T + 1 is
@@ -82,6 +82,18 @@ list's tail chunk, and counts when the list reaches it even where the list ends 
 faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
 memory model accepts them as long as they stay inside the pass's bounds.
 
+Self-test
+~~~~~~~~~
+
+``dv/bin/car_bin_ref_selftest.sv`` (regression line ``binner_ref_selftest``) checks the model on
+hand-worked cases: the consistency rule at each of its limits, listed bins of right triangles
+whose hypotenuse passes through a bin corner or one subpixel inside it, grid culling and a kept
+triangle listed in no bin, facing, zero area and rejection, the passes of a frame under record
+and token overflow with their tokens and entries, a list over two chunks and a pool overflow,
+damaged packets and a frame end inside a packet, and the replay of a written image with each
+kind of corruption and read fault. It also compares the listed bins of 300 random triangles on a
+cut grid with each edge's maximum over the bin and with a scan of points inside each bin.
+
 Memory model
 ------------
 
@@ -122,8 +134,16 @@ The memory model checks, and counts as errors:
 - no read of a bank before its pass has written every byte and every write has its response,
   reads with ID 0 for chunks (16 beats, or ceil(F / 4) for a tail chunk of an intact pass) and
   ID 1 for records (3 beats) and tokens (1 beat), all below the pass's R, T and C_top,
-- no write to a bank while reads of its previous pass are outstanding, and no pass opened in a
-  bank whose previous pass has not written all its bytes.
+- no write to a bank while reads of its previous pass are outstanding, and no read of a pass
+  once the next pass of its bank has begun writing,
+- in a pass that is intact and without read faults, the order of the reads: chunks in list
+  order (every chunk of a bin before any of a later bin, a continuation chunk only after the
+  beat with its link has arrived), and the record and token reads in list order, one for each
+  triangle and state entry, all of them issued by the end of the test.
+
+A pass may open before its bank is free, but writes nothing until then, so the memory model
+gives a write to the oldest pass of its bank that has not written all its bytes, and a read to
+the newest pass that has.
 
 Faults are address ranges with a response and a kind. A faulted write may keep or drop its data;
 the image check then skips the dropped bytes and the replay sees what memory still holds.
@@ -162,8 +182,8 @@ Not checked
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
 - Counter wrap. Frame and pass numbers wrap in ``frames_wrap`` and ``passes_wrap``.
 - Tiled use with the rasterizer.
-- The order of record and token reads, and whether the replay reads a record or token more than
-  once.
+- The order of reads in passes with planted corruption or read faults, where the replay may
+  read ahead of a list's end.
 
 Ambiguities in the specification
 --------------------------------

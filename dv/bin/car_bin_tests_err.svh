@@ -495,9 +495,25 @@ endfunction
 bit hook_read;
 bit hook_corrupt;
 
+// The read order that the testbench expects of an intact pass no longer holds once the memory
+// differs from what the pass wrote: a list can end early, and the replay may have read ahead.
+function automatic void forget_read_order(car_bin_pass pass);
+  car_bin_mem_pass mem_pass = mem.store.passes[pass.index];
+  mem_pass.chunk_seq.delete();
+  mem_pass.data_seq.delete();
+  mem_pass.link_from.delete();
+  foreach (ordered_passes[i]) begin
+    if (ordered_passes[i] == pass.index) begin
+      ordered_passes.delete(i);
+      break;
+    end
+  end
+endfunction
+
 function automatic void pass_hook(car_bin_pass pass);
   if (hook_read) read_fault_hook(pass);
   if (hook_corrupt) corrupt_hook(pass);
+  if (hook_read || hook_corrupt || mem.store.passes[pass.index].dropped.size() != 0) forget_read_order(pass);
 endfunction
 
 // Two long lists that take continuation chunks in turn, other triangles around them

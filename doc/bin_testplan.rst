@@ -236,7 +236,9 @@ Two additions to the testbench serve them. The write-error flag of the model is 
 write response other than OKAY, in the same block that applies ``ERR`` writes, so that a flag
 cleared by software comes back only with a new error. A hook runs for every pass between its
 image check and the computation of its expected output, where the read and corruption tests add
-their read faults and planted entries.
+their read faults and planted entries. The hook also drops the list-order read check of a pass
+whose memory no longer holds what it wrote, after a planted entry, a read fault or a dropped
+write, because its lists can then end early and the replay may have read ahead.
 
 .. list-table::
    :header-rows: 1

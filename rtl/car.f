@@ -16,6 +16,12 @@ car_setup_weight_csa.sv
 car_setup_weight_cpa.sv
 car_setup_weight_mul.sv
 car_setup_weight_wprod.sv
+car_setup_weight_terms.sv
+car_setup_weight_conv.sv
+car_setup_weight_sums.sv
+car_setup_weight_diff.sv
+car_setup_weight_lanes.sv
+car_setup_weight_store.sv
 car_setup_weight.sv
 car_setup.sv
 car_coarse_pkg.sv

@@ -16,6 +16,10 @@ package car_setup_weight_pkg;
   localparam int unsigned CswLeadW = CswExpSumW + 1;  // exponent sum plus the product's top bit
   localparam int unsigned CswWSumW = CarWabW + 2;  // sum of three W*alpha or W*beta
 
+  // EDGE PHASES
+  localparam int unsigned CswPhases = 3;  // one edge a stage through each shared unit
+  localparam int unsigned CswPhaseW = 2;
+
   // PIPELINE DEPTHS
   localparam int unsigned CswMulLat = 3;  // car_setup_weight_mul
   localparam int unsigned CswSumLat = 2;  // compressor register, then car_setup_weight_cpa
@@ -71,5 +75,33 @@ package car_setup_weight_pkg;
     csw_exp_t [CarUvSets-1:0]              diff_exp;   // largest exponent of du and dv, per set
     car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
   } csw_work_t;
+
+  // VERTEX AND EXPONENT HELPERS
+  // Vertex n of three, with the unused index 3 reading vertex 0
+  function automatic car_fp_t csw_pick(car_fp_t [2:0] values, csw_vertex_t n);
+    unique case (n)
+      csw_vertex_t'(1): return values[1];
+      csw_vertex_t'(2): return values[2];
+      default: return values[0];
+    endcase
+  endfunction
+
+  function automatic csw_vertex_t csw_vertex_next(csw_vertex_t n);
+    return (n == csw_vertex_t'(2)) ? '0 : n + 1'b1;
+  endfunction
+
+  function automatic csw_vertex_t csw_vertex_prev(csw_vertex_t n);
+    return (n == '0) ? csw_vertex_t'(2) : n - 1'b1;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic csw_exp_t csw_exp_of(car_fp_t value);
+    return value[CarFpW-2-:CswExpW];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic csw_exp_t csw_exp_max(csw_exp_t a, csw_exp_t b);
+    return (a > b) ? a : b;
+  endfunction
 
 endpackage

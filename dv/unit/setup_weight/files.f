@@ -11,5 +11,11 @@
 ../../../rtl/car_setup_weight_cpa.sv
 ../../../rtl/car_setup_weight_mul.sv
 ../../../rtl/car_setup_weight_wprod.sv
+../../../rtl/car_setup_weight_terms.sv
+../../../rtl/car_setup_weight_conv.sv
+../../../rtl/car_setup_weight_sums.sv
+../../../rtl/car_setup_weight_diff.sv
+../../../rtl/car_setup_weight_lanes.sv
+../../../rtl/car_setup_weight_store.sv
 ../../../rtl/car_setup_weight.sv
 car_setup_weight_tb.sv

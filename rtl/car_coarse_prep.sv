@@ -72,13 +72,26 @@ module car_coarse_prep
     sample_sum_t [2:0]                         box;
   } corner_stage_t;
 
+  // The accept corner less the reject corner is added over two stages, the low half here with its
+  // carry and the high half in the start stage. As one 40-bit add its carry chain missed the clock
+  // in the synthesis with the register-file macros.
+  localparam int unsigned AcceptLowW = CarCornerW / 2;
+  localparam int unsigned AcceptHighW = CarCornerW - AcceptLowW;
+
+  typedef struct packed {
+    logic [AcceptHighW-1:0] accept_high;
+    logic [AcceptHighW-1:0] reject_high;  // inverted
+    logic                   carry;
+    logic [AcceptLowW-1:0]  low;
+  } accept_part_t;
+
   // Offsets from the walked value, and the walked value at the first tile
   typedef struct packed {
-    car_tri_t          rec;
-    car_ab_t [2:0]     alpha_far;
-    car_ab_t [2:0]     beta_far;
-    car_corner_t [2:0] to_edge;
-    car_corner_t [2:0] to_accept;
+    car_tri_t           rec;
+    car_ab_t [2:0]      alpha_far;
+    car_ab_t [2:0]      beta_far;
+    car_corner_t [2:0]  to_edge;
+    accept_part_t [2:0] to_accept;
     car_corner_t [2:0] to_sample;  // best sample less the pixel box reject corner
     car_edge_t [2:0]   f;
   } sum_stage_t;
@@ -279,7 +292,6 @@ module car_coarse_prep
   always_comb begin
     car_wide_t                                      bias;
     car_wide_t                                      reject;
-    car_wide_t                                      accept;
     car_wide_t     [CarSamples-1:0]                 value;
     sample_sum_t   [CarSamples-1:0]                 offset;
     sample_sum_t                                    best;
@@ -287,6 +299,7 @@ module car_coarse_prep
     logic          [           1:0]                 first_pair;
     logic          [           1:0]                 second_pair;
     car_wide_csa_t                                  start_terms;
+    logic          [    AcceptLowW:0]               accept_low;
 
     sum_d.rec = corner_q.rec;
     for (int i = 0; i < 3; i++) begin
@@ -294,9 +307,13 @@ module car_coarse_prep
       sum_d.beta_far[i]  = corner_q.signs.beta_pos[i] ? corner_q.rec.beta[i] : '0;
       bias               = car_wide_t'(!corner_q.rec.top_left[i]);
       reject             = car_wide_t'(corner_q.reject[i]);
-      accept             = car_wide_t'(corner_q.accept[i]);
       sum_d.to_edge[i]   = car_corner_t'(car_wide_sum(~reject, bias, 1'b1));
-      sum_d.to_accept[i] = car_corner_t'(car_wide_sum(accept, ~reject, 1'b1));
+      accept_low = {1'b0, corner_q.accept[i][AcceptLowW-1:0]} +
+          {1'b0, ~corner_q.reject[i][AcceptLowW-1:0]} + (AcceptLowW + 1)'(1);
+      sum_d.to_accept[i].low         = accept_low[AcceptLowW-1:0];
+      sum_d.to_accept[i].carry       = accept_low[AcceptLowW];
+      sum_d.to_accept[i].accept_high = corner_q.accept[i][CarCornerW-1:AcceptLowW];
+      sum_d.to_accept[i].reject_high = ~corner_q.reject[i][CarCornerW-1:AcceptLowW];
       start_terms        = car_wide_csa(car_wide_t'(corner_q.rec.e[i]), reject, -bias);
       sum_d.f[i]         = car_edge_t'(car_wide_sum(start_terms.sum, start_terms.carry, 1'b0));
 
@@ -354,7 +371,11 @@ module car_coarse_prep
       beta_w    = car_wide_t'(rec.beta[i]);
 
       start_d.shape.k.to_edge[i]   = sum_q.to_edge[i];
-      start_d.shape.k.to_accept[i] = sum_q.to_accept[i];
+      start_d.shape.k.to_accept[i] = {
+        sum_q.to_accept[i].accept_high + sum_q.to_accept[i].reject_high +
+            AcceptHighW'(sum_q.to_accept[i].carry),
+        sum_q.to_accept[i].low
+      };
       start_d.shape.worse_left[i]  = !rec.alpha[i][CarAbW-1];
       start_d.shape.worse_right[i] = rec.alpha[i][CarAbW-1] || (rec.alpha[i] == '0);
 

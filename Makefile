@@ -82,20 +82,24 @@ $(NETLIST_DIR)/car_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car.f tools/synth.t
 netlist-sim: $(NETLIST_DIR)/car_top.v
 	$(call netlist_sim_cmd,$(NETLIST_DIR),$(TEST))
 
-# Layout and equivalence of one unit (UNIT=car_regs or UNIT=regs) or of every unit in turn, then
-# the layout table. Not run in CI.
+# Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs) or of every unit in
+# turn, then the layout table. Not run in CI.
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
-.PHONY: pnr equiv layout-table
+drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc/$(1)
+
+.PHONY: pnr equiv drc layout-table
 
 pnr: $(addprefix pnr-,$(PNR_LIST))
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
 
 .NOTINTERMEDIATE: layout-%
 
+# DRC runs even when the equivalence check fails, and either failure fails the unit
 pnr-%: layout-%
-	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
+	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*); eq=$$?; \
+	$(call drc_cmd,$*); drc=$$?; [ $$eq -eq 0 ] && [ $$drc -eq 0 ]
 
 layout-%:
 	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)
@@ -104,6 +108,11 @@ equiv: $(addprefix equiv-,$(PNR_LIST))
 
 equiv-%:
 	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*)
+
+drc: $(addprefix drc-,$(PNR_LIST))
+
+drc-%:
+	$(call drc_cmd,$*)
 
 layout-table:
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)

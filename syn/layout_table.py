@@ -5,8 +5,9 @@ from pathlib import Path
 
 UNITS = ["car_regs", "car_coarse", "car_fine", "car_setup", "car_order_group", "car_bary",
          "car_lod"]
-COLUMNS = ["unit", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "unrouted", "area um2",
-           "macros", "equivalence"]
+COLUMNS = ["unit", "WC setup", "WC hold", "BC setup", "BC hold", "router DRC", "KLayout DRC",
+           "unrouted", "area um2", "macros", "equivalence"]
+CORNER_LINES = ["WC setup", "WC hold", "BC setup", "BC hold", "unrouted"]
 
 
 def metric(path, key):
@@ -16,42 +17,71 @@ def metric(path, key):
     return metrics[key]
 
 
-def unit_row(build, unit):
+def corner_report(path):
+    corners = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        corners[" ".join(words[:-1])] = words[-1]
+    missing = [name for name in CORNER_LINES if name not in corners]
+    if missing:
+        raise KeyError(f"{path}: no {', '.join(missing)}")
+    return corners
+
+
+def router_drc(reports, logs):
+    # The router's report lists one block per violation and is empty when there are none
+    (reports / "5_route_drc.rpt").stat()
+    return str(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+
+
+def klayout_drc(path):
+    # The summary ends with the total, which a run that did not finish never writes
+    totals = [line.split()[1] for line in path.read_text().splitlines()
+              if line.startswith("violations ")]
+    if len(totals) != 1:
+        raise ValueError(f"{path}: no total")
+    return totals[0]
+
+
+def equivalence(path):
+    result = path.read_text().strip()
+    if not result:
+        raise ValueError(f"{path} is empty")
+    return result
+
+
+def unit_row(build, unit, failures):
     base = build / "pnr" / unit
     reports = base / "reports" / "asap7" / unit / "base"
     logs = base / "logs" / "asap7" / unit / "base"
 
-    corners = {}
-    for line in (reports / "6_corners.rpt").read_text().splitlines():
-        words = line.split()
-        corners[" ".join(words[:-1])] = words[-1]
-    wanted = ["WC setup", "WC hold", "BC setup", "BC hold", "unrouted"]
-    missing = [name for name in wanted if name not in corners]
-    if missing:
-        raise KeyError(f"{reports / '6_corners.rpt'}: no {', '.join(missing)}")
+    def read(reader, *args):
+        try:
+            return reader(*args)
+        except (OSError, KeyError, ValueError, IndexError) as error:
+            failures.append(f"{unit}: {error}")
+            return None
 
-    # The router's report lists one block per violation and is empty when there are none
-    (reports / "5_route_drc.rpt").stat()
-    drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-    area = metric(logs / "6_report.json", "finish__design__instance__area")
-    macros = metric(logs / "6_report.json", "finish__design__instance__count__macros")
-    equivalence = (build / "eq" / unit / "result.txt").read_text().strip()
-    if not equivalence:
-        raise ValueError(f"{build / 'eq' / unit / 'result.txt'} is empty")
-
-    return [unit] + [corners[name] for name in wanted[:4]] + [
-        str(drc), corners["unrouted"], f"{area:.0f}", str(macros), equivalence]
+    corners = read(corner_report, reports / "6_corners.rpt")
+    cells = [corners[name] if corners else "missing" for name in CORNER_LINES]
+    area = read(metric, logs / "6_report.json", "finish__design__instance__area")
+    macros = read(metric, logs / "6_report.json", "finish__design__instance__count__macros")
+    values = [
+        read(router_drc, reports, logs),
+        read(klayout_drc, build / "drc" / unit / "drc.txt"),
+        cells[4],
+        None if area is None else f"{area:.0f}",
+        None if macros is None else str(macros),
+        read(equivalence, build / "eq" / unit / "result.txt"),
+    ]
+    return [unit] + cells[:4] + ["missing" if value is None else value for value in values]
 
 
 def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build")
     units = sys.argv[2:] or UNITS
-    rows, failures = [], []
-    for unit in units:
-        try:
-            rows.append(unit_row(build, unit))
-        except (OSError, KeyError, ValueError, IndexError) as error:
-            failures.append(f"{unit}: {error}")
+    failures = []
+    rows = [unit_row(build, unit, failures) for unit in units]
 
     widths = [max(len(row[index]) for row in rows + [COLUMNS]) for index in range(len(COLUMNS))]
     rule = "  ".join("=" * width for width in widths)

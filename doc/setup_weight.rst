@@ -22,10 +22,23 @@ Files
    * - file
      - contents
    * - ``car_setup_weight_pkg.sv``
-     - context ``csw_ctx_t``, working values ``csw_work_t``, vertex values, local widths and
-       the depths of the integer units
+     - context ``csw_ctx_t``, working values ``csw_work_t``, vertex values, local widths, the
+       edge phases, the depths of the integer units and the vertex and exponent helpers
    * - ``car_setup_weight.sv``
-     - entry, schedule, shared units, stage advance, outputs and checks
+     - entry, schedule, issue of the shared units, W products and 2A reciprocal, stage advance,
+       outputs and checks
+   * - ``car_setup_weight_terms.sv``
+     - the per-chunk copies of W and the W alpha, W beta and W E multipliers
+   * - ``car_setup_weight_conv.sv``
+     - FP32 of W alpha and W beta, and the deriv_exp of each set
+   * - ``car_setup_weight_sums.sv``
+     - the sums of W alpha and W beta, added and converted to qx and qy
+   * - ``car_setup_weight_diff.sv``
+     - the vertex values of stages 1 to 3 and the uv and depth differences
+   * - ``car_setup_weight_lanes.sv``
+     - the scaled W terms and the three derivative lanes
+   * - ``car_setup_weight_store.sv``
+     - the context store and the working store, with every write
    * - ``car_setup_weight_wprod.sv``
      - the three w products and their block normalization
    * - ``car_setup_weight_mul.sv``
@@ -36,7 +49,10 @@ Files
      - registered carry-select adder in 16-bit segments
 
 They go into ``rtl/car.f`` after ``car_recip.sv`` and before ``car_setup.sv``, in the order pkg,
-csa, cpa, mul, wprod, then ``car_setup_weight.sv``. The tag delay lines are ``car_delay``.
+csa, cpa, mul, wprod, terms, conv, sums, diff, lanes, store, then ``car_setup_weight.sv``. The
+tag delay lines are ``car_delay``. The stores reach the top as packed arrays, and the top keeps the
+read multiplexers (``ctx_at``, ``work_at``), so each shared unit gets only the fields it uses.
+The vertex and exponent helpers shared by the files are in the package.
 
 Pipeline
 --------

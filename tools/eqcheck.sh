@@ -43,6 +43,11 @@ if ! (cd "$root/rtl" && gatesyn ref --top "$top" -D CAR_RAM_MACROS $lib_args $bo
 fi
 
 # JOB
+# car_setup, about 190,000 cells, ran out of 1,800 s with this job on a shared machine
+wall_default=1800
+if [ "$top" = car_setup ]; then
+  wall_default=5400
+fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -64,7 +69,7 @@ fi
     echo "unset_registers: chosen_after_reset"
   fi
   echo "hints: ['$layout/stages']"
-  echo "budget_wall_s: ${EQ_WALL_S:-1800}"
+  echo "budget_wall_s: ${EQ_WALL_S:-$wall_default}"
   echo "threads: ${EQ_THREADS:-2}"
   echo "report_json: 'report.json'"
 } > "$work/job.yaml"

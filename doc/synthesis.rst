@@ -52,32 +52,63 @@ After the rework
 ----------------
 
 Measured by ``make synth`` on the RTL of this commit, after the valid-bit rework of the datapaths,
-the context store of setup weighting, the per-set derivative offset and the timing closure of
-every unit under the balanced goal.
+the context store of setup weighting, the per-set derivative offset, the timing closure of every
+unit under the balanced goal, the split of the accept-corner add in ``car_coarse`` and the bin
+clip in setup and the registers.
 
 =============  ==========  =======  ==================  ===============
 unit           area (um2)  cells    flops, async reset  flops, no reset
 =============  ==========  =======  ==================  ===============
-car_setup      28,863.4    192,850  512                 44,717
-car_coarse     13,560.2    88,519   76                  18,190
-car_fine       10,309.5    63,208   569                 15,137
-car_issue      237.7       1,137    2                   533
-car_bary       44,906.3    293,407  836                 62,566
-car_lod        33,587.9    224,519  551                 47,871
-car_order      1,903.5     11,499   65                  3,608
-car_regs       338.5       1,812    566                 0
-token FIFO     524.2       2,820    26                  1,024
-between units  105.4       1,736    0                   0
-whole design   134,336.7   881,507  3,203               193,646
+car_setup      28,967.4    193,842  575                 44,784
+car_coarse     13,575.6    88,600   76                  18,238
+car_fine       10,304.8    63,031   569                 15,137
+car_issue      238.9       1,188    2                   533
+car_bary       44,910.8    293,657  836                 62,566
+car_lod        33,568.9    224,338  551                 47,871
+car_order      1,908.9     11,578   65                  3,608
+car_regs       338.5       1,818    568                 0
+token FIFO     528.8       2,929    26                  1,024
+between units  105.6       1,691    0                   0
+whole design   134,448.2   882,672  3,268               193,761
 =============  ==========  =======  ==================  ===============
 
-The clock is met with WNS 0 and TNS 0. The worst endpoint has 94.5 ps of slack, in the final adder
-of the W times E multiplier of setup weighting, and the next is the quad packer's valid in
-``car_fine`` at 111.1 ps.
+The clock is met with WNS 0 and TNS 0. The worst endpoint has 69.5 ps of slack, in F at the first
+tile of ``car_coarse``.
 
-Flops with an asynchronous reset went from 127,786 to 3,203. The rest are valid bits and control
-state. The whole design is 4.3% smaller than before the rework, although the timing closure added
+Flops with an asynchronous reset went from 127,786 to 3,268. The rest are valid bits and control
+state. The whole design is 4.2% smaller than before the rework, although the timing closure added
 operand copies and pipeline registers in ``car_setup``, ``car_coarse`` and ``car_bary``.
+
+Both synthesis runs
+-------------------
+
+The design must meet the clock at the slow corner in two runs of the same RTL, constraints and
+goal: ``make synth``, which cuts the large RAMs to one word, and the synthesis step of
+``make netlist-sim`` (``SYNTH_RAMS=macros``), which keeps the register-file macros as cells of the
+netlist. Both figures below are from the RTL of this commit. Before the bin-token change the
+same two runs gave +70.6 ps and +5.9 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - WNS, TNS (ps)
+     - worst endpoint
+   * - ``make synth``
+     - 0, 0
+     - +69.5 ps, F at the first tile in ``car_coarse``
+   * - synthesis of ``make netlist-sim``
+     - 0, 0
+     - +12.9 ps, the quad packer's valid in ``car_fine``
+
+The macro run used to miss by 33.5 ps at the accept-corner offset of ``car_coarse`` (accept corner
+less reject corner, 40 bits), which synthesis had built as one carry chain of about 36 full adders
+in the sums stage. The offset only passes through the next stage, the start stage, so we now add
+its low 20 bits with their carry in the sums stage and the high 20 bits in the start stage. The
+latency of the unit is unchanged. F at the first tile has the same form, and splitting it the same
+way made ``make synth`` miss by 71.8 ps, because synthesis built the new 25-bit low half as a
+slower chain than the carry-select add it replaced. F therefore keeps its single add. It is the
+worst path of ``make synth`` and the second of the macro run, at +23.8 ps.
 
 The margins are thin by nature under this goal. It builds each path only as fast as its own layout
 estimate needs, and that estimate was 4 to 8% more optimistic than the timing report on long carry

@@ -6,11 +6,13 @@ unit=$1
 layout=$2
 work=$3
 root=$(pwd)
-gds=$layout/results/asap7/$unit/base/6_final.gds
+gds=$(realpath "$layout")/results/asap7/$unit/base/6_final.gds
 deck=$FLOW_HOME/platforms/asap7/drc/asap7.lydrc
 
 rm -rf "$work"
 mkdir -p "$work"
+# The deck opens the report relative to the GDS, so every path is made absolute
+work=$(realpath "$work")
 if [ ! -f "$gds" ]; then
   echo "no final GDS: $gds" >&2
   exit 1

@@ -16,16 +16,18 @@ Running
 
 - ``make pnr UNIT=car_regs`` (or ``UNIT=regs``): synthesis of the unit under the flow's variables,
   the flow from floorplan to the final GDS, the equivalence check of the routed netlist against
-  the RTL and the unit's row of the layout table.
+  the RTL, the KLayout DRC of the final GDS and the unit's row of the layout table.
 - ``make pnr``: every unit in turn, then the whole table. ``make -k pnr`` goes on past a unit that
   fails.
-- ``make layout-car_regs``: the layout alone, without the equivalence check.
-- ``make equiv UNIT=...``: the equivalence check again on an existing layout.
+- ``make layout-car_regs``: the layout alone, without the equivalence check and the DRC.
+- ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
+  existing layout.
 - ``make layout-table``: the table from the reports that exist. A missing report, or a report
-  without the expected line, fails it.
+  without the expected line, shows as ``missing`` and fails it.
 
-Each run starts from an empty ``build/pnr/<unit>`` and uses 4 cores. The equivalence check works
-in ``build/eq/<unit>``. Layout is not run in CI.
+Each run starts from an empty ``build/pnr/<unit>`` and uses 4 cores (``PNR_CORES``). The
+equivalence check works in ``build/eq/<unit>`` and the DRC in ``build/drc/<unit>``. Layout is not
+run in CI.
 
 Units
 -----
@@ -162,13 +164,115 @@ There is one timing exception:
 Note that the 50 ps uncertainty also applies to hold. Short register-to-register paths then need
 hold buffers, and on the larger units these run to about a third of the cell count.
 
+Equivalence
+-----------
+
+Each routed netlist (``6_final.v``) is compared with a reference read from the RTL, with the
+register-file macros compared at their pins. Both designs start from one cycle of reset, and only
+a proof counts as equivalent. The commands are in ``tools/README.rst``.
+
+``car_setup`` is the one unit whose registers do not pair with the reference's. On the layout
+before the bin-token merge its reference had 54,024 register bits and the routed netlist 45,232,
+and the 8,792 reference bits without a partner come from three causes in synthesis:
+
+- 7,440 are bits of the context store that no stage reads, which synthesis removes (the store
+  keeps 18,190 of its 25,630 bits), and most of the remaining 149 in each of the skid and edge
+  registers are unread fields as well.
+- Copies are merged. The entry copy of w and the w product's own operand registers hold the same
+  value (93 and 72 bits), and the second b operand of each pair of difference units holds the
+  same anchor value as the first (64 bits of ``sub_b_q`` and 62 of the adders' magnitudes).
+- Bits that synthesis finds constant, such as the top partial-product and carry rows of the
+  integer multipliers and the high inputs of the integer-to-FP32 converters.
+
+None of these registers has a reset. Each is loaded only together with a valid item, so its
+power-up value is never used: until the first load the valid bits that go with it are low, and
+no stage or output reads it as data. Where the reference holds two copies of one value or a
+constant, the check must assume that the copies agree and the constant holds from the first cycle
+after reset, which holds for every power-up once the first item has passed but not at power-up.
+Without further settings the check ended with no answer three times (1,638 s without the reset,
+3,183 s and 1,800 s from reset).
+
+The check itself proposed the way out, and we use it for ``car_setup`` alone: it may choose the
+values of the registers that no reset sets after reset (``unset_registers`` in the check's job). A
+pass then claims less, and the check names the assumption in its verdict and report: "what a
+register that no reset sets holds may be picked after the reset is seen". The routed netlist is then
+shown to act as the RTL for some choice of those values, not for every one. That is enough for these
+registers because they load only with a valid item. The RTL's power-up value of such a register is
+arbitrary in silicon as well, and the top-level tests start every flop from a random value. Every
+other unit is checked without this setting.
+
+KLayout DRC
+-----------
+
+``make pnr`` runs the platform's KLayout deck (``platforms/asap7/drc/asap7.lydrc`` of the flow, the
+deck of its own ``make drc``) on each unit's final GDS (``syn/drc.sh``), after the equivalence
+check. The flow writes the pin shapes of the block and of the cells on datatype 251 of each metal
+layer, which the deck does not read, so ``syn/drc_pins.py`` first copies them onto the drawing
+datatype. The deck works on the hierarchy, so a violation inside a library cell or a via
+definition is counted once for each placed variant of that cell, not once per instance.
+``syn/drc_count.py`` counts the violations per rule in the report database, and the layout table
+takes the total.
+
+On ``car_regs`` the deck reports 136 violations on its GDS laid out from the RTL before the bin-
+token change, in 27 minutes (the run on the final GDS lost its report to a path fault of the script,
+which is fixed, and its rerun had not finished when this note was written):
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - count
+     - where, and why it stays
+   * - LIG.LISD.S.7LIG.LISD.S.7
+     - 16
+     - inside the library cell ``TIEHIx1_ASAP7_75t_R``, counted once per placed orientation
+   * - LIG.SDT.S.8LIG.SDT.S.8
+     - 4
+     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, counted once per placed orientation
+   * - M4.S.3
+     - 6
+     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
+   * - M4.S.5
+     - 82
+     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
+   * - M5.S.5
+     - 6
+     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
+   * - V0.S.1
+     - 8
+     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, ``TIEHIx1_ASAP7_75t_R``, counted once per placed orientation
+   * - V1.S.4
+     - 8
+     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, counted once per placed orientation
+   * - V2.M3.AUX.2
+     - 1
+     - inside the via definition ``VIA_VIA23_1_3_36_36`` that the flow writes from the technology LEF
+   * - V4.M5.AUX.2
+     - 2
+     - inside the via definition ``VIA_VIA45_1_2_58_58`` that the flow writes from the technology LEF
+   * - V5.M6.AUX.2
+     - 3
+     - inside the via definition ``VIA_VIA56``, ``VIA_via5_6_120_288_1_2_58_322`` that the flow writes from the technology LEF
+
+None of them is fixed. The library cells and via definitions are the platform's own, and the cells
+are needed: ``TIEHIx1`` is the flow's tie-high cell and ``DFFASRHQNx1`` the library's only flop with
+an asynchronous reset. The wire violations are short parallel runs and line ends on adjacent tracks
+of M4 and M5. The router follows the technology LEF, which has no such rule, so its own count is
+zero. Fixing them would need those rules in the router's view of the process. None of them lies at a
+pin of the block.
+
+LVS is not run. The platform has no LVS deck and no CDL netlists of its cells for the flow's
+``make lvs``, and the register-file macros exist only as LEF views with no layout. LVS from LEF
+views gives false opens on this machine, so it could not give a result that means anything here.
+
 Results
 -------
 
 The table is printed by ``make pnr`` (``syn/layout_table.py``). Slacks are in picoseconds, the
 worst of every path group, reset checks included, with the parasitics that the flow extracts from
-the routed wires at the final step. DRC is the router's count of violations after detailed
-routing. The area is that of the placed cells, standard cells and macros, without fill.
+the routed wires at the final step. Router DRC is the router's count of violations after detailed
+routing, and KLayout DRC the total of the deck above. The area is that of the placed cells,
+standard cells and macros, without fill.
 
 .. list-table::
    :header-rows: 1
@@ -178,89 +282,101 @@ routing. The area is that of the placed cells, standard cells and macros, withou
      - WC hold
      - BC setup
      - BC hold
-     - DRC
+     - router DRC
+     - KLayout DRC
      - unrouted
      - area (um2)
      - macros
      - equivalence
    * - ``car_regs``
-     - 607.1
-     - 42.2
-     - 1,021.1
+     - 719.8
+     - 43.6
+     - 1,029.5
      - 18.6
      - 0
+     - missing
      - 0
-     - 471
+     - 473
      - 0
      - equivalent
    * - ``car_setup``
-     - 459.9
-     - 52.8
-     - 1,093.5
+     - 416.9
+     - 69.8
+     - 1,113.8
+     - 12.4
+     - 0
+     - missing
+     - 0
+     - 37,811
+     - 0
+     - missing
+   * - ``car_coarse``
+     - 523.0
+     - 58.1
+     - 1,316.6
      - 12.8
      - 0
+     - missing
      - 0
-     - 37,715
+     - 17,776
      - 0
-     - no answer
-   * - ``car_coarse``
-     - 450.3
-     - 54.5
-     - 1,381.2
-     - 15.8
-     - 0
-     - 0
-     - 17,705
-     - 0
-     - equivalent
+     - missing
    * - ``car_fine``
-     - 472.9
-     - 46.2
-     - 1,386.3
-     - 14.5
-     - 0
-     - 0
-     - 13,941
-     - 0
-     - equivalent
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
    * - ``car_order_group``
-     - 894.9
-     - 38.5
-     - 1,145.6
-     - 11.0
-     - 0
-     - 0
-     - 9,592
-     - 20
-     - equivalent
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
+     - missing
    * - ``car_bary``
      - 503.0
      - 36.2
      - 1,237.8
      - 11.7
      - 0
+     - missing
      - 0
      - 59,791
      - 16
-     - equivalent
+     - not proven (exit 2)
    * - ``car_lod``
      - 706.8
      - 36.9
      - 1,349.1
      - 7.8
      - 0
+     - missing
      - 0
      - 44,477
      - 17
-     - equivalent
+     - missing
 
-The figures are for the RTL and constraints of this commit, measured by ``make pnr`` one unit at a
-time. Every unit meets the pass criteria of every net routed, no router
-violation and no negative setup or hold slack at WC or BC. Six units are proved equal to their RTL.
-The check of ``car_setup`` gave no answer.
+The figures are for the RTL and constraints of this commit, after the bin-token change, measured by
+the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make drc-<unit>`` and
+``make layout-table``), two units at a time with 3 cores each. 5 of 7 units (``car_regs``,
+``car_setup``, ``car_coarse``, ``car_bary``, ``car_lod``) are routed with every net routed, no
+router violation and positive setup and hold slack at WC and BC. The worst WC setup slack is 416.9
+ps (``car_setup``) and the worst hold slack 7.8 ps (``car_lod``). The layout of ``car_fine``,
+``car_order_group`` had not finished when this note was written, on a machine shared with other jobs
+at a load of about 28, so their rows show ``missing``. One unit is proved equal to its RTL.
 
-Run times and peak memory, with 4 cores for layout, on a machine shared with other jobs, so the
-times are only a guide:
+Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
+about 28, so the times are only a guide:
 
 .. list-table::
    :header-rows: 1
@@ -269,46 +385,61 @@ times are only a guide:
      - synthesis
      - layout
      - equivalence
+     - KLayout DRC
    * - ``car_regs``
-     - 1 s, 0.2 GB
-     - 39 s, 0.4 GB
-     - 1 s, 0.1 GB
+     - 5 s, 0.2 GB
+     - 145 s, 0.4 GB
+     - 4 s, 0.1 GB
+     - not finished
    * - ``car_setup``
-     - 38 s, 1.4 GB
-     - 361 s, 3.5 GB
-     - 1,788 s, 4.2 GB, no answer
+     - 130 s, 1.2 GB
+     - 1,774 s, 3.3 GB
+     - not finished
+     - not run
    * - ``car_coarse``
-     - 13 s, 0.9 GB
-     - 138 s, 1.7 GB
-     - 59 s, 2.4 GB
+     - 220 s, 0.7 GB
+     - 1,791 s, 1.7 GB
+     - not finished
+     - not run
    * - ``car_fine``
-     - 8 s, 0.7 GB
-     - 118 s, 1.4 GB
-     - 29 s, 1.4 GB
+     - 58 s, 0.5 GB
+     - not finished
+     - not finished
+     - not run
    * - ``car_order_group``
-     - 2 s, 0.2 GB
-     - 74 s, 0.9 GB
-     - 3 s, 0.3 GB
+     - 18 s, 0.2 GB
+     - not finished
+     - not finished
+     - not run
    * - ``car_bary``
-     - 50 s, 2.2 GB
-     - 484 s, 5.3 GB
-     - 176 s, 4.6 GB
+     - 190 s, 1.7 GB
+     - 3,804 s, 5.0 GB
+     - not finished
+     - not run
    * - ``car_lod``
-     - 33 s, 1.6 GB
-     - 402 s, 3.9 GB
-     - 111 s, 3.7 GB
+     - 399 s, 1.3 GB
+     - 3,700 s, 3.7 GB
+     - not finished
+     - not run
 
 Known issues
 ------------
 
-- The DRC column is the router's own count. The flow's KLayout DRC and LVS were not run.
+- The KLayout DRC has finished only on ``car_regs``, on its layout before the bin-token change.
+  Its run time grows with the area, and the other units are 20 to 130 times larger, so it was not
+  run on them in the time we had, and the rerun on the final ``car_regs`` had not finished.
+  ``make pnr`` therefore fails on the missing reports, and the DRC column shows ``missing``.
+- The layout runs of this commit took four to eight times as long as the same runs on a quieter
+  machine, and the equivalence check of ``car_bary``, proved in 176 s at the previous commit with
+  the same slacks, ran out of its 1,800 s here with no answer, so it is not counted as proved.
+- LVS is not run (see above).
 - The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
   Each unit is laid out alone, with the port constraints above standing in for its neighbours.
 - The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
   built, so short register-to-register paths take many hold buffers.
-- The equivalence check of ``car_setup`` ended without an answer (exit 2) when its budget of
-  1,800 s ran out, with 8,792 registers of the netlist without a partner. Earlier runs on the
-  previous RTL, one without the reset and one from reset with 3,183 s, also ended without an
-  answer. The check reports that the reset leaves the data registers of the valid-bit pipelines
-  unset and that the proof may hold if it chooses their values after reset, which has not been
-  tried. Every other unit's check starts both designs from one cycle of reset and passes.
+- The equivalence check of ``car_setup`` with the check free to choose the unreset registers'
+  values after reset ran out of 1,800 s with no answer on the netlist before the bin-token merge
+  (exit 2, 45,830 compare points undecided, 965 s of CPU time on a shared machine), and on the
+  final netlist it was still running within its 5,400 s when this note was written. Earlier runs
+  without this setting, one without the reset (1,638 s) and two from reset (3,183 s and
+  1,800 s), also ended without an answer.

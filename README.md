@@ -88,10 +88,12 @@ Each figure names the make target that measured it. The requirement is given bes
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
 | barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,544,606 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
 | LOD within 1/32 of the model, inside the interface's uv range | 100% of 1,648,608 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +94.5 ps | 2,500 ps clock | `make synth` |
-| area after synthesis, whole design | 134,337 um2, 881,507 cells, 3,203 flops with reset and 193,646 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | every unit routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +450.3 ps, worst hold +7.8 ps at BC) | every net routed, no DRC, no negative slack | `make pnr` |
-| equivalence of each routed unit with its RTL | six of seven units proved equal; `car_setup` gave no answer within its 1,800 s budget (known issue) | every unit proved | `make pnr` |
+| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
+| the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
+| area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
+| layout of every unit at 400 MHz, WC and BC | 5 of 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps); `car_fine` and `car_order_group` not finished at this commit (known issue) | every net routed, no DRC, no negative slack | `make pnr` |
+| equivalence of each routed unit with its RTL | `car_regs` proved equal; `car_bary` gave no answer within the budget; `car_setup`, `car_coarse`, `car_lod` still running when this was written; `car_fine`, `car_order_group` layout not finished (known issues) | every unit proved | `make pnr` |
+| KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke and random pass, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 3 proved equivalent, none waived | every row killed, proved or waived (at most two) | `make mutants` |
@@ -108,17 +110,17 @@ design, balanced goal). "Before" is the design before the valid-bit rework of th
 
 | unit | before: area, cells, reset flops, other flops | after: area, cells, reset flops, other flops |
 | --- | --- | --- |
-| car_setup | 30,466, 171,754, 6,513, 47,602 | 28,863, 192,850, 512, 44,717 |
-| car_coarse | 11,635, 71,664, 76, 17,983 | 13,560, 88,519, 76, 18,190 |
-| car_fine | 10,470, 65,636, 569, 15,248 | 10,310, 63,208, 569, 15,137 |
-| car_issue | 239, 1,132, 2, 533 | 238, 1,137, 2, 533 |
-| car_bary | 44,479, 247,581, 64,154, 1,402 | 44,906, 293,407, 836, 62,566 |
-| car_lod | 40,233, 231,425, 55,816, 1,959 | 33,588, 224,519, 551, 47,871 |
-| car_order | 1,911, 11,814, 65, 3,612 | 1,904, 11,499, 65, 3,608 |
-| car_regs | 319, 1,627, 565, 0 | 339, 1,812, 566, 0 |
-| token FIFO | 527, 2,870, 26, 1,024 | 524, 2,820, 26, 1,024 |
-| between units | 72, 955, 0, 0 | 105, 1,736, 0, 0 |
-| whole design | 140,349, 806,458, 127,786, 89,363 | 134,337, 881,507, 3,203, 193,646 |
+| car_setup | 30,466, 171,754, 6,513, 47,602 | 28,967, 193,842, 575, 44,784 |
+| car_coarse | 11,635, 71,664, 76, 17,983 | 13,576, 88,600, 76, 18,238 |
+| car_fine | 10,470, 65,636, 569, 15,248 | 10,305, 63,031, 569, 15,137 |
+| car_issue | 239, 1,132, 2, 533 | 239, 1,188, 2, 533 |
+| car_bary | 44,479, 247,581, 64,154, 1,402 | 44,911, 293,657, 836, 62,566 |
+| car_lod | 40,233, 231,425, 55,816, 1,959 | 33,569, 224,338, 551, 47,871 |
+| car_order | 1,911, 11,814, 65, 3,612 | 1,909, 11,578, 65, 3,608 |
+| car_regs | 319, 1,627, 565, 0 | 339, 1,818, 568, 0 |
+| token FIFO | 527, 2,870, 26, 1,024 | 529, 2,929, 26, 1,024 |
+| between units | 72, 955, 0, 0 | 106, 1,691, 0, 0 |
+| whole design | 140,349, 806,458, 127,786, 89,363 | 134,448, 882,672, 3,268, 193,761 |
 
 Before the rework the whole design missed the clock under this goal by 116.1 ps.
 
@@ -129,15 +131,15 @@ one set of constraints in `syn/` (`make pnr`, `doc/layout.rst`). The whole block
 cells, is not laid out as one. `car_order_group` is `car_issue`, `car_order` and the token FIFO,
 laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (BC) corners.
 
-| unit | WC setup | WC hold | BC setup | BC hold | router DRC | unrouted | area um2 | macros | equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 607.1 | 42.2 | 1,021.1 | 18.6 | 0 | 0 | 471 | 0 | equivalent |
-| car_setup | 459.9 | 52.8 | 1,093.5 | 12.8 | 0 | 0 | 37,715 | 0 | no answer |
-| car_coarse | 450.3 | 54.5 | 1,381.2 | 15.8 | 0 | 0 | 17,705 | 0 | equivalent |
-| car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | 0 | 13,941 | 0 | equivalent |
-| car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | 0 | 9,592 | 20 | equivalent |
-| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | 0 | 59,791 | 16 | equivalent |
-| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | 0 | 44,477 | 17 | equivalent |
+| unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| car_regs | 719.8 | 43.6 | 1,029.5 | 18.6 | 0 | missing | 0 | 473 | 0 | equivalent |
+| car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | missing | 0 | 17,776 | 0 | missing |
+| car_fine | missing | missing | missing | missing | missing | missing | missing | missing | missing | missing |
+| car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | missing | 0 | 37,811 | 0 | missing |
+| car_order_group | missing | missing | missing | missing | missing | missing | missing | missing | missing | missing |
+| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | missing | 0 | 59,791 | 16 | not proven (exit 2) |
+| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | missing | 0 | 44,477 | 17 | missing |
 
 ## Known issues
 
@@ -154,8 +156,8 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 - The netlist simulation checks function only, without timing, and only the smoke and random
   tests run on it.
 - Synthesis under the balanced goal meets the clock with thin margins that move with unrelated
-  edits. The macro mode of the same synthesis (`make netlist-sim`) misses by 33.5 ps at the corner
-  sums of `car_coarse`, a stage that meets in `make synth` (`doc/synthesis.rst`).
+  edits. The synthesis of `make netlist-sim`, with the register-file macros, meets it by 12.9 ps
+  at the quad packer of `car_fine` and by 23.8 ps at F of `car_coarse` (`doc/synthesis.rst`).
 - `inv_area2` from setup is within 1.5 ulp of the exact 1/(2A), not 1 ulp, in about 2% of
   triangles (`doc/setup_weight.rst`). The barycentric bound holds with a wide margin.
 - For the triangle-in, malformed, rejected and culled counters the cycle in which a count lands
@@ -163,12 +165,24 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
   cycles after the input beat and checks the outcome, not the cycle.
 - The mutation table draws lines, not units, so its 30 rows fall mostly in setup and coarse, and
   none lies in `car_bary`, the FIFO or the RAM wrapper (`doc/mutants.rst`).
-- The equivalence check of the routed `car_setup` gave no answer within its 1,800 s budget
-  (8,792 registers without a partner), so that unit is not proved equal to its RTL. Earlier
-  attempts without the reset and with a longer budget also ended without an answer. The check
-  reports that the reset leaves the unreset data registers unset and proposes to let it choose
-  their values after reset, which has not been tried. Every other unit is proved. Because of this
-  one open sign-off check the block is not yet tagged as release 1.0.
-- Layout is checked by the router's DRC count only, without the flow's KLayout DRC and LVS, and the
-  whole block is not laid out as one; each unit is laid out alone with its port constraints
+- The equivalence check of the routed `car_setup`, with the check free to choose the unreset
+  registers' values after reset as it proposed, was still running within its 5,400 s when this
+  was written, so that unit is not proved equal to its RTL. On the netlist before the bin-token
+  merge the same job ran out of 1,800 s with no answer (`doc/layout.rst`). Synthesis merges
+  copies of its unreset data registers and removes unread and constant ones, which leaves 8,792
+  reference registers without a partner. Because of this open sign-off check the block is not
+  yet tagged as release 1.0.
+- The layout runs of this commit shared the machine with other jobs at a load of about 28 and took
+  four to eight times as long as before. When this was written the layouts of `car_fine` and
+  `car_order_group` had not finished, the equivalence check of `car_bary`, proved in 176 s at the
+  previous commit with the same slacks, had run out of its 1,800 s with no answer and the checks of
+  `car_coarse` and `car_lod` were still running, so none of these is counted (`doc/layout.rst`).
+- The KLayout DRC of the platform's deck has finished only on `car_regs`, on its layout before
+  the bin-token change: 136 violations, all inside two library cells and four via definitions or
+  on router wires that break M4 and M5 rules the router's technology file does not carry
+  (`doc/layout.rst`). It took 27 minutes on that unit of 471 um2 and grows with area, so it was not
+  run on the other units, and the rerun on the final `car_regs` had not finished. `make pnr`
+  therefore fails on the missing reports. LVS is not run, because the platform has no LVS deck or
+  cell netlists and the macros exist only as LEF views.
+- The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).

@@ -94,7 +94,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | layout of every unit at 400 MHz, WC and BC | 5 of 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps); `car_fine` and `car_order_group` not finished at this commit (known issue) | every net routed, no DRC, no negative slack | `make pnr` |
 | equivalence of each routed unit with its RTL | `car_regs` proved equal; `car_bary` gave no answer within the budget; `car_setup`, `car_coarse`, `car_lod` still running when this was written; `car_fine`, `car_order_group` layout not finished (known issues) | every unit proved | `make pnr` |
 | KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
-| whole-design netlist with 53 register-file macros, from X | smoke and random pass, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
+| whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
 | mutation run, 30 deliberate test bugs | 27 killed, 3 proved equivalent, none waived | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |

@@ -468,6 +468,7 @@ module car_bin_tb;
       car_bin_pass   pass;
       string         errors[$];
       car_bin_beat_t beats[$];
+      bit            planted;
       index = mem.store.completed.pop_front();
       if (!pass_by_index.exists(index)) begin
         bin_fail($sformatf("memory completed pass %0d, which the model does not know", index));
@@ -478,9 +479,10 @@ module car_bin_tb;
         image_errors++;
         foreach (errors[i]) if (i < 10) bin_fail(errors[i]);
       end
-      if (plant_pct > 0 && rng.chance(plant_pct)) plant(pass);
-      else expect_chunk_reads(pass);
+      planted = plant_pct > 0 && rng.chance(plant_pct);
+      if (planted) plant(pass);
       if (read_fault_pct > 0 && rng.chance(read_fault_pct)) read_fault(pass);
+      if (!planted) expect_chunk_reads(pass);
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
       expected[index] = beats;

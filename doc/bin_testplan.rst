@@ -217,7 +217,6 @@ two that are marked known, so their failure does not fail the run:
   does not, so the counter is one lower. Output and memory match.
 
 Under Verilator with random start values (``make vbin``, which adds
-``+verilator+rand+reset+2``), 7 of the regression lines' seeds stop at time 0, before the first
-reset edge, on a ``unique case`` check of ``car_setup_edge`` inside the front end that sees
-several matches in the random state. The other lines pass, and the same seeds pass with a zero
-or all-ones start.
+``+verilator+rand+reset+2``), 42 of the 43 lines other than the self-test and ``frames_wrap``
+passed. ``binner_read_faults_2`` stopped on a testbench error in the read order check, since
+fixed, and was not run again under Verilator.

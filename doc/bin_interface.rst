@@ -436,11 +436,13 @@ list therefore never reads more chunks than its pass allocated, and never loops.
 A chunk read beat with a response other than OKAY ends the bin's list before the first entry of
 that beat. A token read with an error ends the bin's list at its state entry. A record read with
 an error drops that triangle: nothing is sent for it, and the token that would have preceded it
-stays pending. Each read (one burst) that the replay acts on and that has at least one such
-beat sets the read-error flag and counts once in ``CNT_RD_ERR``, whatever the number of its error
-beats. The replay reads ahead, so when a list ends early it may already have issued reads for
-entries after that point. Those reads stay inside the bank's regions, their data is dropped and
-their errors are not counted. Entries
+stays pending. An error beat counts only when the list reaches it: a chunk beat when the list
+gets to that beat's entries, a record or token read when the list gets to its entry. Each read
+(one burst) with at least one error beat that the list reaches sets the read-error flag and
+counts once in ``CNT_RD_ERR``, whatever the number of its error beats. The replay reads ahead, so
+when a list ends early it may already have issued reads for entries after that point, or a chunk
+read whose later beats lie past that point. Those reads stay inside the bank's regions, their
+data past the end of the list is dropped and its errors are not counted. Entries
 before the point where a list ends are sent normally, and the replay goes on with the next bin.
 
 When the replay of a bank ends, the bank is free.

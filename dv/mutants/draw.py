@@ -15,7 +15,9 @@ RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 UNITS = {
     "setup": (["car_setup.sv", "car_setup_front.sv", "car_setup_vertex.sv", "car_setup_edge.sv",
                "car_setup_weight.sv", "car_setup_weight_mul.sv", "car_setup_weight_csa.sv",
-               "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv"], None),
+               "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv", "car_setup_weight_terms.sv",
+               "car_setup_weight_conv.sv", "car_setup_weight_sums.sv", "car_setup_weight_diff.sv",
+               "car_setup_weight_lanes.sv", "car_setup_weight_store.sv"], None),
     "coarse": (["car_coarse.sv", "car_coarse_pkg.sv", "car_coarse_prep.sv", "car_coarse_walk.sv",
                 "car_coarse_test.sv"], "unit:coarse"),
     "fine": (["car_fine.sv", "car_fine_pkg.sv", "car_fine_walk.sv", "car_fine_test.sv",
@@ -32,6 +34,9 @@ UNITS = {
     "bin_list": (["car_bin_list.sv", "car_bin_list_lines.sv", "car_bin_list_out.sv"], "unit:bin_list"),
     "bin_replay": (["car_bin_replay.sv", "car_bin_replay_pkg.sv", "car_bin_replay_decode.sv",
                     "car_bin_replay_emit.sv", "car_bin_replay_out.sv"], "unit:bin_replay"),
+    "bin_ports": (["car_bin_axi_wr.sv", "car_bin_axi_rd.sv"], "bin:mesh"),
+    "bin_bank": (["car_bin_bank.sv"], "bin:frames"),
+    "bin_regs": (["car_bin_regs.sv"], "bin:regs"),
 }
 
 # Files whose faults another testbench catches
@@ -45,6 +50,12 @@ FILE_TESTS = {
     "car_setup_weight_csa.sv": "unit:setup_weight",
     "car_setup_weight_cpa.sv": "unit:setup_weight",
     "car_setup_weight_wprod.sv": "unit:setup_weight",
+    "car_setup_weight_terms.sv": "unit:setup_weight",
+    "car_setup_weight_conv.sv": "unit:setup_weight",
+    "car_setup_weight_sums.sv": "unit:setup_weight",
+    "car_setup_weight_diff.sv": "unit:setup_weight",
+    "car_setup_weight_lanes.sv": "unit:setup_weight",
+    "car_setup_weight_store.sv": "unit:setup_weight",
     "car_fp_mul.sv": "unit:fp",
     "car_fp_add.sv": "unit:fp",
     "car_int2fp.sv": "unit:fp",

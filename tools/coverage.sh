@@ -14,7 +14,7 @@ build_one() {
   local kind=$1 target=$2 flist top dir="$out/build_unit_$2" opt=-O1
   [ "$kind" = ref ] && return 0
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
-  if [ "$kind" = top ] || [ "$kind" = macro ]; then
+  if [ "$kind" = top ] || [ "$kind" = macro ] || [ "$kind" = sys ]; then
     dir="$out/build_$kind"
     opt=-O0
   fi
@@ -30,7 +30,7 @@ run_one() {
   local flist top dir="$out/build_unit_$3" args=""
   [ "$kind" = ref ] && return 0
   testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
-  if [ "$kind" = top ] || [ "$kind" = macro ]; then
+  if [ "$kind" = top ] || [ "$kind" = macro ] || [ "$kind" = sys ]; then
     dir="$out/build_$kind"
     args="+TEST=$target"
     case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
@@ -46,7 +46,7 @@ testlist_entries "$list" >"$out/tests.txt" || exit 1
 
 # Each distinct testbench is built once, several at a time
 awk '{print $2, $3}' "$out/tests.txt" | sort -u |
-  awk '$1 == "top" || $1 == "macro" {print $1, "all"; next} {print}' | sort -u |
+  awk '$1 == "top" || $1 == "macro" || $1 == "sys" {print $1, "all"; next} {print}' | sort -u |
   xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |

@@ -16,6 +16,9 @@ run_one() {
   if [ "$kind" = top ] || [ "$kind" = macro ]; then
     args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
   fi
+  if [ "$kind" = sys ]; then
+    args="+TEST=$target +SEED=$seed --two-state=random:$seed --two-state-module car_top --two-state-module car_bin_top"
+  fi
   local start=$SECONDS
   timeout "${REGRESS_TIMEOUT:-900}" poppy sim -F "$flist" --top "$top" --seed "$seed" $args $extra \
     >"$log" 2>&1

@@ -3,7 +3,7 @@
 testlist_entries() {
   awk '
     /^[[:space:]]*(#|$)/ { next }
-    NF < 5 || $2 !~ /^(unit|ref|top|macro)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    NF < 5 || $2 !~ /^(unit|ref|top|macro|sys)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
     { print }
     END { exit bad }' "$1"
 }
@@ -15,6 +15,7 @@ testlist_bench() {
     ref)  flist="dv/ref/$2.f"; top="car_ref_$2_tb" ;;
     top)  flist="dv/tb/files.f"; top="car_tb" ;;
     macro) flist="dv/tb/macros.f"; top="car_tb" ;;
+    sys)  flist="dv/sys/files.f"; top="car_sys_tb" ;;
     *)    return 1 ;;
   esac
 }

@@ -11,7 +11,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop clean synth tools-check coverage formal mutants
+.PHONY: all lint test elab unit vunit top vtop sys vsys clean synth tools-check coverage formal mutants
 
 all: lint test elab
 
@@ -58,6 +58,18 @@ vtop:
 	mkdir -p $(BUILD)/vl_top
 	$(call vl_build,$(TB_F),$(TB_TOP),$(BUILD)/vl_top)
 	$(call vl_run,$(BUILD)/vl_top,$(TB_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+# One system test: the binner into the tiled rasterizer, against a second rasterizer in immediate mode
+SYS_F   := dv/sys/files.f
+SYS_TOP := car_sys_tb
+
+sys:
+	$(call sim_run,$(SYS_F),$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+vsys:
+	mkdir -p $(BUILD)/vl_sys
+	$(call vl_build,$(SYS_F),$(SYS_TOP),$(BUILD)/vl_sys)
+	$(call vl_run,$(BUILD)/vl_sys,$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
 
 clean:
 	rm -rf $(BUILD)

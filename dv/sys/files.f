@@ -1,0 +1,17 @@
+-F ../../rtl/car.f
+../../rtl/car_bin_pkg.sv
+../../rtl/car_bin_regs.sv
+../../rtl/car_bin_bank.sv
+../../rtl/car_bin_front.sv
+../../rtl/car_bin_walk.sv
+../../rtl/car_bin_list.sv
+../../rtl/car_bin_axi_wr.sv
+../../rtl/car_bin_axi_rd.sv
+../../rtl/car_bin_replay.sv
+../../rtl/car_bin_top.sv
+-F ../ref/files.f
++incdir+../tb
+../tb/car_tb_pkg.sv
+../bin/car_bin_mem_model.sv
++incdir+.
+car_sys_tb.sv

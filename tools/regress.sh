@@ -13,8 +13,9 @@ run_one() {
   local log="$out/$name.log"
   local flist top args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  if [ "$kind" = top ] || [ "$kind" = macro ]; then
-    args="+TEST=$target --two-state=random:$seed --two-state-module car_top"
+  local dut
+  if testlist_scenario "$kind"; then
+    args="+TEST=$target --two-state=random:$seed --two-state-module $dut"
   fi
   if [ "$kind" = sys ]; then
     args="+TEST=$target +SEED=$seed --two-state=random:$seed --two-state-module car_top --two-state-module car_bin_top"
@@ -31,7 +32,7 @@ run_one() {
   if [ "$verdict" = PASS ] && [ "$known" = known ]; then verdict=XPASS; fi
   printf '%-6s %-32s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - start)) $rc
 }
-export -f run_one testlist_bench
+export -f run_one testlist_bench testlist_scenario
 export out
 
 testlist_entries "$list" >"$out/tests.txt" || exit 1

@@ -166,35 +166,35 @@ module car_sys_tb;
   car_bin_mem_model memory (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .s_axi_awid_i    (axi_awid),
-    .s_axi_awaddr_i  (axi_awaddr),
-    .s_axi_awlen_i   (axi_awlen),
-    .s_axi_awsize_i  (axi_awsize),
-    .s_axi_awburst_i (axi_awburst),
-    .s_axi_awvalid_i (axi_awvalid),
-    .s_axi_awready_o (axi_awready),
-    .s_axi_wdata_i   (axi_wdata),
-    .s_axi_wstrb_i   (axi_wstrb),
-    .s_axi_wlast_i   (axi_wlast),
-    .s_axi_wvalid_i  (axi_wvalid),
-    .s_axi_wready_o  (axi_wready),
-    .s_axi_bid_o     (axi_bid),
-    .s_axi_bresp_o   (axi_bresp),
-    .s_axi_bvalid_o  (axi_bvalid),
-    .s_axi_bready_i  (axi_bready),
-    .s_axi_arid_i    (axi_arid),
-    .s_axi_araddr_i  (axi_araddr),
-    .s_axi_arlen_i   (axi_arlen),
-    .s_axi_arsize_i  (axi_arsize),
-    .s_axi_arburst_i (axi_arburst),
-    .s_axi_arvalid_i (axi_arvalid),
-    .s_axi_arready_o (axi_arready),
-    .s_axi_rid_o     (axi_rid),
-    .s_axi_rdata_o   (axi_rdata),
-    .s_axi_rresp_o   (axi_rresp),
-    .s_axi_rlast_o   (axi_rlast),
-    .s_axi_rvalid_o  (axi_rvalid),
-    .s_axi_rready_i  (axi_rready)
+    .m_axi_awid_i    (axi_awid),
+    .m_axi_awaddr_i  (axi_awaddr),
+    .m_axi_awlen_i   (axi_awlen),
+    .m_axi_awsize_i  (axi_awsize),
+    .m_axi_awburst_i (axi_awburst),
+    .m_axi_awvalid_i (axi_awvalid),
+    .m_axi_awready_o (axi_awready),
+    .m_axi_wdata_i   (axi_wdata),
+    .m_axi_wstrb_i   (axi_wstrb),
+    .m_axi_wlast_i   (axi_wlast),
+    .m_axi_wvalid_i  (axi_wvalid),
+    .m_axi_wready_o  (axi_wready),
+    .m_axi_bid_o     (axi_bid),
+    .m_axi_bresp_o   (axi_bresp),
+    .m_axi_bvalid_o  (axi_bvalid),
+    .m_axi_bready_i  (axi_bready),
+    .m_axi_arid_i    (axi_arid),
+    .m_axi_araddr_i  (axi_araddr),
+    .m_axi_arlen_i   (axi_arlen),
+    .m_axi_arsize_i  (axi_arsize),
+    .m_axi_arburst_i (axi_arburst),
+    .m_axi_arvalid_i (axi_arvalid),
+    .m_axi_arready_o (axi_arready),
+    .m_axi_rid_o     (axi_rid),
+    .m_axi_rdata_o   (axi_rdata),
+    .m_axi_rresp_o   (axi_rresp),
+    .m_axi_rlast_o   (axi_rlast),
+    .m_axi_rvalid_o  (axi_rvalid),
+    .m_axi_rready_i  (axi_rready)
   );
 
   car_top tiled (
@@ -1091,14 +1091,22 @@ module car_sys_tb;
   `include "car_sys_tests.svh"
 
   // TEST SELECTION
+  int mem_mode;   // memory timing: 0 fixed, 1 random, 2 bursty, 3 100-cycle reads
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sys_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
     void'($value$plusargs("SCALE=%d", scale_pct));
     rng = new(64'(seed));
+    if (!$value$plusargs("MEM=%d", mem_mode)) mem_mode = 1;
+    memory.set_mode(mem_mode, 64'(seed) + 64'd77);
+
+    // The memory model's pass and region checks need the binner's reference model, which the
+    // binner's own testbench runs; here the memory only stores and answers.
+    memory.check_enable = 1'b0;
     watchdog_limit = 200_000 + 20_000 * longint'(scale_pct);
-    $display("TB: test %s seed %0d scale %0d%%", test_name, seed, scale_pct);
+    $display("TB: test %s seed %0d scale %0d%% memory mode %0d", test_name, seed, scale_pct, mem_mode);
     for (int p = 1; p < Ports; p++) raster_stage_reset(p);
     #0.4;
     rst_ni = 1'b0;

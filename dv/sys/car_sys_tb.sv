@@ -861,10 +861,14 @@ module car_sys_tb;
       if (gen.beats[n].token) begin
         stim_counter = gen.beats[n].data[63:32];
         stim_beats   = 0;
-      end else if (++stim_beats == 3) begin
+      end else begin
+        stim_beats++;
+      end
+      if (!gen.beats[n].token && stim_beats == 3) begin
         if (prim_frame.exists(stim_counter)) tb_fail($sformatf("stimulus uses primitive ID %0d twice", stim_counter));
         prim_frame[stim_counter] = frame_now;
-        prim_seq[stim_counter]   = seq_next++;
+        prim_seq[stim_counter]   = seq_next;
+        seq_next++;
         stim_counter++;
         stim_beats = 0;
       end

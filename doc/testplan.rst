@@ -371,7 +371,9 @@ the specification marks as zero and ignored.
      - 1000 noisy bin tokens back to back with the enable on, sink always ready.
      - Prints ``PERF bin_tokens``; fails below one token a cycle at the input.
 
-The ``regs`` test also checks the reset value, unused bits and byte strobe of ``BIN_CTRL``.
+The ``regs`` test also checks the reset value, unused bits and byte strobe of ``BIN_CTRL``. In
+``dv/regress.list`` these tests are named ``bintok_mesh`` and so on, because the binner's
+testbench has tests called ``bin_mesh`` and the like.
 
 Performance measurements
 ------------------------

@@ -141,6 +141,9 @@ cut. Counts are at ``+SCALE=100``.
        A's frame end, and C3 while ``STATUS`` showed a bank replaying; at least one overflow
        pass; every bin token of A has C1's rectangles and every one of B has C3's.
 
+The regression runs every test once with the memory's random timing, ``sys_frames`` with its
+bursty timing (``+MEM=2``), and ``sys_mesh`` a second time with 100-cycle reads (``+MEM=3``).
+
 Not covered
 -----------
 

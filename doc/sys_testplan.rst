@@ -65,7 +65,8 @@ The comparison of the two modes is made per primitive, so overlapping triangles 
 - Bin tokens on the tiled input: each rectangle equals the rectangle of its bin index in the
   grid that its frame took at its first input beat, the last column and row cut at the grid
   edge; the index lies inside that grid; the bits that the binner sends as zero are zero; a
-  frame-end token has no bin and has the last-pass flag. Stored tokens arrive with bit 7 clear,
+  frame-end token has no bin, the last-pass flag and neither the first-pass nor the empty flag,
+  and carries the number of the frame it ends. Stored tokens arrive with bit 7 clear,
   which the tiled scoreboard would otherwise report.
 - Both scoreboards end with nothing outstanding and no mismatch, and both rasterizers'
   ``CNT_TOKENS``, ``CNT_QUADS``, ``CNT_CULLED``, ``ERR`` and ``STATUS`` match their models.

@@ -645,9 +645,12 @@ module car_sys_tb;
       bin_token_error($sformatf("bin token with a nonzero reserved bit: %h", data));
     end
     if (data[11]) begin
-      tl_frame_ends_in++;
       if (data[27:16] != 0 || data[94:32] != 0) bin_token_error($sformatf("frame-end token with a bin: %h", data));
-      if (!data[9]) bin_token_error("frame-end token without the last-pass flag");
+      if (!data[9] || data[8] || data[10]) bin_token_error($sformatf("frame-end token flags %b", data[11:8]));
+      if (frame != int'(tl_frame_ends_in % 65536)) begin
+        bin_token_error($sformatf("frame-end token of frame %0d, expected %0d", frame, tl_frame_ends_in));
+      end
+      tl_frame_ends_in++;
       return;
     end
     tl_bins_in++;

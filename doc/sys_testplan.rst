@@ -130,7 +130,9 @@ cut. Counts are at ``+SCALE=100``.
      - Four frames. Between frames the scissor (on and off in turn, at random edges) and the
        sample pattern change in both rasterizers. The immediate rasterizer commits once its input
        reaches the frame boundary; the tiled one commits right after a read of the binner's
-       ``STATUS`` shows ``busy`` low, and only then does the next frame enter the binner.
+       ``STATUS`` shows ``busy`` low, and only then does the next frame enter the binner. Both
+       sinks are ready 35 % of the time, so the last beats of a frame wait in front of the tiled
+       rasterizer.
      - The tiled commit completes at most four cycles after that read.
    * - ``sys_config_commit``
      - Frame A overflows under configuration C1. C2, with another grid, bin size and regions

@@ -237,7 +237,10 @@ task automatic test_sys_reg_change();
   car_sys_raster_t r = raster_default();
   car_sys_cfg_t    cfg = default_cfg();
   setup(cfg, r);
-  traffic(5, 70);
+
+  // A slow sink keeps beats of the last bins waiting in front of the tiled rasterizer, where a
+  // busy bit that falls too early would let the commit overtake them
+  traffic(5, 35);
   for (int f = 0; f < 4; f++) begin
     draw = draw_random();
     draw.cull   = 2'd0;

@@ -13,7 +13,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop bin vbin clean synth tools-check coverage formal mutants model
+.PHONY: all lint test elab unit vunit top vtop bin vbin sys vsys clean synth tools-check coverage formal mutants model
 
 all: lint test elab
 
@@ -86,6 +86,18 @@ vbin:
 	mkdir -p $(BUILD)/vl_bin
 	$(call vl_build,$(BIN_TB_F),car_bin_tb,$(BUILD)/vl_bin)
 	$(call vl_run,$(BUILD)/vl_bin,car_bin_tb,+TEST=$(TEST) $(PLUSARGS))
+
+# One system test: the binner into the tiled rasterizer, against a second rasterizer in immediate mode
+SYS_F   := dv/sys/files.f
+SYS_TOP := car_sys_tb
+
+sys:
+	$(call sim_run,$(SYS_F),$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+vsys:
+	mkdir -p $(BUILD)/vl_sys
+	$(call vl_build,$(SYS_F),$(SYS_TOP),$(BUILD)/vl_sys)
+	$(call vl_run,$(BUILD)/vl_sys,$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
 
 clean:
 	rm -rf $(BUILD)

@@ -805,7 +805,9 @@ module car_bin_front
   // ASSERTIONS
   `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= 16)
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
-  `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
+  // The sampled reset is checked too, because disable iff misses a reset that is released at
+  // this edge after it fell between two edges.
+  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(frame_copy_drained_a, accept && frame_start_q |->
               !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_valid_q)
   `CAR_ASSERT(config_ok_at_copy_a, accept && frame_start_q |-> cfg_ok_i)

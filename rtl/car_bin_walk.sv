@@ -663,7 +663,9 @@ module car_bin_walk
   `CAR_ASSERT_INIT(out_depth_a, OutDepth >= 2)
   `CAR_ASSERT(ref_hold_a, ref_valid_o && !ref_ready_i |=> ref_valid_o && $stable(ref_o))
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(prep_adv))
-  `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
+  // The sampled reset is checked too, because disable iff misses a reset that is released at
+  // this edge after it fell between two edges.
+  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(push_not_full_a, out_push |-> !out_full)
   `CAR_ASSERT(out_count_bound_a, 32'(out_count_q) <= OutDepth)
   `CAR_ASSERT(out_count_head_a, !out_empty |-> out_count_q != '0)

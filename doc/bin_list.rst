@@ -107,13 +107,16 @@ sends one beat a cycle. The burst address is the pool base plus the chunk, line 
 Flush
 ~~~~~
 
-A pass-end ref blocks later refs. Once it leaves the state stage, the open lines drain into
-queue B, one a cycle, and the walk reads bins 0 to N - 1 one a cycle. In the cycle after a read,
-a bin with a list sends its end entry as a one-beat line into queue A, and every bin's tail word
-is written into the pass bank's tail table: {1, fill + 1, tail chunk} for a bin with a list and
-zero for an empty one. A drained line and an end entry can write the same beat, always with
-disjoint strobes. When the walk is done, no line is open and the last beat has been taken by
-the write port, ``flush_done_o`` pulses with ``chunk_top_o`` and the bitmap is cleared.
+A pass-end ref blocks later refs. Once it leaves the state stage, the walk reads bins 0 to
+N - 1 one a cycle, and looks each bin up in the line buffer in the same cycle. In the cycle after
+a read, a bin with a list sends its end entry into queue A, and every bin's tail word is written
+into the pass bank's tail table: {1, fill + 1, tail chunk} for a bin with a list and zero for an
+empty one. An open line holds its bin's last entry and is never complete, so the end entry
+always falls into it. The open line then leaves with the end entry merged in, and the end entry
+of a bin without an open line leaves as a line of its own. The flush thus writes no more beats
+than there are end entries, except where an open line and its end entry span both beats. When
+the walk is done, no line is open and the last beat has been taken by the write port,
+``flush_done_o`` pulses with ``chunk_top_o`` and the bitmap is cleared.
 
 Allocator and credits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -174,8 +177,10 @@ The pipeline was model-checked cycle by cycle before its RTL was written, with t
 of 4 entries and one open line (``model/car_bin_list.m``, ``make model``, ``doc/bin_model.rst``).
 The model fixed the choices above: forwarding only from the ref directly ahead, with the RAM read
 left out; a ref split into its tail line and a next line that starts at slot 0, so the buffer
-takes three entries in one cycle; the line stage stalling on either queue; open lines draining
-beside the walk; and the flush done only after the last beat has left. It found no error in the
+takes three entries in one cycle; the line stage stalling on either queue; and the flush done
+only after the last beat has left. The model first drained the open lines beside the walk. It
+now merges each bin's open line with its end entry, as the RTL does, and checks that the line is
+the bin's tail line and that no line is left when the walk ends. It found no error in the
 pipeline. Its counterexample on the read side (chunk reads of a list overtaken by the next
 bins' head reads) concerns the replay.
 
@@ -195,21 +200,21 @@ these figures; they become register-file macros in layout.
      - cells
      - flops
    * - ``car_bin_list``
-     - 0 (73 ps to spare by the layout estimate)
-     - 11,202.4
-     - 67,968
-     - 18,889
+     - 0 (16 ps to spare)
+     - 11,739.5
+     - 71,919
+     - 18,946
    * - ``car_bin_axi_wr``
      - 0 (193 ps to spare)
      - 1,345.6
      - 8,942
      - 2,526
 
-``make synth SYNTH_TOP=car_bin_list`` (and ``car_bin_axi_wr``) stops on this branch because
-``rtl/car_bin.f`` names the files of units that are not on it yet. The figures were taken with
-the same synthesis script on a copy of this branch whose ``rtl/car_bin.f`` lists only the files
-that exist, with two threads. The RTL was the committed RTL. The latest path of ``car_bin_list``
-runs from the bank register through the grid count to the walk's bitmap read.
+The figures of ``car_bin_list`` come from ``make synth SYNTH_TOP=car_bin_list`` with the
+complete ``rtl/car_bin.f``, after the flush began to merge open lines with their end entries.
+Its latest path runs from queue B's count through the burst selection to the output beat. The
+figures of ``car_bin_axi_wr`` were taken earlier with the same synthesis script, on a copy whose
+``rtl/car_bin.f`` listed only the files that existed then.
 
 The unit testbench measures, with the write port never stalling (``make vunit UNIT=bin_list``):
 
@@ -217,7 +222,7 @@ The unit testbench measures, with the write port never stalling (``make vunit UN
 - 0.748 (Verilator) and 0.749 (the simulator, ``make unit``) listed bins a cycle for the same
   triangles with a token before every third one (``+rate_tokens``), which is below the
   specification's 0.9, see below,
-- 4,117 to 4,119 cycles from the pass end to ``flush_done_o`` for a grid of 4,096 bins.
+- 4,118 cycles from the pass end to ``flush_done_o`` for a grid of 4,096 bins.
 
 Verification
 ------------
@@ -279,8 +284,9 @@ Known issues
   every listed bin costs at least one write beat, and two when its state and triangle entries
   fall into two beats. The write port's one beat a cycle is then the limit, not the line buffer.
   The test ``bin_list_rate_tokens`` is kept as a known failure.
-- The flush takes the walk's N cycles plus about 20, and the open lines drain alongside, so a
-  small grid takes more than one cycle a bin.
+- The flush takes the walk's N cycles plus about 20 of latency, so a small grid takes more than
+  one cycle a bin from the pass end to ``flush_done_o``. The write beats of the flush come at
+  one a cycle.
 - The testbench drives refs directly, not through ``car_bin_walk``, and checks the credit
   pulses by their counts per pass, not by their timing against the front.
 - Under ``verilator -Wall`` the unit is clean apart from warnings in ``car_bin_pkg.sv`` (unused

@@ -99,9 +99,9 @@ Results
      - rules fired
      - time
    * - as committed (``make model``, 2 threads)
-     - 229,431
-     - 14,063,552
-     - 50 s
+     - 208,894
+     - 12,650,816
+     - 168 s
    * - 8 entries a chunk, 3 token changes (by hand)
      - 432,940
      - 24,936,056
@@ -142,9 +142,10 @@ What the model decided
   buffer takes every ref in one cycle.
 - The line stage stalls on either queue being full, whatever the ref needs, so that the stall
   does not wait on the line lookup.
-- At a pass end the open lines drain into queue B while the walk sends end entries into queue A.
-  A line and an end entry can then write one beat with disjoint strobes, which the interface
-  specification allows.
+- At a pass end the walk sends each bin's end entry into queue A, merged into the bin's open
+  line when it has one. An open line is the bin's tail line and is never complete, so the end
+  entry always falls into it, and the flush writes no beat beyond its end entries where the line
+  and its end entry share one beat.
 - The flush walk sends an empty bin's tail word without waiting for queue A, since it writes no
   entry.
 - The flush is done only once the output register has handed its last beat to the write port.

@@ -152,7 +152,7 @@ var
   lb:       array [open_t] of open_line_t;
   rr:       open_t;
   qa:       queue_t;                        -- lines from the pipeline and end entries
-  qb:       queue_t;                        -- evicted and drained lines
+  qb:       queue_t;                        -- evicted lines
   ob_src:   src_t;
   ob_beat:  beat_t;
   ob_pri_b: boolean;
@@ -452,26 +452,24 @@ begin
     end;
   end;
 
-  -- FLUSH: OPEN LINES TO QUEUE B, ONE A CYCLE
-  if s2_valid & s2_pe & !qfull(qb) then
-    found := false;
-    for i: open_t do
-      if !found & lb[i].valid then
-        qpush(qb, lb[i].body);
-        lb[i].valid := false;
-        undefine lb[i].bin;
-        undefine lb[i].body;
-        found := true;
-      end;
-    end;
-  end;
-
   -- FLUSH WALK, SECOND STEP: END ENTRY AND TAIL WORD
   -- An empty bin writes only its tail word, so it does not wait for queue A.
+  -- A bin's open line, if it has one, leaves with the end entry merged in.
   if w1_valid & (!w1_vb | !qfull(qa)) then
     if w1_vb then
       m := empty_line(ram_q.tail, ram_q.fill / LINE);
       pos := ram_q.fill % LINE;
+      for i: open_t do
+        if lb[i].valid & lb[i].bin = w1_bin then
+          assert lb[i].body.chunk = ram_q.tail & lb[i].body.line = ram_q.fill / LINE
+            "open line is not the tail line";
+          assert !lb[i].body.mask[pos] "end entry over a written entry";
+          m := lb[i].body;
+          lb[i].valid := false;
+          undefine lb[i].bin;
+          undefine lb[i].body;
+        end;
+      end;
       m.data[pos] := mk(KEnd, 0);
       m.mask[pos] := true;
       qpush(qa, m);
@@ -508,6 +506,7 @@ begin
     for i: open_t do
       if lb[i].valid then found := true; end;
     end;
+    assert !found "open line left after the flush walk";
     if !found then
       top[bk] := NBINS + alloc;
       check_bank(bk);

@@ -271,6 +271,10 @@ module car_bin_list
   car_bin_entry_t [7:0] b_data;
   logic                 a_full;
   logic                 b_full;
+  logic                 walk_end_push;
+  logic                 walk_hit;
+  logic [7:0]           walk_mask;
+  car_bin_entry_t [7:0] walk_data;
 
   car_bin_list_lines #(
     .OpenLines (OpenLines)
@@ -288,7 +292,14 @@ module car_bin_list
     .in_next_line_i  (next_line),
     .in_next_count_i (next_count),
     .in_next_entry_i (next_entries),
-    .drain_i         (flush_q),
+    .walk_read_i     (walk_read),
+    .walk_bin_i      (walk_bin),
+    .walk_take_i     (walk_end_push),
+    .walk_chunk_i    (state_rdata.tail),
+    .walk_line_i     (state_rdata.fill[5:3]),
+    .walk_hit_o      (walk_hit),
+    .walk_mask_o     (walk_mask),
+    .walk_data_o     (walk_data),
     .empty_o         (lines_empty),
     .a_push_o        (lines_a_push),
     .a_chunk_o       (lines_a_chunk),
@@ -307,14 +318,14 @@ module car_bin_list
 
   // FLUSH WALK
   // The walk reads one bin's state a cycle. In the next cycle a bin with a list sends its end
-  // entry to queue A, and every bin gets its tail word. The open lines drain into queue B
-  // meanwhile.
+  // entry to queue A, merged into its open line if it has one, and every bin gets its tail word.
+  // An open line holds the bin's last entry and is not complete, so the end entry always falls
+  // into it, and the flush costs no beat beyond the end entries.
   car_bin_num_t   walk_next_q;
   logic           walk_valid_q;   // the state of walk_out_bin_q is on the RAM output
   logic           walk_stored_q;
   car_bin_idx_t   walk_out_bin_q;
   logic           walk_step;
-  logic           walk_end_push;
   car_bin_tail_t  tail_word;
   logic           out_idle;
 
@@ -401,13 +412,25 @@ module car_bin_list
   logic [7:0]           a_mask;
   car_bin_entry_t [7:0] a_data;
   car_bin_entry_t       end_entry;
+  logic [7:0]           end_mask;
+  logic [7:0]           end_line_mask;
+  car_bin_entry_t [7:0] end_line_data;
 
   assign end_entry = '{kind: CarBinEntryEnd, zero: '0, record: '0, value: '0};
+  assign end_mask  = 8'd1 << state_rdata.fill[2:0];
+
+  always_comb begin
+    end_line_mask = end_mask | (walk_hit ? walk_mask : '0);
+    for (int e = 0; e < 8; e++) begin
+      end_line_data[e] = end_mask[e] ? end_entry : walk_data[e];
+    end
+  end
+
   assign a_push    = lines_a_push || walk_end_push;
   assign a_chunk   = walk_end_push ? state_rdata.tail : lines_a_chunk;
   assign a_line    = walk_end_push ? state_rdata.fill[5:3] : lines_a_line;
-  assign a_mask    = walk_end_push ? (8'd1 << state_rdata.fill[2:0]) : lines_a_mask;
-  assign a_data    = walk_end_push ? {8{end_entry}} : lines_a_data;
+  assign a_mask    = walk_end_push ? end_line_mask : lines_a_mask;
+  assign a_data    = walk_end_push ? end_line_data : lines_a_data;
 
   car_bin_list_out #(
     .QueueDepth (QueueDepth)
@@ -482,6 +505,11 @@ module car_bin_list
   `CAR_ASSERT(list_walk_range_a, walk_next_q <= grid_count || !flush_q)
   `CAR_ASSERT(list_fill_range_a, s1_tri_fire |-> state_wdata.fill != '0)
   `CAR_ASSERT(list_a_one_source_a, !(lines_a_push && walk_end_push))
+  `CAR_ASSERT(list_walk_hit_listed_a, walk_valid_q && walk_hit |-> walk_stored_q)
+  `CAR_ASSERT(list_end_after_line_a, walk_end_push && walk_hit |->
+              (walk_mask & end_mask) == '0 && walk_mask[state_rdata.fill[2:0] - 3'd1])
+  `CAR_ASSERT(list_lines_taken_a, flush_q && walk_next_q == grid_count && !walk_valid_q |->
+              lines_empty)
   `CAR_ASSERT(list_s1_bank_a, s1_valid_q |-> s1_bank_q == bank_q)
   `CAR_ASSERT_KNOWN(list_ready_known_a, ref_ready_o)
   `CAR_ASSERT_KNOWN(list_flush_known_a, flush_done_o)
@@ -493,6 +521,8 @@ module car_bin_list
   `CAR_COVER(list_state_link_tri_c, s1_tri_fire && need_state && fill == SlotBeforeLink)
   `CAR_COVER(list_line_cross_c, s1_tri_fire && need_state && fill[2:0] == 3'd7 && fill != SlotLink)
   `CAR_COVER(list_end_in_link_slot_c, walk_end_push && state_rdata.fill == SlotLink)
+  `CAR_COVER(list_end_in_open_line_c, walk_end_push && walk_hit)
+  `CAR_COVER(list_end_alone_c, walk_end_push && !walk_hit)
   `CAR_COVER(list_empty_bin_c, walk_step && !walk_stored_q)
   `CAR_COVER(list_ref_waits_flush_c, ref_valid_i && closing_q)
   `CAR_COVER(list_no_chunk_pass_c, flush_finish && next_chunk_q == chunk_count_t'(grid_count))

@@ -22,8 +22,16 @@ module car_bin_list_lines
   input  logic [1:0]             in_next_count_i,
   input  car_bin_entry_t [1:0]   in_next_entry_i,
 
-  // Pass end: every open line is written out
-  input  logic                   drain_i,
+  // Flush walk: a bin's open line is looked up when its state is read, and taken with its end
+  // entry in the next cycle
+  input  logic                   walk_read_i,
+  input  car_bin_idx_t           walk_bin_i,
+  input  logic                   walk_take_i,
+  input  car_bin_chunk_t         walk_chunk_i,
+  input  logic [2:0]             walk_line_i,
+  output logic                   walk_hit_o,
+  output logic [7:0]             walk_mask_o,
+  output car_bin_entry_t [7:0]   walk_data_o,
   output logic                   empty_o,
 
   // Completed lines
@@ -34,7 +42,7 @@ module car_bin_list_lines
   output car_bin_entry_t [7:0]   a_data_o,
   input  logic                   a_full_i,
 
-  // Evicted and drained lines
+  // Evicted lines
   output logic                   b_push_o,
   output car_bin_chunk_t         b_chunk_o,
   output logic [2:0]             b_line_o,
@@ -163,9 +171,6 @@ module car_bin_list_lines
   logic                   need_place;
   logic                   evict;
   index_t                 place;
-  index_t                 drain_index;
-  logic                   drain_any;
-  logic                   drain_pop;
 
   always_comb begin
     free       = ~line_valid_q;
@@ -176,19 +181,45 @@ module car_bin_list_lines
         free_index = index_t'(i);
       end
     end
-    drain_any   = |line_valid_q;
-    drain_index = '0;
-    for (int i = OpenLines - 1; i >= 0; i--) begin
-      if (line_valid_q[i]) begin
-        drain_index = index_t'(i);
-      end
-    end
   end
 
   assign need_place = fire && !hit && (!ends || next_open);
   assign evict      = need_place && !free_any;
   assign place      = free_any ? free_index : victim_q;
-  assign drain_pop  = drain_i && drain_any && !b_full_i;
+
+  // FLUSH LOOKUP
+  // The lines do not change during the flush walk except for the walk's own takes, and a take
+  // clears the line of another bin than the one being looked up.
+  logic [OpenLines-1:0]             walk_match_q;
+  logic [LineEntries-1:0]           walk_mask;
+  car_bin_entry_t [LineEntries-1:0] walk_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_match_q <= '0;
+    end else if (walk_read_i) begin
+      for (int i = 0; i < OpenLines; i++) begin
+        walk_match_q[i] <= line_valid_q[i] && (line_bin_q[i] == walk_bin_i);
+      end
+    end else if (walk_take_i) begin
+      walk_match_q <= '0;
+    end
+  end
+
+  always_comb begin
+    walk_mask = '0;
+    walk_data = '0;
+    for (int i = 0; i < OpenLines; i++) begin
+      walk_mask |= walk_match_q[i] ? line_mask_q[i] : '0;
+      for (int e = 0; e < LineEntries; e++) begin
+        walk_data[e] |= walk_match_q[i] ? line_data_q[i][e] : '0;
+      end
+    end
+  end
+
+  assign walk_hit_o  = |walk_match_q;
+  assign walk_mask_o = walk_mask;
+  assign walk_data_o = walk_data;
 
   // New line contents
   car_bin_chunk_t                   load_chunk;
@@ -211,7 +242,7 @@ module car_bin_list_lines
                  (need_place && (place == index_t'(i)));
       add[i]   = fire && match[i] && !ends;
       clear[i] = (fire && match[i] && ends && !next_open) ||
-                 (drain_pop && (drain_index == index_t'(i)));
+                 (walk_take_i && walk_match_q[i]);
     end
   end
 
@@ -246,23 +277,20 @@ module car_bin_list_lines
   end
 
   // WRITES
-  index_t out_index;
-
   assign a_push_o  = fire && ends;
   assign a_chunk_o = chunk_q;
   assign a_line_o  = slot_q[5:3];
   assign a_mask_o  = merged_mask;
   assign a_data_o  = merged_data;
 
-  assign out_index = drain_i ? drain_index : victim_q;
-  assign b_push_o  = evict || drain_pop;
-  assign b_chunk_o = line_chunk_q[out_index];
-  assign b_line_o  = line_index_q[out_index];
-  assign b_mask_o  = line_mask_q[out_index];
-  assign b_data_o  = line_data_q[out_index];
+  assign b_push_o  = evict;
+  assign b_chunk_o = line_chunk_q[victim_q];
+  assign b_line_o  = line_index_q[victim_q];
+  assign b_mask_o  = line_mask_q[victim_q];
+  assign b_data_o  = line_data_q[victim_q];
 
-  assign empty_o = !valid_q && !drain_any;
-  assign busy_o  = valid_q || drain_any;
+  assign empty_o = !valid_q && !(|line_valid_q);
+  assign busy_o  = valid_q || (|line_valid_q);
 
   // CHECKS
   `CAR_ASSERT(lines_one_per_bin_a, valid_q |-> $onehot0(match))
@@ -270,12 +298,14 @@ module car_bin_list_lines
   `CAR_ASSERT(lines_no_overwrite_a, fire && hit |-> (hit_mask & new_mask) == '0)
   `CAR_ASSERT(lines_next_after_end_a, valid_q && next_open |-> ends)
   `CAR_ASSERT(lines_entries_a, valid_q |-> count_q != 2'd0 && count_q != 2'd3 && next_count_q != 2'd3)
-  `CAR_ASSERT(lines_drain_alone_a, drain_i |-> !valid_q && !in_valid_i)
+  `CAR_ASSERT(lines_walk_alone_a, walk_read_i || walk_take_i |-> !valid_q && !in_valid_i)
+  `CAR_ASSERT(lines_walk_one_line_a, $onehot0(walk_match_q))
   `CAR_ASSERT(lines_victim_other_bin_a, evict |-> line_bin_q[victim_q] != bin_q)
-  `CAR_ASSERT(lines_one_push_b_a, !(evict && drain_pop))
   for (genvar i = 0; i < OpenLines; i++) begin : g_check
     `CAR_ASSERT(lines_hit_is_tail_a, fire && match[i] |->
                 line_chunk_q[i] == chunk_q && line_index_q[i] == slot_q[5:3])
+    `CAR_ASSERT(lines_walk_is_tail_a, walk_take_i && walk_match_q[i] |->
+                line_chunk_q[i] == walk_chunk_i && line_index_q[i] == walk_line_i)
   end
 
   `CAR_COVER(lines_hit_c, fire && hit)
@@ -287,7 +317,8 @@ module car_bin_list_lines
   `CAR_COVER(lines_evict_c, evict)
   `CAR_COVER(lines_evict_one_beat_c, evict && ((line_mask_q[victim_q][3:0] == '0) ||
                                                (line_mask_q[victim_q][7:4] == '0)))
-  `CAR_COVER(lines_drain_c, drain_pop)
+  `CAR_COVER(lines_walk_take_c, walk_take_i && walk_hit_o)
+  `CAR_COVER(lines_walk_two_beats_c, walk_take_i && (walk_mask[3:0] != '0) && (walk_mask[7:4] != '0))
   `CAR_COVER(lines_stall_c, valid_q && !fire)
 
 endmodule

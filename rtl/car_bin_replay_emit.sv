@@ -79,19 +79,21 @@ module car_bin_replay_emit
     end
   end
 
+  // Both addresses are formed and the kind picks one, which keeps the decode off the adders.
+  car_bin_addr_t rec_addr;
+  car_bin_addr_t tok_addr;
+
+  assign rec_addr = pass_i.region.rec_base +
+                    (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinRecShift);
+  assign tok_addr = pass_i.region.tok_base +
+                    (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinTokShift);
+
   always_ff @(posedge clk_i) begin
     if (pend_pop) begin
-      iss_item_q <= pend_head;
-      iss_read_q <= head_tri || head_state;
-      if (head_tri) begin
-        iss_req_q.addr <= pass_i.region.rec_base +
-                          (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinRecShift);
-        iss_req_q.len  <= 4'(CarBinRecBeats - 1);
-      end else begin
-        iss_req_q.addr <= pass_i.region.tok_base +
-                          (car_bin_addr_t'(car_replay_index(pend_head.data)) << CarBinTokShift);
-        iss_req_q.len  <= 4'd0;
-      end
+      iss_item_q     <= pend_head;
+      iss_read_q     <= head_tri || head_state;
+      iss_req_q.addr <= head_tri ? rec_addr : tok_addr;
+      iss_req_q.len  <= head_tri ? 4'(CarBinRecBeats - 1) : 4'd0;
     end
   end
 
@@ -121,7 +123,7 @@ module car_bin_replay_emit
   logic [CarAxisDataW-1:0] cur_tok_q;
   logic                    pending_q;     // a state entry's token has not been sent yet
   logic                    prev_valid_q;  // a triangle of this bin has been sent
-  car_prim_id_t            prev_id_q;
+  car_prim_id_t            prev_next_q;   // one past the ID of the bin's last triangle sent
   logic                    dead_q;        // the bin's list has ended
   logic [1:0]              beat_idx_q;
   logic                    tok_done_q;
@@ -137,7 +139,7 @@ module car_bin_replay_emit
   always_comb begin
     bin      = car_replay_bin_t'(item.data);
     prim     = car_replay_prim(item.data);
-    need_tok = pending_q || !prev_valid_q || (prim != prev_id_q + 1'b1);
+    need_tok = pending_q || !prev_valid_q || (prim != prev_next_q);
 
     bin_tok            = '0;
     bin_tok[7]         = 1'b1;
@@ -314,7 +316,7 @@ module car_bin_replay_emit
       cur_tok_q[7] <= 1'b0;
     end
     if (tri_end && !dead_q && !err_any) begin
-      prev_id_q <= prim;
+      prev_next_q <= prim + 1'b1;
     end
   end
 

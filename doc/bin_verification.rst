@@ -72,12 +72,15 @@ Replay expectation
 The expected output of a pass is computed (``car_bin_pass::replay``) from the memory image as
 the memory model holds it after any planted corruption, and from the memory model's read faults.
 It follows the replay rules entry by entry: bin tokens with their flags, rectangle, frame and
-pass numbers, state entries that make a token pending, a token with the triangle's primitive ID
+pass numbers, an all-zero current token at the start of each bin, state entries that make the
+token read back (bit 7 cleared) current and pending, a token with the triangle's primitive ID
 whenever a token is pending or the ID is not one more than the last sent, and the three record
 beats. The list checks and read errors end a list exactly as specified and count in
 ``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A read with any faulted beat counts once, whether it reads
 a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 4) for the
-list's tail chunk, and counts even where the list ends before its faulted beat.
+list's tail chunk, and counts when the list reaches it even where the list ends before its
+faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
+memory model accepts them as long as they stay inside the pass's bounds.
 
 Memory model
 ------------
@@ -119,8 +122,16 @@ The memory model checks, and counts as errors:
 - no read of a bank before its pass has written every byte and every write has its response,
   reads with ID 0 for chunks (16 beats, or ceil(F / 4) for a tail chunk of an intact pass) and
   ID 1 for records (3 beats) and tokens (1 beat), all below the pass's R, T and C_top,
-- no write to a bank while reads of its previous pass are outstanding, and no pass opened in a
-  bank whose previous pass has not written all its bytes.
+- no write to a bank while reads of its previous pass are outstanding, and no read of a pass
+  once the next pass of its bank has begun writing,
+- in a pass that is intact and without read faults, the order of the reads: chunks in list
+  order (every chunk of a bin before any of a later bin, a continuation chunk only after the
+  beat with its link has arrived), and the record and token reads in list order, one for each
+  triangle and state entry, all of them issued by the end of the test.
+
+A pass may open before its bank is free, but writes nothing until then, so the memory model
+gives a write to the oldest pass of its bank that has not written all its bytes, and a read to
+the newest pass that has.
 
 Faults are address ranges with a response and a kind. A faulted write may keep or drop its data;
 the image check then skips the dropped bytes and the replay sees what memory still holds.
@@ -159,12 +170,14 @@ Not checked
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
 - Counter wrap. Frame and pass numbers wrap in ``frames_wrap`` and ``passes_wrap``.
 - Tiled use with the rasterizer.
-- The order of record and token reads, and whether the replay reads a record or token more than
-  once.
+- The order of reads in passes with planted corruption or read faults, where the replay may
+  read ahead of a list's end.
 
 Ambiguities in the specification
 --------------------------------
 
-- The bin's current token before any state entry is not defined. It can only arise from
-  corruption, and the planted corruption never creates it (the testbench fails if it does).
 - A two-beat entry burst with one beat of no strobes is allowed by the model.
+- A chunk read whose faulted beat lies beyond the point where its list has already ended (for
+  example at a faulted token read) counts in ``CNT_RD_ERR`` in the model, as a read that the
+  replay acted on with an error beat. The design counts it only when the list reaches the
+  faulted beat (regression line ``binner_read_faults_2``, marked known).

@@ -345,7 +345,7 @@ module car_bin_tb;
   endfunction
 
   // OUTPUT SINK
-  int sink_mode;       // 0 always ready, 1 random, 2 bursty
+  int sink_mode;       // 0 always ready, 1 random, 2 bursty, 3 long stalls
   int sink_ready_pct = 60;
   int sink_run;
   bit sink_stall_run;
@@ -357,6 +357,14 @@ module car_bin_tb;
         if (sink_run <= 0) begin
           sink_stall_run = !sink_stall_run;
           sink_run = rng.range(20, 300);
+        end
+        sink_run--;
+        m_axis_tready_i <= !sink_stall_run;
+      end
+      3: begin
+        if (sink_run <= 0) begin
+          sink_stall_run = !sink_stall_run;
+          sink_run = sink_stall_run ? rng.range(1000, 8000) : rng.range(10, 400);
         end
         sink_run--;
         m_axis_tready_i <= !sink_stall_run;
@@ -477,19 +485,49 @@ module car_bin_tb;
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
       expected[index] = beats;
-      if (pass.undefined != 0) bin_fail($sformatf("pass %0d: planted corruption left a token undefined", index));
       expected_ready[index] = 1'b1;
       passes_checked++;
     end
   end
 
-  // Length of every chunk read of an intact pass: 16 beats, or the beats of the tail's entries
+  // Length of every chunk read of an intact pass: 16 beats, or the beats of the tail's entries.
+  // Without read faults also the order of every read, which is then list order in full.
   function automatic void expect_chunk_reads(car_bin_pass pass);
     car_bin_mem_pass mem_pass = mem.store.passes[pass.index];
+    bit              faults = 1'b0;
+    foreach (mem.store.faults[i]) if (!mem.store.faults[i].write) faults = 1'b1;
     foreach (pass.lists[b]) begin
       foreach (pass.lists[b].chain[i]) begin
         mem_pass.chunk_beats[pass.lists[b].chain[i]] =
             (i == pass.lists[b].chain.size() - 1) ? (pass.lists[b].fill + 3) / 4 : 16;
+        if (!faults) begin
+          mem_pass.chunk_seq.push_back(pass.lists[b].chain[i]);
+          if (i > 0) mem_pass.link_from[pass.lists[b].chain[i]] = pass.lists[b].chain[i-1];
+        end
+      end
+      if (!faults) begin
+        foreach (pass.lists[b].entries[k]) begin
+          logic [63:0] entry = pass.lists[b].entries[k];
+          if (entry[63:60] == CarBinKindTri) mem_pass.data_seq.push_back(pass.rec_addr(int'(entry[55:32])));
+          else mem_pass.data_seq.push_back(pass.tok_addr(int'(entry[23:0])));
+        end
+      end
+    end
+    if (!faults) ordered_passes.push_back(pass.index);
+  endfunction
+
+  // Every read of an ordered pass was issued
+  int ordered_passes[$];
+
+  function automatic void check_read_counts();
+    foreach (ordered_passes[i]) begin
+      car_bin_mem_pass mem_pass;
+      if (!mem.store.passes.exists(ordered_passes[i])) continue;
+      mem_pass = mem.store.passes[ordered_passes[i]];
+      if (mem_pass.chunk_next != mem_pass.chunk_seq.size() || mem_pass.data_next != mem_pass.data_seq.size()) begin
+        bin_fail($sformatf("pass %0d: %0d of %0d chunk reads and %0d of %0d record and token reads issued",
+                           ordered_passes[i], mem_pass.chunk_next, mem_pass.chunk_seq.size(), mem_pass.data_next,
+                           mem_pass.data_seq.size()));
       end
     end
   endfunction
@@ -587,6 +625,7 @@ module car_bin_tb;
     stage_reset();
     prev_valid = 1'b0;
     pass_by_index.delete();
+    ordered_passes.delete();
     expected.delete();
     expected_ready.delete();
     sb_pass = 0;
@@ -690,8 +729,8 @@ module car_bin_tb;
   endtask
 
   function automatic void report();
-    $display("TB-STAT test=%s cycles=%0d passes=%0d checked=%0d out_beats=%0d mismatches=%0d image_errors=%0d mem_errors=%0d writes=%0d reads=%0d wr_faults=%0d rd_faults=%0d",
-             test_name, cycle, model.pass_count, passes_checked, out_beats, out_mismatches, image_errors,
+    $display("TB-STAT test=%s cycles=%0d passes=%0d checked=%0d ordered=%0d out_beats=%0d mismatches=%0d image_errors=%0d mem_errors=%0d writes=%0d reads=%0d wr_faults=%0d rd_faults=%0d",
+             test_name, cycle, model.pass_count, passes_checked, ordered_passes.size(), out_beats, out_mismatches, image_errors,
              mem.store.errors, mem.writes, mem.reads, mem.write_faults, mem.read_faults);
   endfunction
 
@@ -712,6 +751,7 @@ module car_bin_tb;
     end
     if (model.pass_count == 0) bin_fail("the test made no pass");
     if (model.unfit != 0) bin_fail($sformatf("%0d triangles accepted under an inconsistent configuration", model.unfit));
+    check_read_counts();
     check_goal(test_name);
     finish_extra(test_name);
     report();
@@ -745,6 +785,8 @@ module car_bin_tb;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400_000 + 20_000 * longint'(scale_pct);
     drv_mode  = rng.range(0, 2);
     sink_mode = rng.range(0, 2);
+    void'($value$plusargs("SINK=%d", sink_mode));
+    void'($value$plusargs("DRIVER=%d", drv_mode));
     $display("TB: test %s seed %0d scale %0d%% driver %0d sink %0d", test_name, seed, scale_pct, drv_mode, sink_mode);
     stage_reset();
     do_reset();

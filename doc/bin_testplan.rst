@@ -204,8 +204,15 @@ with long sink stalls, which ``overflow_mix`` also gets.
 Known issues
 ------------
 
-The RTL of the binner's units had not landed when these tests were written; the results of the
-runs against it are kept with the integration notes.
+Two regression lines are marked known, so their failure does not fail the run:
+
+- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
+  single clock edge makes two of the design's own assertions fail at the release edge. Everything
+  the testbench checks after the reset matches.
+- ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
+  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
+  chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
+  does not, so the counter is one lower. Output and memory match.
 
 Error, configuration, reset and performance tests
 -------------------------------------------------
@@ -232,9 +239,10 @@ their read faults and planted entries.
      - checked at each checkpoint
    * - ``err_input``
      - Four segments, each closed by a frame end. Damaged packets of 1 or 2 beats, of 4 to 8
-       beats, three beats without ``tlast`` closed by a fourth, a token inside a packet and a frame end inside a packet. Triangles
-       with NaN or infinity in one field (some in a texture field that the token's uv sets leave
-       unused, which is no error), a zero, negative, subnormal or -1 ``w``. Triangles with one
+       beats, three beats without ``tlast`` closed by a fourth, a token inside a packet and a
+       frame end inside a packet. Triangles with NaN or infinity in one field (some in a texture
+       field that the token's uv sets leave unused, which is no error), a zero, negative,
+       subnormal or -1 ``w``. Triangles with one
        vertex one subpixel outside the guard band, exactly on its edge, or at 10^12 pixels. Then
        all of these mixed, with primitive IDs crossing 2^32. Kept triangles between the errors
        carry the IDs that the errors consumed to the output.
@@ -243,9 +251,9 @@ their read faults and planted entries.
    * - ``err_write``
      - Error responses (SLVERR and DECERR, some with the data dropped) on both banks, two frames
        per kind: records (one whole burst, and one burst by its third beat), tokens (token 0, and
-       token 2, whose slot holds an older token with bit 7 set), list lines (a line of bin 0's head chunk and the first line of the pass's only
-       continuation chunk), end entries (bin 0's end entry alone in slot 8, the last bin's in
-       slot 63). Then a frame without faults.
+       token 2, whose slot holds an older token with bit 7 set), list lines (a line of bin 0's
+       head chunk and the first line of the pass's only continuation chunk), end entries (bin
+       0's end entry alone in slot 8, the last bin's in slot 63). Then a frame without faults.
      - write flag and ``CNT_WR_ERR`` per kind, replay of what memory holds
    * - ``err_read``
      - Two long lists in bins 0 and NX - 1 of row 0 that take continuation chunks in turn, other
@@ -359,31 +367,23 @@ Limits of these tests
 Known issues of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Against the first RTL of the binner, run as ``make test`` runs them, every test but these passed,
-``perf_bin_mesh`` at 3.364 cycles a triangle, ``perf_bin_wide`` at 1.908 listed bins a cycle,
-``perf_replay`` at 0.976 beats a cycle and ``perf_overlap`` with every beat of the next frame.
-``err_input``, ``err_read``, ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change``
-also passed with two or three further seeds, the performance tests with one, at the same
-figures. These fail and are marked ``known`` in ``dv/regress.list``:
+Against the binner's RTL, run by the regression runner of ``make test`` under the simulator,
+every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triangle,
+``perf_bin_wide`` at 1.908 listed bins a cycle, ``perf_replay`` at 0.977 beats a cycle and
+``perf_overlap`` with every beat of the next frame. ``err_input``, ``err_write``, ``err_read``,
+``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change`` also passed with two or three
+further seeds, the performance tests with one, at the same figures. ``perf_flush`` fails and is
+marked ``known`` in ``dv/regress.list``: 1.004 cycles a bin against a limit of 1.0.
 
-- ``err_write`` (both lines): a token that memory holds with bit 7 set, because its write was
-  answered with an error and dropped, is replayed with bit 7 clear. The specification says that
-  the replay sends what memory holds; it does not say that bit 7 is cleared on the way out.
-- ``perf_flush``: 1.004 cycles a bin against a limit of 1.0.
+Under Verilator (``make vbin``), ``err_config``, ``err_corrupt`` and ``perf_replay`` passed with
+their regression seeds, but with some start seeds a ``unique case`` assertion of the setup edge
+unit inside the binner's front end stops the run at time 0, before any stimulus.
 
 The memory model lets a pass open before its bank is free, as long as the pass writes nothing
 there until the bank's previous pass has been read, so by default no test checks that the beat
 that opens a pass waits with ``s_axis_tready_o`` low while its bank is not free. ``+OPEN_WAIT``
 turns on a check of it in every test of this testbench: when the model opens pass k, pass k - 2
 must have all its bytes written and answered, no read open, and at least one read if it has a
-list. The first RTL fails it in ``err_input`` with seed 401, where passes 2, 3 and 4 open while
-the bank's earlier pass is still being read or not yet read.
-Two regression lines are marked known, so their failure does not fail the run:
-
-- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
-  single clock edge makes two of the design's own assertions fail at the release edge. Everything
-  the testbench checks after the reset matches.
-- ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
-  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
-  chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
-  does not, so the counter is one lower. Output and memory match.
+list. The RTL fails it in ``err_input``, ``reset_states`` and ``cfg_change`` with their
+regression seeds. In ``cfg_change`` the triangle that overflows pass 1 is taken, and pass 2 opens
+in bank A, while pass 0 is still being written there.

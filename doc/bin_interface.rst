@@ -242,9 +242,10 @@ or its check after a commit has not finished, that beat is not accepted and
 its list checks and its replay use the frame's copy, so a commit takes effect at the next frame.
 
 A pass opens when a kept triangle, a token or a frame-end beat needs one and none is open: at the
-first of these in a frame, and after an overflow. It opens in the next bank in turn, and while
-that bank is not free the beat waits with ``s_axis_tready_o`` low. Culled, rejected and damaged
-packets need no pass.
+first of these in a frame, and after an overflow. It opens in the next bank in turn, and no write
+of the new pass is issued before that bank is free. While it waits, the input stalls once the
+front end's pipeline is full, so a few beats after the one that needs the pass can be accepted
+before ``s_axis_tready_o`` falls. Culled, rejected and damaged packets need no pass.
 
 When a pass opens, the current token is written as token 0 of the pass (with bit 7 cleared).
 When a token opens the pass, token 0 is therefore the token before it, and the new token is
@@ -395,8 +396,11 @@ all other bits zero:
 The frame-end token has bits 7, 9 and 11 set, bits 8 and 10 clear, a zero bin index and
 rectangle, the frame's number and the pass number of the frame's last pass.
 
-A list is sent entry by entry. A state entry makes its token the bin's current token and marks it
-pending. For a triangle entry the replay sends, when a token is pending or when the triangle's
+A list is sent entry by entry. Each bin starts with an all-zero current token, which a list as
+the binner writes it always replaces before its first triangle. A state entry makes its token,
+as read from memory with bit 7 cleared, the bin's current token and marks it pending. Bit 7 is
+cleared because memory that does not hold what the binner wrote could otherwise turn a state
+token into a bin token at the rasterizer. For a triangle entry the replay sends, when a token is pending or when the triangle's
 primitive ID is not one more than the ID of the previous triangle sent for this bin in this pass,
 the bin's current token with bits [63:32] replaced by the triangle's primitive ID, and then the
 three vertex beats of its record (``tuser`` = 0, ``tlast`` on the third beat only); the pending
@@ -409,8 +413,10 @@ Reads
 
 The replay reads with two AXI IDs. ID 0 reads chunks: a chunk that is not the list's tail is read
 as one 16-beat burst, and the tail chunk as one burst of the ceil(F / 4) beats that hold its F
-entries (end entry included), from its first beat. ID 1 reads records (one 3-beat burst) and
-tokens (one beat), in the order in which the list needs them. The replay keeps ``m_axi_rready_o``
+entries (end entry included), from its first beat. Chunk reads go out in list order: every
+chunk of a bin's list is requested before any chunk of a later bin, and a continuation chunk is
+requested once the beat that carries its link has arrived. ID 1 reads records (one 3-beat burst)
+and tokens (one beat), in list order. The replay keeps ``m_axi_rready_o``
 high and every read it issues has buffer space reserved. It never reads outside the regions of
 the bank that it replays: chunk reads below pool base + 512 C_top, where C_top is one past the
 highest chunk that the pass allocated, record reads below record base + 128 R, and token reads
@@ -430,8 +436,11 @@ list therefore never reads more chunks than its pass allocated, and never loops.
 A chunk read beat with a response other than OKAY ends the bin's list before the first entry of
 that beat. A token read with an error ends the bin's list at its state entry. A record read with
 an error drops that triangle: nothing is sent for it, and the token that would have preceded it
-stays pending. Each read (one burst) with at least one such beat sets the read-error flag and
-counts once in ``CNT_RD_ERR``, whatever the number of its error beats. Entries
+stays pending. Each read (one burst) that the replay acts on and that has at least one such
+beat sets the read-error flag and counts once in ``CNT_RD_ERR``, whatever the number of its error
+beats. The replay reads ahead, so when a list ends early it may already have issued reads for
+entries after that point. Those reads stay inside the bank's regions, their data is dropped and
+their errors are not counted. Entries
 before the point where a list ends are sent normally, and the replay goes on with the next bin.
 
 When the replay of a bank ends, the bank is free.
@@ -600,7 +609,7 @@ Unused bits read as zero and ignore writes. Counters are 32 bits and wrap.
      - ``CNT_RD_ERR``
      - RO
      - 0
-     - reads with at least one beat whose response is not OKAY
+     - reads acted on with at least one beat whose response is not OKAY
    * - 0x130
      - ``CNT_LIST_ERR``
      - RO

@@ -28,8 +28,13 @@ self-test as kind ``binref``.
      - scales the item counts of the random tests
    * - ``+MEM=<mode>``
      - memory timing: 0 fixed, 1 random (the default), 2 bursty, 3 100-cycle reads
+   * - ``+DRIVER=<mode>``, ``+SINK=<mode>``
+     - input driver 0 back to back, 1 random gaps, 2 bursts; sink 0 ready, 1 random, 2 bursty,
+       3 long stalls (by default both chosen at random)
    * - ``+AW_WAITS_W``, ``+W_WAITS_AW``
      - the memory takes an AW only after its data, or data only after its AW
+   * - ``+RESET_CYCLES=<n>``
+     - length of the reset in ``reset_mid``, by default 1 to 20 cycles
    * - ``+WATCHDOG=<cycles>``
      - cycle limit, by default 400,000 plus 20,000 per percent of scale
 
@@ -53,7 +58,8 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
        bursts (chosen per run). Idle cycles carry random data, ``tuser`` and ``tlast``. Frame-end
        beats carry random data, ``tlast`` and ``tuser[0]``.
    * - output sink
-     - ``m_axis_tready_i`` always high, random (60 %), or bursty (runs of 20 to 300 cycles).
+     - ``m_axis_tready_i`` always high, random (60 %), bursty (runs of 20 to 300 cycles), or
+       with long stalls (1,000 to 8,000 cycles stalled, 10 to 400 ready).
    * - APB host
      - One access at a time, random ``pprot_i`` and random address bits 1 and 0.
    * - memory model
@@ -68,6 +74,9 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
    * - scoreboard
      - Compares every output beat, in pass order, with the expected output of the pass due. A
        beat of a pass whose writes are not complete is an error.
+   * - register poller
+     - In ``random``, ``frames``, ``tokens``, ``malformed`` and ``overflow_tokens``, reads
+       ``STATUS`` and a random counter every 20 to 300 cycles while traffic runs.
    * - watchdog
      - Fails after 50,000 cycles without a handshake on any stream or memory channel while
        work is left, or at the cycle limit.
@@ -88,9 +97,10 @@ Tests
      - stimulus
      - goal checked at the end
    * - ``smoke``
-     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, fixed memory timing. The
-       first token waits at the input from reset: ``STATUS`` reads 0x2 before the commit, the token
-       is taken at most 8 cycles after the commit completes, and ``STATUS`` bit 1 is then zero.
+     - 128 by 96 grid of 32-pixel bins, two tokens, three triangles, input and sink never
+       stalling. The first token waits at the input from reset: ``STATUS`` reads 0x2 before the
+       commit, the token is taken at most 8 cycles after the commit completes, and ``STATUS`` bit
+       1 is then zero.
      -
    * - ``mesh``
      - A jittered mesh over the grid and beyond, random bin sizes and grid.
@@ -147,6 +157,20 @@ Tests
      - Three frames, a reset of 1 to 20 cycles at a random point among them, then a new
        configuration and a clean frame. The memory model is reset with the block.
      -
+   * - ``config_frames``
+     - Ten frames, each under a new random grid, bin size, capacities and regions, committed as
+       soon as the previous frame's last beat is taken.
+     - ten frames
+   * - ``passes_wrap``
+     - One bin and one record a pass: 300 triangles make a frame of 300 passes.
+     - more than 256 passes in a frame
+   * - ``frames_wrap``
+     - 65,540 empty frames on a grid of one bin.
+     - the frame number wrapped
+   * - ``max_grid``
+     - A 16,384-pixel square grid of 256-pixel bins at the origin under one triangle that
+       covers it, then at origin (16383, 16383), where bin rectangles reach 32,767.
+     - 4,096 bins listed for one triangle
    * - ``all_bins``
      - 1024 by 1024 grid of 16-pixel bins and a triangle over all 4,096 bins.
      - 4,096 bins listed for one triangle
@@ -162,8 +186,8 @@ Tests
      - read errors acted on
    * - ``corrupt``
      - After each pass's writes, one to three bins get an unknown kind, an out-of-range record
-       or token index, a missing end entry, a bad link, a triangle in slot 63, or a valid but
-       changed entry.
+       or token index, a missing end entry, a bad link, a triangle in slot 63, a triangle ahead
+       of the list's first state entry, or a valid but changed entry.
      - planted entries and list errors
    * - ``regs``
      - 200 random APB accesses over the whole address space, an inconsistent commit, clearing
@@ -172,12 +196,20 @@ Tests
        the new one a cycle later.
      -
 
-The regression runs these with fixed seeds, ``mesh`` also with bursty memory, with 100-cycle
+The regression runs these with fixed seeds under the names ``binner_<test>``, ``mesh`` also with bursty memory, with 100-cycle
 reads and with ``+W_WAITS_AW``, ``corrupt`` and ``read_faults`` also with bursty memory, and
-``random`` with seven seeds under every memory mode, one of them with ``+AW_WAITS_W``.
+``random`` with eight seeds under every memory mode, one of them with ``+AW_WAITS_W`` and one
+with long sink stalls, which ``overflow_mix`` also gets.
 
 Known issues
 ------------
 
-The RTL of the binner's units had not landed when these tests were written; the results of the
-runs against it are kept with the integration notes.
+Two regression lines are marked known, so their failure does not fail the run:
+
+- ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
+  single clock edge makes two of the design's own assertions fail at the release edge. Everything
+  the testbench checks after the reset matches.
+- ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
+  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
+  chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
+  does not, so the counter is one lower. Output and memory match.

@@ -43,8 +43,7 @@ four. Reservation follows the specification exactly: a triangle fits when R + 1 
 record capacity and C + B is within the pool capacity less N, where C is the exact count of
 continuation chunks that earlier entries of the pass allocated. A token fits when T + 1 is
 within the token capacity. A pass opened by a token holds the previous current token as token 0
-and the new token as token 1, which is what the rule that every pass has room for two tokens
-implies.
+and the new token as token 1.
 
 Chunk numbering is not fixed by the specification, so the model never predicts where a
 continuation chunk lies. It only knows how many the pass allocates, (n - 1) / 63 for a list of n
@@ -73,11 +72,15 @@ Replay expectation
 The expected output of a pass is computed (``car_bin_pass::replay``) from the memory image as
 the memory model holds it after any planted corruption, and from the memory model's read faults.
 It follows the replay rules entry by entry: bin tokens with their flags, rectangle, frame and
-pass numbers, state entries that make a token pending, a token with the triangle's primitive ID
+pass numbers, an all-zero current token at the start of each bin, state entries that make the
+token read back (bit 7 cleared) current and pending, a token with the triangle's primitive ID
 whenever a token is pending or the ID is not one more than the last sent, and the three record
 beats. The list checks and read errors end a list exactly as specified and count in
-``CNT_LIST_ERR`` and ``CNT_RD_ERR``. Each faulted beat of a record read counts once, so the tests
-fault one beat of a record at a time (see the ambiguities below).
+``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A read with any faulted beat counts once, whether it reads
+a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 4) for the
+list's tail chunk, and counts when the list reaches it even where the list ends before its
+faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
+memory model accepts them as long as they stay inside the pass's bounds.
 
 Memory model
 ------------
@@ -138,6 +141,11 @@ compares them with the model. ``CNT_WR_ERR`` and the write flag are taken from t
 non-OKAY write responses that the memory model sent. ``irq_o`` must equal any ``ERR`` bit with
 its ``IRQ_EN`` bit.
 
+While traffic runs, some tests poll ``STATUS`` and the counters. ``STATUS`` may hold only bank
+codes 0 to 5, busy and the configuration bit. A counter must never go back, and a counter of
+input events (triangles in, culled, rejected, damaged, passes, overflows, frames, tokens) must
+never pass the model's value, since the model counts when the beat is accepted.
+
 At every edge the monitor also checks that ``m_axis_tvalid_o`` holds with a stable payload while
 stalled, that no handshake output is unknown, that ``bready`` and ``rready`` are high from cycle
 2, that an APB access completes without wait states from cycle 2, and that the outputs named in
@@ -152,7 +160,7 @@ Not checked
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
 - The block's state right after a reset in the middle of traffic beyond the output low and the
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.
-- Counter, frame number and pass number wrap.
+- Counter wrap. Frame and pass numbers wrap in ``frames_wrap`` and ``passes_wrap``.
 - Tiled use with the rasterizer.
 - The order of record and token reads, and whether the replay reads a record or token more than
   once.
@@ -160,10 +168,4 @@ Not checked
 Ambiguities in the specification
 --------------------------------
 
-- The frame-end bin token: bit 8 and the pass number are not given. The scoreboard ignores both
-  on that token and checks every other bit.
-- A record read with more than one faulted beat: "each such beat counts once" can be read per
-  beat or per read. The tests fault one beat per record, where both readings agree.
-- The bin's current token before any state entry is not defined. It can only arise from
-  corruption, and the planted corruption never creates it (the testbench fails if it does).
 - A two-beat entry burst with one beat of no strobes is allowed by the model.

@@ -274,7 +274,6 @@ package car_bin_ref_pkg;
   // EXPECTED OUTPUT BEAT
   typedef struct {
     logic [255:0] data;
-    logic [255:0] care;   // bits that must match
     logic         token;
     logic         last;
     int           bin;
@@ -305,7 +304,6 @@ package car_bin_ref_pkg;
 
     // Replay outcome, from the image
     bit           replayed;
-    int unsigned  undefined;      // triangles reached before any state entry
     int unsigned  rd_err;
     int unsigned  list_err;
 
@@ -556,7 +554,6 @@ package car_bin_ref_pkg;
                               input bit last_beat, input int bin, input int pass_index);
       car_bin_beat_t beat;
       beat.data  = data;
-      beat.care  = '1;
       beat.token = token;
       beat.last  = last_beat;
       beat.bin   = bin;
@@ -568,9 +565,8 @@ package car_bin_ref_pkg;
     // chains and tail fills must come from check_image on the unplanted image.
     function void replay(car_bin_mem_store store, ref car_bin_beat_t out[$]);
       int n = cfg.bin_count();
-      rd_err    = 0;
-      list_err  = 0;
-      undefined = 0;
+      rd_err   = 0;
+      list_err = 0;
       for (int bin = 0; bin < n; bin++) begin
         bit has_list = lists.exists(bin);
         push(out, bin_token(bin, !has_list), 1'b1, 1'b1, bin, index);
@@ -584,11 +580,19 @@ package car_bin_ref_pkg;
         data[111:96]  = 16'(frame);
         data[119:112] = 8'(number);
         push(out, data, 1'b1, 1'b1, -1, index);
-        // Bit 8 and the pass number of the frame-end token are not fixed by the specification
-        out[$].care[8]       = 1'b0;
-        out[$].care[119:112] = '0;
       end
       replayed = 1'b1;
+    endfunction
+
+    // A chunk read that the list reaches counts once when any of its beats is faulted, wherever
+    // the list then ends
+    function void chunk_read(car_bin_mem_store store, int chunk, int beats);
+      for (int k = 0; k < beats; k++) begin
+        if (store.read_resp(entry_addr(chunk, 4 * k)) != 2'b00) begin
+          rd_err++;
+          return;
+        end
+      end
     endfunction
 
     function void replay_list(car_bin_mem_store store, int bin, ref car_bin_beat_t out[$]);
@@ -598,21 +602,18 @@ package car_bin_ref_pkg;
       int           tail = list.chain[$];
       int           chunk = bin;
       int           slot = 0;
-      logic [255:0] token = 'x;
-      bit           have_token = 1'b0;
+      logic [255:0] token = '0;
       bit           pending = 1'b0;
       bit           have_prev = 1'b0;
       int unsigned  prev_id = 0;
+      chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
       forever begin
         longint      addr = entry_addr(chunk, slot);
         logic [63:0] entry;
         bit          is_tail = chunk == tail;
 
         // A faulted chunk beat ends the list before its first entry
-        if (store.read_resp(addr & ~64'sd31) != 2'b00) begin
-          rd_err++;
-          return;
-        end
+        if (store.read_resp(addr & ~64'sd31) != 2'b00) return;
         entry = store.read_entry(addr);
         if (is_tail && slot == list.fill - 1 && entry[63:60] != CarBinKindEnd) begin
           list_err++;
@@ -630,9 +631,8 @@ package car_bin_ref_pkg;
             end
             for (int k = 0; k < 3; k++) if (store.read_resp(rec_addr(record) + 32 * k) != 2'b00) faults++;
             if (faults != 0) begin
-              rd_err += faults;
+              rd_err++;
             end else begin
-              if (!have_token) undefined++;
               if (pending || !have_prev || id != prev_id + 1) begin
                 logic [255:0] data = token;
                 data[63:32] = id;
@@ -654,9 +654,9 @@ package car_bin_ref_pkg;
               rd_err++;
               return;
             end
-            token      = store.read_beat(tok_addr(tok));
-            have_token = 1'b1;
-            pending    = 1'b1;
+            token    = store.read_beat(tok_addr(tok));
+            token[7] = 1'b0;
+            pending  = 1'b1;
           end
           CarBinKindLink: begin
             int target = int'(entry[19:0]);
@@ -667,6 +667,7 @@ package car_bin_ref_pkg;
             end
             chunk = target;
             slot  = -1;
+            chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
           end
           default: begin
             list_err++;
@@ -720,6 +721,7 @@ package car_bin_ref_pkg;
     car_bin_tri  last_tri;
     int          max_listed;      // most bins listed for one triangle
     int unsigned kept_unlisted;   // kept triangles listed in no bin
+    int unsigned unfit;           // triangles that fit no pass, only under an inconsistent set
     int          verbosity;
 
     function new();
@@ -760,6 +762,7 @@ package car_bin_ref_pkg;
       last_tri      = null;
       max_listed    = 0;
       kept_unlisted = 0;
+      unfit         = 0;
     endfunction
 
     // A commit copies the staging set; an inconsistent one sets the configuration flag
@@ -893,7 +896,10 @@ package car_bin_ref_pkg;
         open.cause = longint'(open.records) + 1 > open.cfg.rec_cap[open.bank] ? "record" : "pool";
         end_pass(1'b1);
         need_pass();
-        if (!fits(prim)) $display("ERROR REF: triangle %0d does not fit an empty pass", prim.prim_id);
+        if (!fits(prim)) begin
+          unfit++;
+          $display("ERROR REF: triangle %0d does not fit an empty pass", prim.prim_id);
+        end
       end
       open.add_triangle(prim);
       if (prim.listed.size() > max_listed) max_listed = prim.listed.size();

@@ -196,6 +196,66 @@ module car_bin_ref_selftest_tb;
     check_int(model.cnt_listed, 6 + 6 + 3 + 6 + 16, "CNT_LISTED");
   endtask
 
+  // Random triangles on a cut grid: the listed set against each edge's maximum over the square,
+  // taken at the corner that the edge's gradient points to, and every bin holding a point of the
+  // triangle listed
+  task automatic test_listed_random();
+    car_bin_cfg       cfg = grid_cfg(64, 8, 64);
+    car_bin_ref_model model;
+    int unsigned      state = 32'h1234_5678;
+    int               kept = 0;
+    cfg.x0      = 37;
+    cfg.y0      = 11;
+    cfg.w       = 150;
+    cfg.h       = 70;
+    cfg.bw_code = 1;
+    cfg.bh_code = 0;
+    model = new_model(cfg);
+    for (int k = 0; k < 300; k++) begin
+      real     px[3];
+      real     py[3];
+      bit      listed[int];
+      for (int v = 0; v < 3; v++) begin
+        state = state * 1103515245 + 12345;
+        px[v] = 20.0 + real'(state % 200000) / 1000.0;
+        state = state * 1103515245 + 12345;
+        py[v] = 0.0 + real'(state % 100000) / 1000.0;
+      end
+      tri3(model, vtx(px[0], py[0]), vtx(px[1], py[1]), vtx(px[2], py[2]));
+      if (model.last_tri.fate != CarBinKept) continue;
+      kept++;
+      foreach (model.last_tri.listed[i]) listed[model.last_tri.listed[i]] = 1'b1;
+      for (int by = model.last_tri.by0; by <= model.last_tri.by1; by++) begin
+        for (int bx = model.last_tri.bx0; bx <= model.last_tri.bx1; bx++) begin
+          longint xl = 256 * (37 + 32 * bx);
+          longint yt = 256 * (11 + 16 * by);
+          longint xr = xl + 256 * 32 - 1;
+          longint yb = yt + 256 * 16 - 1;
+          bit     expect_listed = 1'b1;
+          bit     holds_point = 1'b0;
+          for (int i = 0; i < 3; i++) begin
+            longint a = model.last_tri.alpha[i];
+            longint b = model.last_tri.beta[i];
+            if (a * (a > 0 ? xr : xl) + b * (b > 0 ? yb : yt) + model.last_tri.gamma[i] < 0) expect_listed = 1'b0;
+          end
+          for (longint sy = yt; sy <= yb; sy += 512) begin
+            for (longint sx = xl; sx <= xr; sx += 512) begin
+              bit all = 1'b1;
+              for (int i = 0; i < 3; i++) if (model.last_tri.edge_value(i, sx, sy) < 0) all = 1'b0;
+              if (all) holds_point = 1'b1;
+            end
+          end
+          check(listed.exists(by * cfg.nx() + bx) == expect_listed,
+                $sformatf("random triangle %0d bin (%0d,%0d): listed %b, edge maxima say %b", k, bx, by,
+                          listed.exists(by * cfg.nx() + bx), expect_listed));
+          if (holds_point) check(listed.exists(by * cfg.nx() + bx), $sformatf("random triangle %0d bin (%0d,%0d) holds a point", k, bx, by));
+        end
+      end
+    end
+    check(kept > 100, $sformatf("random triangles kept: %0d", kept));
+    check(cfg.consistent(), "random triangle grid consistent");
+  endtask
+
   // CULLING AND REJECTION
   task automatic test_cull();
     car_bin_cfg       cfg = grid_cfg();
@@ -386,8 +446,7 @@ module car_bin_ref_selftest_tb;
     check(beats[0].data[10] == 1'b0 && beats[12].data[10] == 1'b1, "empty flag");
     check(beats[0].data[8] && beats[0].data[9], "single pass is first and last");
     check_int(beats[12].data[27:16], 1, "bin index of the second bin token");
-    check(beats[$].data[11] && beats[$].data[9] && beats[$].data[27:16] == 0 && beats[$].data[94:32] == 0,
-          "frame-end token");
+    check(beats[$].data == {136'd0, 8'd0, 16'd0, 80'd0, 16'h0a80}, $sformatf("frame-end token 0x%064h", beats[$].data));
     check_int(model.cnt_rd_err + model.cnt_list_err, 0, "no replay errors");
 
     // Rectangle of cut bins
@@ -413,7 +472,7 @@ module car_bin_ref_selftest_tb;
     string            errors[$];
     void'(pass.check_image(store, errors));
     if (slot >= 0) store.write_entry(pass.entry_addr(0, slot), entry);
-    if (fault_addr >= 0) store.add_fault(fault_addr, fault_addr + 32, 1'b0, 2'b10);
+    if (fault_addr >= 0) store.add_fault(fault_addr, fault_addr + (name == "two faulted record beats" ? 64 : 32), 1'b0, 2'b10);
     model.replay_pass(pass, store, beats);
     check(shape(beats) == {expected, {15{"B"}}, "E"}, {name, ": shape ", shape(beats)});
     check_int(model.cnt_rd_err, rd_err, {name, ": read errors"});
@@ -436,6 +495,9 @@ module car_bin_ref_selftest_tb;
     replay_fault("chunk beat fault", -1, '0, pass.entry_addr(0, 0), "B", 1, 0);
     replay_fault("second chunk beat fault", -1, '0, pass.entry_addr(0, 4), "BT5VVVVVVT9VVV", 1, 0);
     replay_fault("token fault", -1, '0, pass.tok_addr(1), "B", 1, 0);
+    replay_fault("fault after an early end", 2, CarBinEndEntry, pass.entry_addr(0, 4), "BT5VVV", 1, 0);
+    replay_fault("fault after a list error", 1, 64'h0, pass.entry_addr(0, 4), "B", 1, 1);
+    replay_fault("two faulted record beats", -1, '0, pass.rec_addr(1), "BT5VVVT9VVV", 1, 0);
   endtask
 
   // Links of a two-chunk list: chunk 0 holds 63 entries and the link to chunk 16
@@ -457,6 +519,32 @@ module car_bin_ref_selftest_tb;
     foreach (beats[i]) if (!beats[i].token) vertex_beats++;
     check_int(vertex_beats, 3 * expected_tris, {name, ": vertex beats"});
     check_int(model.cnt_list_err, list_err, {name, ": list errors"});
+  endtask
+
+  // Bit 7 of a token read back is cleared, and a bin starts with an all-zero current token
+  task automatic test_replay_tokens();
+    car_bin_ref_model model = replay_case();
+    car_bin_pass      pass = model.ended[0];
+    car_bin_mem_store store = image(pass);
+    car_bin_beat_t    beats[$];
+    string            errors[$];
+    logic [255:0]     expected;
+    void'(pass.check_image(store, errors));
+    store.write_byte(pass.tok_addr(1), store.read_byte(pass.tok_addr(1)) | 8'h80);
+    model.replay_pass(pass, store, beats);
+    expected      = token(5);
+    expected[7]   = 1'b0;
+    check(beats[1].data == expected, "token with bit 7 set in memory sent with bit 7 clear");
+
+    model = replay_case();
+    pass  = model.ended[0];
+    store = image(pass);
+    beats.delete();
+    void'(pass.check_image(store, errors));
+    store.write_entry(pass.entry_addr(0, 0), tri_entry(0, 5));
+    model.replay_pass(pass, store, beats);
+    check(shape(beats) == {"BT5VVVT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"triangle before any state: ", shape(beats)});
+    check(beats[1].data == {192'd0, 32'd5, 32'd0}, "the zero token with the triangle's ID");
   endtask
 
   task automatic test_links();
@@ -504,19 +592,24 @@ module car_bin_ref_selftest_tb;
   initial begin
     test_consistency();
     test_listed();
+    test_listed_random();
     test_cull();
     test_passes();
     test_pool();
     test_damaged();
     test_replay();
     test_replay_faults();
+    test_replay_tokens();
     test_links();
     test_image_check();
     test_empty_frame();
     $display("Self-test: %0d checks, %0d failed", checks, failures);
-    if (failures > 0) $fatal(1, "self-test failed");
-    $display("TEST PASSED");
-    $finish;
+    if (failures > 0) begin
+      $fatal(1, "self-test failed");
+    end else begin
+      $display("TEST PASSED");
+      $finish;
+    end
   end
 
 endmodule

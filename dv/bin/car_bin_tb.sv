@@ -345,7 +345,7 @@ module car_bin_tb;
   endfunction
 
   // OUTPUT SINK
-  int sink_mode;       // 0 always ready, 1 random, 2 bursty
+  int sink_mode;       // 0 always ready, 1 random, 2 bursty, 3 long stalls
   int sink_ready_pct = 60;
   int sink_run;
   bit sink_stall_run;
@@ -357,6 +357,14 @@ module car_bin_tb;
         if (sink_run <= 0) begin
           sink_stall_run = !sink_stall_run;
           sink_run = rng.range(20, 300);
+        end
+        sink_run--;
+        m_axis_tready_i <= !sink_stall_run;
+      end
+      3: begin
+        if (sink_run <= 0) begin
+          sink_stall_run = !sink_stall_run;
+          sink_run = sink_stall_run ? rng.range(1000, 8000) : rng.range(10, 400);
         end
         sink_run--;
         m_axis_tready_i <= !sink_stall_run;
@@ -476,7 +484,6 @@ module car_bin_tb;
       beats.delete();
       model.replay_pass(pass, mem.store, beats);
       expected[index] = beats;
-      if (pass.undefined != 0) bin_fail($sformatf("pass %0d: planted corruption left a token undefined", index));
       expected_ready[index] = 1'b1;
       passes_checked++;
     end
@@ -513,7 +520,7 @@ module car_bin_tb;
       return;
     end
     beat = expected[sb_pass].pop_front();
-    if (((m_axis_tdata_o ^ beat.data) & beat.care) !== '0 || m_axis_tuser_o !== beat.token ||
+    if (m_axis_tdata_o !== beat.data || m_axis_tuser_o !== beat.token ||
         m_axis_tlast_o !== beat.last) begin
       out_mismatches++;
       if (out_mismatches <= 20) begin
@@ -626,6 +633,7 @@ module car_bin_tb;
 
   task automatic do_reset(int cycles = 8);
     #0.4;
+    if (cycle > 0) $display("TB: reset at %0t for %0d cycles, after cycle %0d", $time, cycles, cycle);
     rst_ni = 1'b0;
     repeat (cycles) @(posedge clk_i);
     rst_ni <= 1'b1;
@@ -693,7 +701,10 @@ module car_bin_tb;
              mem.store.errors, mem.writes, mem.reads, mem.write_faults, mem.read_faults);
   endfunction
 
+  bit poll_enable;   // a test's register poller runs while set
+
   task automatic finish_test();
+    poll_enable = 1'b0;
     drain();
     check_registers();
     if (m_axis_tvalid_o === 1'b1) bin_fail("output beat pending after the drain");
@@ -706,13 +717,15 @@ module car_bin_tb;
       if (!expected_ready.exists(index)) bin_fail($sformatf("pass %0d never completed its writes", index));
     end
     if (model.pass_count == 0) bin_fail("the test made no pass");
+    if (model.unfit != 0) bin_fail($sformatf("%0d triangles accepted under an inconsistent configuration", model.unfit));
     check_goal(test_name);
     report();
     if (bin_errors == 0 && mem.store.errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED %s: %0d testbench errors, %0d memory errors", test_name, bin_errors, mem.store.errors);
     end
-    $fatal(1, "TEST FAILED %s: %0d testbench errors, %0d memory errors", test_name, bin_errors, mem.store.errors);
   endtask
 
   function automatic int scaled(int count);
@@ -735,6 +748,8 @@ module car_bin_tb;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400_000 + 20_000 * longint'(scale_pct);
     drv_mode  = rng.range(0, 2);
     sink_mode = rng.range(0, 2);
+    void'($value$plusargs("SINK=%d", sink_mode));
+    void'($value$plusargs("DRIVER=%d", drv_mode));
     $display("TB: test %s seed %0d scale %0d%% driver %0d sink %0d", test_name, seed, scale_pct, drv_mode, sink_mode);
     stage_reset();
     do_reset();

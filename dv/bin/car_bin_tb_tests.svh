@@ -3,8 +3,16 @@
 car_bin_cfg cfg_now;   // configuration of the frames being sent
 
 // Commit a configuration with random interrupt enables and wait for the check
-task automatic configure(car_bin_cfg cfg);
+task automatic configure(car_bin_cfg cfg, bit consistent = 1'b1);
   cfg_now = cfg;
+  if (cfg.consistent() != consistent) begin
+    bin_fail($sformatf("the test's own configuration is %0s", consistent ? "inconsistent" : "consistent"));
+    for (int k = 0; k < 2; k++) $display("  bank %0d: records 0x%010h, tokens 0x%010h, pool 0x%010h", k, cfg.rec_base[k],
+                                         cfg.tok_base[k], cfg.pool_base[k]);
+  end
+  $display("TB: grid %0d,%0d %0dx%0d bins %0dx%0d (%0d), records %0d, tokens %0d, chunks %0d",
+           cfg.x0, cfg.y0, cfg.w, cfg.h, cfg.bw(), cfg.bh(), cfg.bin_count(), cfg.rec_cap[0], cfg.tok_cap[0],
+           cfg.pool_cap[0]);
   write_cfg(cfg);
   apb_write(RegIrqEn, {25'd0, 7'(rng.range(0, 127))});
   wait_cycles(10);
@@ -66,6 +74,49 @@ task automatic mem_mode_from_args();
   if ($value$plusargs("MEM=%d", mode)) mem.set_mode(mode, 64'(mode) * 64'd1001 + rng.next());
 endtask
 
+// REGISTERS DURING TRAFFIC
+// STATUS holds bank codes 0 to 5 and no other bits; every counter only grows, and one that input
+// packets cause never passes the model, which counts at the input.
+task automatic poll_registers();
+  logic [31:0] last[int];
+  logic [31:0] value;
+  logic [31:0] limit;
+  int          offset;
+  while (poll_enable) begin
+    wait_cycles(rng.range(20, 300));
+    apb_read(RegStatus, value);
+    if ((value & ~32'h0000_0773) != 0 || value[6:4] > 5 || value[10:8] > 5) begin
+      bin_fail($sformatf("STATUS 0x%08h has a bit or bank code outside the register", value));
+    end
+    offset = 4 * rng.range(0, 13);
+    apb_read(RegCntTriIn + 12'(offset), value);
+    if (last.exists(offset) && value < last[offset]) begin
+      bin_fail($sformatf("counter 0x%03h went back from %0d to %0d", RegCntTriIn + offset, last[offset], value));
+    end
+    last[offset] = value;
+    case (offset)
+      'h00: limit = model.cnt_tri_in;
+      'h08: limit = model.cnt_culled;
+      'h0c: limit = model.cnt_rejected;
+      'h10: limit = model.cnt_malformed;
+      'h1c: limit = model.cnt_passes;
+      'h20: limit = model.cnt_overflow;
+      'h24: limit = model.cnt_frames;
+      'h34: limit = model.cnt_tokens;
+      default: limit = '1;
+    endcase
+    if (value > limit) bin_fail($sformatf("counter 0x%03h reads %0d, above the %0d the input has caused",
+                                          RegCntTriIn + offset, value, limit));
+  end
+endtask
+
+task automatic start_polling();
+  poll_enable = 1'b1;
+  fork
+    poll_registers();
+  join_none
+endtask
+
 // PLANTED CORRUPTION
 // Chosen bins of a pass get one corrupt or changed entry each, between its writes and its reads.
 int unsigned plants_done;
@@ -111,8 +162,8 @@ function automatic void plant(car_bin_pass pass);
         end
       end
       5: begin
-        // A valid triangle entry with another record and ID, never ahead of the list's first state
-        if (old[63:60] == CarBinKindTri && !(ci == 0 && slot == 0)) begin
+        // A valid triangle entry with another record and ID, at the head sent with the zero token
+        if (old[63:60] == CarBinKindTri || (ci == 0 && slot == 0)) begin
           plant_entry(pass, chunk, slot, {CarBinKindTri, 4'd0, 24'(rng.range(0, pass.records - 1)), 32'(rng.u32())});
         end
       end
@@ -160,7 +211,6 @@ endfunction
 // SMOKE
 task automatic test_smoke();
   logic [31:0] status;
-  if (!$test$plusargs("MEM=")) mem.set_mode(0, 64'd5);
   drv_mode  = 0;
   sink_mode = 0;
   check_reg(RegStatus, 32'h2, "STATUS after reset");
@@ -300,6 +350,7 @@ endtask
 // Tokens between draws, culling that leaves gaps in the IDs, and pass-through payloads
 task automatic test_tokens();
   configure(random_grid(150));
+  start_polling();
   for (int draw = 0; draw < scaled(40); draw++) begin
     car_tb_draw_t state = draw_random();
     state.uv_sets = 2'(rng.range(0, 3));
@@ -314,6 +365,7 @@ endtask
 // DAMAGED PACKETS
 task automatic test_malformed();
   configure(random_grid(100));
+  start_polling();
   front.token(draw_plain(rng.u32()));
   for (int k = 0; k < scaled(80); k++) begin
     case (rng.range(0, 5))
@@ -347,6 +399,7 @@ endtask
 
 task automatic test_overflow_tokens();
   configure(random_grid(64, 4096, rng.range(2, 6)));
+  start_polling();
   for (int k = 0; k < scaled(80); k++) begin
     if (rng.chance(50)) front.token(draw_plain(rng.u32()));
     else random_tri_in(gx0(), gy0(), gx1(), gy1(), rng.range(1, 40));
@@ -400,6 +453,7 @@ endtask
 // Back-to-back frames without waiting, empty and token-only frames among them
 task automatic test_frames();
   configure(random_grid(120));
+  start_polling();
   for (int f = 0; f < scaled(12); f++) begin
     case (rng.range(0, 3))
       0: ;
@@ -430,18 +484,65 @@ endtask
 
 // A reset in the middle of traffic, then a clean frame; the input beats not yet sent are dropped
 task automatic test_reset_mid();
+  int reset_cycles;
   configure(random_grid(300));
   for (int f = 0; f < 3; f++) begin
     front.token(draw_plain(rng.u32()));
     random_tris(scaled(60), 100);
     front.frame_end();
   end
+  reset_cycles = rng.range(1, 20);
+  void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
   wait_cycles(rng.range(200, 3000));
   front.beats.delete();
-  do_reset(rng.range(1, 20));
+  do_reset(reset_cycles);
   configure(random_grid(300));
   front.token(draw_plain(rng.u32()));
   random_tris(scaled(30), 100);
+  front.frame_end();
+endtask
+
+// A new grid, bin size and set of regions for every frame, each committed as soon as the
+// previous frame's last beat is in, while that frame still bins, flushes and replays
+task automatic test_config_frames();
+  for (int f = 0; f < 10; f++) begin
+    car_bin_cfg cfg = random_grid(rng.range(1, 600), rng.chance(30) ? rng.range(1, 20) : 4096,
+                                  rng.chance(30) ? rng.range(2, 6) : 512);
+    while (!front_idle()) @(posedge clk_i);
+    configure(cfg);
+    front.token(draw_plain(rng.u32()));
+    random_tris(scaled(rng.range(5, 60)), 150);
+    front.frame_end();
+  end
+endtask
+
+// One bin and one record a pass: a frame of 300 passes, so the pass number wraps
+task automatic test_passes_wrap();
+  configure(grid(rng.range(0, 16000), rng.range(0, 16000), rng.range(1, 16), rng.range(1, 16), 0, 0, 1, 2, 0));
+  front.token(draw_plain(rng.u32()));
+  for (int k = 0; k < 300; k++) front.tri_sub(gx0() - 256, gy0() - 256, gx1() + 256, gy0(), gx0(), gy1() + 256);
+  front.frame_end();
+endtask
+
+// 65,540 empty frames on one bin, so the frame number wraps
+task automatic test_frames_wrap();
+  configure(grid(rng.range(0, 16000), rng.range(0, 16000), 1, 1, 0, 0, 1, 2, 0));
+  for (int k = 0; k < 65540; k++) front.frame_end();
+endtask
+
+// The largest grid in 256-pixel bins: at the origin under one triangle that covers it, then at
+// the largest origin, where the rectangles reach 32,767
+task automatic test_max_grid();
+  configure(grid(0, 0, 16384, 16384, 4, 4, 4096, 64, 64));
+  front.token(draw_plain(rng.u32()));
+  front.tri_sub(-(1 << 23), -256, (1 << 23) - 256, -256, 16384 * 256, (1 << 23) - 256);
+  random_tris(scaled(20), 8000);
+  front.frame_end();
+  drain();
+  configure(grid(16383, 16383, 16384, 16384, 4, 4, 4096, 64, 64));
+  front.token(draw_plain(rng.u32()));
+  random_tris(scaled(30), 8000);
+  front.tri_sub(gx0(), gy0(), (1 << 23) - 1, gy0(), gx0(), (1 << 23) - 1);
   front.frame_end();
 endtask
 
@@ -463,6 +564,7 @@ task automatic test_random();
                                 rng.chance(30) ? rng.range(2, 8) : 512);
   if (rng.chance(30)) layout(cfg, cfg.rec_cap[0], cfg.tok_cap[0], 2 * cfg.bin_count() + rng.range(0, 64));
   configure(cfg);
+  start_polling();
   for (int f = 0; f < rng.range(1, 4); f++) begin
     for (int k = 0; k < scaled(rng.range(10, 100)); k++) begin
       case (rng.range(0, 9))
@@ -523,6 +625,8 @@ endtask
 // REGISTERS
 // Read-back of every staged register under byte strobes, errors of unmapped and read-only
 // addresses, an inconsistent commit, then a frame under a consistent one
+bit last_irq;
+
 task automatic test_regs();
   logic [31:0] value;
   car_bin_cfg  bad;
@@ -538,7 +642,7 @@ task automatic test_regs();
   check_reg(RegErr, {25'd0, model.err}, "ERR after a random commit");
   bad = grid(0, 0, 64, 64, 0, 0);
   bad.pool_cap[1] = 2 * bad.bin_count() - 1;
-  configure(bad);
+  configure(bad, 1'b0);
   check_reg(RegStatus, 32'h2, "STATUS after an inconsistent commit");
   check_reg(RegErr, {25'd0, model.err}, "ERR after an inconsistent commit");
   apb_write(RegErr, 32'h40, 4'h1);
@@ -565,8 +669,6 @@ task automatic test_regs();
     last_irq = irq_after;
   end
 endtask
-
-bit last_irq;
 
 // TEST GOALS
 // Each test also checks that it reached the case that it was written for.
@@ -600,6 +702,10 @@ function automatic void check_goal(string name);
     "grid_edge":        goal(model.cnt_culled > 0 && model.cnt_rejected > 0 && model.kept_unlisted > 0,
                              "culled, rejected and unlisted kept triangles");
     "bin_sizes":        goal(model.cnt_frames == 25, "25 frames");
+    "passes_wrap":      goal(model.pass_count > 256, "more than 256 passes in a frame");
+    "config_frames":    goal(model.cnt_frames == 10, "ten frames");
+    "frames_wrap":      goal(model.frame > 0 && model.cnt_frames > 65536, "the frame number wrapped");
+    "max_grid":         goal(model.max_listed == 4096, "a triangle over the whole largest grid");
     "frames":           goal(model.cnt_frames > 1, "several frames");
     "commit_mid_frame": goal(model.all[0].frame == 0 && model.all[model.pass_count - 1].frame == 1 &&
                              model.all[0].cfg.rec_base[0] != model.all[model.pass_count - 1].cfg.rec_base[0],
@@ -630,6 +736,10 @@ task automatic run_test(string name);
     "frames":           test_frames();
     "all_bins":         test_all_bins();
     "commit_mid_frame": test_commit_mid_frame();
+    "passes_wrap":      test_passes_wrap();
+    "config_frames":    test_config_frames();
+    "frames_wrap":      test_frames_wrap();
+    "max_grid":         test_max_grid();
     "reset_mid":        test_reset_mid();
     "random":           test_random();
     "write_faults":     test_write_faults();

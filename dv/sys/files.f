@@ -1,12 +1,19 @@
 -F ../../rtl/car.f
 ../../rtl/car_bin_pkg.sv
+../../rtl/car_bin_replay_pkg.sv
 ../../rtl/car_bin_regs.sv
 ../../rtl/car_bin_bank.sv
+../../rtl/car_bin_front_pass.sv
 ../../rtl/car_bin_front.sv
 ../../rtl/car_bin_walk.sv
+../../rtl/car_bin_list_lines.sv
+../../rtl/car_bin_list_out.sv
 ../../rtl/car_bin_list.sv
 ../../rtl/car_bin_axi_wr.sv
 ../../rtl/car_bin_axi_rd.sv
+../../rtl/car_bin_replay_decode.sv
+../../rtl/car_bin_replay_out.sv
+../../rtl/car_bin_replay_emit.sv
 ../../rtl/car_bin_replay.sv
 ../../rtl/car_bin_top.sv
 -F ../ref/files.f

@@ -127,7 +127,7 @@ cut. Counts are at ``+SCALE=100``.
        of 80 and 60 triangles in draws of ten, one in five of them 2,000 to 12,000 pixels.
      - At least two passes ended by an overflow.
    * - ``sys_reg_change``
-     - Four frames. Between frames the scissor (on and off in turn, at random edges) and the
+     - Row B2 of the tile binner design review. Four frames. Between frames the scissor (on and off in turn, at random edges) and the
        sample pattern change in both rasterizers. The immediate rasterizer commits once its input
        reaches the frame boundary; the tiled one commits right after a read of the binner's
        ``STATUS`` shows ``busy`` low, and only then does the next frame enter the binner. Both
@@ -135,7 +135,7 @@ cut. Counts are at ``+SCALE=100``.
        rasterizer.
      - The tiled commit completes at most four cycles after that read.
    * - ``sys_config_commit``
-     - Frame A overflows under configuration C1. C2, with another grid, bin size and regions
+     - Row B4 of the tile binner design review. Frame A overflows under configuration C1. C2, with another grid, bin size and regions
        laid over C1's, is committed once a pass of A has ended and before A's frame-end beat. C3,
        again different and over C1's regions, is committed while a bank replays after A has
        ended. Then the viewports follow C3's grid at the binner's idle point, and frame B
@@ -145,7 +145,8 @@ cut. Counts are at ``+SCALE=100``.
        pass; every bin token of A has C1's rectangles and every one of B has C3's.
 
 The regression runs every test once with the memory's random timing, ``sys_frames`` with its
-bursty timing (``+MEM=2``), and ``sys_mesh`` a second time with 100-cycle reads (``+MEM=3``).
+bursty timing (``+MEM=2``), and ``sys_mesh`` a second time with 100-cycle reads (``+MEM=3``,
+``sys_mesh_read100``, for row B1 of the review).
 
 Not covered
 -----------

@@ -162,3 +162,12 @@ Not covered
   modes, because quad-difference derivatives use neighbouring pixels that a bin edge can cut
   from a quad.
 - The binner's performance is not measured here.
+
+Known issues
+------------
+
+- Under Verilator, which starts every flop from a random value, some seeds stop at time 0,
+  before the first reset, on a unique-case assertion in ``car_setup_edge`` (multiple matches).
+  ``make vsys TEST=sys_smoke`` stops this way with the default ``SIM_SEED=1`` and passes with
+  ``SIM_SEED=5``. The rasterizer's own testbench shows the same under ``make vtop`` with
+  ``SIM_SEED=7``, on the RTL before and after bin tokens.

@@ -438,6 +438,10 @@ Known issues
   APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
   flops that are low in cycle 1.
 - ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
+- Under Verilator (``make vtop``), whose flops start from random values, ``SIM_SEED=7``, 8 and 11
+  stop ``smoke`` at time 0, before the first reset, on a unique-case assertion with multiple
+  matches in ``car_setup_edge``. Seeds 1 to 6, 9, 10 and 12 pass. The simulator's runs are not
+  affected.
 - ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
   against the requirement of one a cycle. The test stays in as a known failure.
 

@@ -9,7 +9,7 @@ product.
 The table
 ---------
 
-The table holds 54 live rows, 29 of them in control logic. ``dv/mutants/draw.py`` collects the
+The table holds 60 live rows, 32 of them in control logic. ``dv/mutants/draw.py`` collects the
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
@@ -25,7 +25,9 @@ of the same unit and class takes its place.
 Every RTL unit with its own testbench, or with a top-level test of its own, must have at least
 one live control row and one live data row. Rows M01 to M39 were drawn over the whole block,
 which put most of them in setup and coarse, so M40 to M55 were drawn unit by unit to fill the
-gaps. M56 to M63 were drawn for the four binner units that have a testbench of their own.
+gaps. M56 to M63 were drawn for the four binner units that have a testbench of their own, and
+M64 to M71 for the binner's AXI ports, bank and registers, whose faults go to the binner's
+top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -173,10 +175,9 @@ Three file groups fall short of the rule, for reasons of the draw rather than of
 - ``car_setup`` joins the front end and the weighting stage and gives one candidate line, its
   busy output. It has no testbench of its own and no row.
 
-The binner's AXI ports, bank and registers (``car_bin_axi_rd``, ``car_bin_axi_wr``,
-``car_bin_bank``, ``car_bin_regs``) and ``car_bin_top`` have no testbench of their own yet and are
-not drawn from. The ``bin_list`` and ``bin_replay`` testbenches drive the AXI ports and the bank
-beside their units, not inside them. Some files of ``rtl/car.f`` are not drawn from either.
+The binner's AXI ports, bank and registers have no testbench of their own, so their rows name a
+test of the binner's top-level testbench (``bin:mesh``, ``bin:frames``, ``bin:regs``, run as
+``make bin TEST=name``). ``car_bin_top`` only connects the units and is not drawn from. Some files of ``rtl/car.f`` are not drawn from either.
 ``car_pkg`` and ``car_setup_weight_pkg`` hold types and constants with no candidate statement.
 ``car_recip_table`` and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only
 connects the units. The register-file macro models in ``dv/models/`` are simulation models of the
@@ -250,12 +251,28 @@ Draws
    * - M62, M63
      - ``draw.py --units bin_replay --control 1 --data 1 --seed 39``
      - binner replay, first draw
+   * - M64, M65
+     - ``draw.py --units bin_ports --control 1 --data 1 --seed 41``
+     - binner AXI ports, first draw
+   * - M66, M67
+     - ``draw.py --units bin_bank --control 1 --data 1 --seed 43``
+     - binner bank states, first draw
+   * - M68, M69
+     - ``draw.py --units bin_regs --control 1 --data 1 --seed 45``
+     - binner registers, first draw; M68 does not build and is retired
+   * - M70
+     - ``draw.py --units bin_regs --control 1 --data 0 --seed 47``
+     - in place of M68; does not build and is retired
+   * - M71
+     - ``draw.py --units bin_regs --control 1 --data 0 --seed 49``
+     - in place of M70
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
 operators of their own, before M37 was drawn. ``--files`` was added, and ``car_issue`` given to
 the ``order`` testbench, in a commit of their own before M40 was drawn, and the two binner units
-were added the same way before M56, and the next two before M60. Each draw from M40 on was
+were added the same way before M56, and the next two before M60. The binner's ports, bank and
+registers, and the ``bin:`` tests of ``run.sh``, were added before M64. Each draw from M40 on was
 committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
@@ -340,8 +357,10 @@ Results
 -------
 
 The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table and
-RTL of this commit. The run gave 54 passed and 0 failed: 49 rows killed, 4 proved equivalent and 1
-waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
+RTL before M64 was drawn. The run gave 54 passed and 0 failed: 49 rows killed, 4 proved equivalent
+and 1 waived. M64 to M71 were then run on their own with ``make mutants MUTANTS="..."``: the six
+live ones were killed, and M68 and M70 did not build and were retired. So 60 live rows stand: 55
+killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
 (load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
 most of it M32. An earlier run of the same proofs under a lighter load took 7 minutes.
@@ -679,6 +698,42 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - data
      - bin token bit 7 cleared
      - ``unit:bin_replay``
+     - killed
+   * - M64
+     - bin_ports
+     - control
+     - read buffer checker count wrong
+     - ``bin:mesh``
+     - killed (an assertion of the read port)
+   * - M65
+     - bin_ports
+     - data
+     - write error pulse set in reset
+     - ``bin:mesh``
+     - killed
+   * - M66
+     - bin_bank
+     - control
+     - replay start taken for both banks
+     - ``bin:frames``
+     - killed (an assertion of the bank)
+   * - M67
+     - bin_bank
+     - data
+     - pass open taken for both banks
+     - ``bin:frames``
+     - killed (an assertion of the bank)
+   * - M69
+     - bin_regs
+     - data
+     - error clear inverted
+     - ``bin:regs``
+     - killed
+   * - M71
+     - bin_regs
+     - control
+     - configuration error only with a commit
+     - ``bin:regs``
      - killed
 
 Every live row but the waived M48 is killed or proved, and each file group of the units

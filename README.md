@@ -41,11 +41,12 @@ viewport, scissor, sample pattern, error flags and counters.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
-| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), register-file macro models (`dv/models`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
+| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), the binner's testbench and models (`dv/bin`), the system testbench (`dv/sys`), unit testbenches (`dv/unit`), register-file macro models (`dv/models`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
 | `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, `memories.rst`, `synthesis.rst`, `layout.rst`, test plan, design review |
 | `formal/` | proof harnesses |
+| `model/` | the binner's protocol models (Murphi) |
 | `syn/` | synthesis and layout constraints, the layout config and its scripts, the layout table |
-| `sw/` | register header |
+| `sw/` | register headers (`car_regs.h`, `car_bin_regs.h`) |
 | `tools/` | every command that names a tool, with versions (`tools/README.rst`) |
 
 ## Running
@@ -63,7 +64,9 @@ make lint test elab coverage formal mutants
   driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
 - `make coverage`, `make formal`, `make mutants`: coverage, proofs and the mutation run.
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
-  under Verilator.
+  under Verilator. `make bin TEST=name` and `make sys TEST=name` (`vbin`, `vsys` under
+  Verilator) run one test of the binner's testbench and of the system testbench.
+- `make model`: the binner's two protocol models, outside CI (`doc/bin_model.rst`).
 - `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
   per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
 - `make synth-macros SYNTH_TOP=car_bin_top`: synthesis of the binner's top with the RAMs above
@@ -99,7 +102,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
-| mutation run, 54 deliberate test bugs, a control and a data row or more in every unit with its own testbench (two control rows in the FIFO, which has no data line) | 49 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
+| mutation run, 60 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 55 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
@@ -144,6 +147,57 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | missing | 0 | 59,791 | 16 | not proven (exit 2) |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | missing | 0 | 44,477 | 17 | missing |
 
+## Tile binner
+
+`car_bin_top` is a tile binner with an ordered replay, usable alone or in front of `car_top`. It
+takes the rasterizer's input stream plus a frame-end beat, stores every kept triangle once in
+memory over a 256-bit AXI4 port, appends a reference to it in the list of every bin that it can
+touch, and replays the frame bin by bin: a bin token with the bin's rectangle, then the bin's
+triangles and state in submission order, in the rasterizer's input format. Binning of the next
+pass runs while the previous pass replays from the other of two memory banks. With its `BIN_CTRL`
+enable set, `car_top` clips each bin's triangles to the bin, so a frame through both blocks
+covers every sample exactly once, as immediate mode does. The specification is
+`doc/bin_interface.rst`, the register header `sw/car_bin_regs.h`, the file list `rtl/car_bin.f`.
+
+```
+ s_axis --> car_bin_front --> car_bin_walk --> car_bin_list ----> car_bin_axi_wr --> AW/W/B
+              |  records and tokens -------------------------------^
+ APB4 --> car_bin_regs     car_bin_bank        car_bin_replay <-> car_bin_axi_rd <-- AR/R
+                                                      +--> m_axis (to car_top's s_axis)
+```
+
+- Parsing, snapping, rejection and culling shared with the rasterizer (`car_setup_vertex`,
+  `car_setup_edge`); bin box clipped to a grid of up to 16,384 pixels square and 4,096 bins of 16
+  to 256 pixels a side.
+- Row-interval bin walk with exact corner tests, one candidate bin a cycle.
+- Per-bin state RAM with forwarding, lazy state entries, 16 open 64-byte lines written as beats
+  with byte strobes, bump-allocated 512-byte chunks with links, end entries and a tail table per
+  bank.
+- Reservation of record, token and chunk space before a triangle enters; overflow passes that
+  depend only on the input; per-frame copy of the configuration.
+- Replay with chunk reads of only the beats that hold entries, two read streams with their own
+  buffers and reservations, list checks that end a corrupt list without reading outside the bank.
+- Staged registers with a consistency check, sticky errors with interrupt, 14 counters.
+
+`make bin TEST=name` runs one binner test, `make sys TEST=name` one system test (binner into the
+rasterizer against the rasterizer alone), and `make model` the two protocol models
+(`doc/bin_model.rst`, outside CI).
+
+### Binner results
+
+| quantity | measured | requirement | target |
+| --- | --- | --- | --- |
+| binning of single-bin mesh triangles, memory never stalling | 3.364 cycles a triangle | at most 3.4 | `make bin TEST=perf_bin_mesh` |
+| binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
+| the same, with a token change before every third triangle (list unit alone) | 0.749 listed bins a cycle (known issue) | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
+| replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
+| flush of a full 4,096-bin grid | 1.004 cycles a bin (known issue) | at most 1 | `make bin TEST=perf_flush` |
+| binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
+| protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 229,431 states, no error or deadlock | none | `make model` |
+| proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
+
 ## Known issues
 
 - With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output
@@ -167,8 +221,7 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
   cannot be seen at the ports, so the counter-read collision test sweeps every offset from 0 to 64
   cycles after the input beat and checks the outcome, not the cycle.
 - In the mutation run (`make mutants`) the FIFO has no data row, because its draw finds only
-  control lines, and the delay line, `car_setup` and the binner's AXI ports, bank and registers
-  have no row, having no testbench of their own.
+  control lines, and the delay line and `car_setup` have no row, having no testbench of their own.
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
@@ -193,3 +246,20 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
   cell netlists and the macros exist only as LEF views.
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
+- Binner: with a token change before every third large triangle, binning lists 0.749 bins a
+  cycle against 0.9, because each listed bin then costs a write beat of its own and the write
+  port takes one beat a cycle (`bin_list_rate_tokens`, a known failure). With few token changes
+  the rate is 0.997 in the list unit and 1.908 at the top level.
+- Binner: the model of `binner_read_faults_2` counts a faulted chunk read whose faulted beat lies
+  past the end of a list that already ended at a token read error. The specification counts only
+  error beats that the list reaches, which the design follows. The line is a known failure; it
+  passes at this commit only because its random faults now fall elsewhere.
+- Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
+  numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
+  `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
+  equivalence check of it has been run.
+- Under Verilator with a random start state (`make vtop`, `make vsys`, which add
+  `+verilator+rand+reset+2`), a `unique case` check of `car_setup_edge` inside `car_top` can stop
+  a run at time 0, before the first reset edge, on a random state with two stage bits set. The
+  binner's copy is guarded in `car_bin_front`; the rasterizer's is not changed at this commit.
+  The simulator runs and the coverage runs start from other states and are not affected.

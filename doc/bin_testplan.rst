@@ -205,16 +205,18 @@ stalls.
 Results and known issues
 ------------------------
 
-Run on their own under the simulator, the binner lines of the regression list all pass except
-two that are marked known, so their failure does not fail the run:
+Run on their own under the simulator against the first RTL, the binner lines of the regression
+list all passed except two, which were marked known:
 
 - ``binner_reset_short`` (``reset_mid``, seed 528, ``+RESET_CYCLES=1``): a reset that spans a
-  single clock edge makes two of the design's own assertions fail at the release edge. Everything
-  the testbench checks after the reset matches.
+  single clock edge made two of the design's own assertions fail at the release edge. The
+  assertions were corrected in the design, and the line now passes and is no longer marked.
 - ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
   read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
-  chunk read in ``CNT_RD_ERR``, as a read that the replay acted on with an error beat; the design
-  does not, so the counter is one lower. Output and memory match.
+  chunk read in ``CNT_RD_ERR``; the design does not, so the counter is one lower. Output and
+  memory match. The interface specification now says that an error beat counts only when the
+  list reaches it, which the design follows, so the model's count is the one to change. The line
+  stays marked known; at the final RTL its random faults fall elsewhere and it passes.
 
 Under Verilator with random start values (``make vbin``, which adds
 ``+verilator+rand+reset+2``), 42 of the 43 lines other than the self-test and ``frames_wrap``
@@ -381,8 +383,10 @@ every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triang
 ``perf_bin_wide`` at 1.908 listed bins a cycle, ``perf_replay`` at 0.977 beats a cycle and
 ``perf_overlap`` with every beat of the next frame. ``err_input``, ``err_write``, ``err_read``,
 ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change`` also passed with two or three
-further seeds, the performance tests with one, at the same figures. ``perf_flush`` fails and is
-marked ``known`` in ``dv/regress.list``: 1.004 cycles a bin against a limit of 1.0.
+further seeds, the performance tests with one, at the same figures. ``perf_flush`` failed at
+1.004 cycles a bin against a limit of 1.0. The list unit now writes each bin's open line together
+with its end entry as the flush walk reaches the bin, and the test passes at 1.000; it is no
+longer marked known.
 
 Under Verilator (``make vbin``), with the first RTL of the binner and the testbench of that
 time, ``err_config``, ``err_corrupt`` and ``perf_replay`` (0.977 beats a cycle) passed with their

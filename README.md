@@ -191,7 +191,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
 | the same, with a token change before every third triangle (list unit alone) | 0.749 listed bins a cycle (known issue) | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
-| flush of a full 4,096-bin grid | 1.004 cycles a bin (known issue) | at most 1 | `make bin TEST=perf_flush` |
+| flush of a full 4,096-bin grid | 1.000 cycle a bin | at most 1 | `make bin TEST=perf_flush` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |

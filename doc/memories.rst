@@ -214,15 +214,17 @@ no random start state and without timing. The testbench checks every cycle after
    * - macros in the netlist
      - 4 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 33 ``fakeregfile_32x46``
    * - cells and area (macros included) at the slow corner
-     - 877,813 cells, 139,921.1 um2, WNS -33.5 ps (see below)
+     - 877,813 cells, 139,921.1 um2, WNS -33.5 ps before the coarse fix; WNS 0 and a worst
+       endpoint of +12.9 ps after it (``doc/synthesis.rst``)
    * - smoke test on the netlist
      - passes: 566 cycles, 241 output beats, every control output known from the first cycle
        after reset
    * - random test on the netlist (``make netlist-sim TEST=random``)
      - passes: 151,158 cycles, 44,661 quads and 145 tokens against the reference model
 
-The timing of this run rests on estimated wires and ideal clocks. It misses by 33.5 ps at the
-corner sums of ``car_coarse`` (``u_prep.sum_q``), a stage that meets with slack in ``make synth``
-of the same RTL. The balanced goal shapes each path only as far as its own estimate needs, so a
+The timing of this run rests on estimated wires and ideal clocks. Before the accept-corner offset
+of ``car_coarse`` was split over two stages it missed by 33.5 ps at the corner sums
+(``u_prep.sum_q``), a stage that met with slack in ``make synth`` of the same RTL; the macro
+mode now meets the clock, by 12.9 ps at its worst endpoint. The balanced goal shapes each path only as far as its own estimate needs, so a
 different design around the path (here the macros in place of the one-word RAMs) moves it. The
 netlist is used here for function only. No other top-level test has been run on the netlist.

@@ -33,11 +33,15 @@ run_one() {
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"
     args="+TEST=$target"
-    case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
+    # The rasterizer's long tests are cut down; the binner's and the system tests reach their
+    # own cases (overflow passes, frame counts) only at full size.
+    case "$kind:$target" in top:perf_* | macro:perf_* | bin:* | sys:*) ;;
+      *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
   fi
   timeout "${REGRESS_TIMEOUT:-900}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/data/$name.dat" $args $extra >"$out/$name.log" 2>&1
-  echo "ran $name rc=$?"
+  local rc=$?
+  if [ "$known" = known ]; then echo "ran $name rc=$rc known"; else echo "ran $name rc=$rc"; fi
 }
 export -f run_one build_one testlist_bench testlist_scenario
 export out
@@ -52,11 +56,15 @@ awk '{print $2, $3}' "$out/tests.txt" | sort -u |
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |
   tee "$out/runs.txt"
 
-# A test that fails under coverage is a failure too
-if grep -v ' rc=0$' "$out/runs.txt" | grep -q .; then
+# A test that fails under coverage is a failure too, unless the list marks it as a known failure
+if grep -v ' rc=0$' "$out/runs.txt" | grep -v ' known$' | grep -q .; then
   echo "coverage: some tests failed under coverage:"
-  grep -v ' rc=0$' "$out/runs.txt"
+  grep -v ' rc=0$' "$out/runs.txt" | grep -v ' known$'
   status=1
+fi
+if grep -v ' rc=0 known$' "$out/runs.txt" | grep -q ' known$'; then
+  echo "coverage: known failures (listed in the README):"
+  grep -v ' rc=0 known$' "$out/runs.txt" | grep ' known$'
 fi
 
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --missed "$out/missed.txt" \

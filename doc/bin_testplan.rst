@@ -385,8 +385,10 @@ every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triang
 ``err_corrupt``, ``err_config``, ``reset_states`` and ``cfg_change`` also passed with two or three
 further seeds, the performance tests with one, at the same figures. ``perf_flush`` failed at
 1.004 cycles a bin against a limit of 1.0. The list unit now writes each bin's open line together
-with its end entry as the flush walk reaches the bin, and the test passes at 1.000; it is no
-longer marked known.
+with its end entry as the flush walk reaches the bin, and the test passes at 1.000 at its
+regression seed. Under Verilator, whose run of the coverage target starts the memory model from
+another random state, the flush took 4,097 cycles for 4,096 bins (1.0002), so the line stays
+marked known.
 
 Under Verilator (``make vbin``), with the first RTL of the binner and the testbench of that
 time, ``err_config``, ``err_corrupt`` and ``perf_replay`` (0.977 beats a cycle) passed with their

@@ -191,7 +191,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
 | the same, with a token change before every third triangle (list unit alone) | 0.749 listed bins a cycle (known issue) | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
-| flush of a full 4,096-bin grid | 1.000 cycle a bin | at most 1 | `make bin TEST=perf_flush` |
+| flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
@@ -250,6 +250,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   cycle against 0.9, because each listed bin then costs a write beat of its own and the write
   port takes one beat a cycle (`bin_list_rate_tokens`, a known failure). With few token changes
   the rate is 0.997 in the list unit and 1.908 at the top level.
+- Binner: the flush of a full 4,096-bin grid writes its last beat 4,096 or 4,097 cycles after its
+  first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
+  the simulator's regression seed and missed by one cycle in the coverage run under Verilator.
+  `binner_perf_flush` is marked known.
 - Binner: the model of `binner_read_faults_2` counts a faulted chunk read whose faulted beat lies
   past the end of a list that already ended at a token read error. The specification counts only
   error beats that the list reaches, which the design follows. The line is a known failure; it

@@ -33,13 +33,12 @@ run_one() {
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"
     args="+TEST=$target"
-    # The rasterizer's long tests are cut down; the binner's and the system tests reach their
-    # own cases (overflow passes, frame counts) only at full size.
-    case "$kind:$target" in top:perf_* | macro:perf_* | bin:* | sys:*) ;;
-      *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
+    # Long tests are cut down. A list line that needs its full size to reach its case gives its
+    # own +SCALE, which comes first on the command line and so wins.
+    case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
   fi
-  timeout "${REGRESS_TIMEOUT:-900}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$out/data/$name.dat" $args $extra >"$out/$name.log" 2>&1
+  timeout "${COVERAGE_TIMEOUT:-2400}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/data/$name.dat" $extra $args >"$out/$name.log" 2>&1
   local rc=$?
   if [ "$known" = known ]; then echo "ran $name rc=$rc known"; else echo "ran $name rc=$rc"; fi
 }

@@ -254,6 +254,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
   the simulator's regression seed and missed by one cycle in the coverage run under Verilator.
   `binner_perf_flush` is marked known.
+- Binner: two cover points are excluded from `make coverage` with their reasons
+  (`dv/coverage/exclusions.txt`), because no test reaches them: the front end's record ring full
+  (`ring_full_c`) and a commit during the three-cycle configuration check
+  (`commit_while_checking_c`).
 - Binner: the model of `binner_read_faults_2` counts a faulted chunk read whose faulted beat lies
   past the end of a list that already ended at a token read error. The specification counts only
   error beats that the list reaches, which the design follows. The line is a known failure; it

@@ -320,29 +320,29 @@ standard cells and macros, without fill.
      - 0
      - 17,776
      - 0
-     - missing
+     - equivalent
    * - ``car_fine``
+     - 472.9
+     - 46.2
+     - 1,386.3
+     - 14.5
+     - 0
      - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
+     - 0
+     - 13,941
+     - 0
+     - equivalent
    * - ``car_order_group``
+     - 894.9
+     - 38.5
+     - 1,145.6
+     - 11.0
+     - 0
      - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
-     - missing
+     - 0
+     - 9,592
+     - 20
+     - equivalent
    * - ``car_bary``
      - 503.0
      - 36.2
@@ -364,16 +364,17 @@ standard cells and macros, without fill.
      - 0
      - 44,477
      - 17
-     - missing
+     - equivalent
 
 The figures are for the RTL and constraints of this commit, after the bin-token change, measured by
 the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make drc-<unit>`` and
-``make layout-table``), two units at a time with 3 cores each. 5 of 7 units (``car_regs``,
-``car_setup``, ``car_coarse``, ``car_bary``, ``car_lod``) are routed with every net routed, no
-router violation and positive setup and hold slack at WC and BC. The worst WC setup slack is 416.9
-ps (``car_setup``) and the worst hold slack 7.8 ps (``car_lod``). The layout of ``car_fine``,
-``car_order_group`` had not finished when this note was written, on a machine shared with other jobs
-at a load of about 28, so their rows show ``missing``. One unit is proved equal to its RTL.
+``make layout-table``), two units at a time with 3 cores each (``car_fine`` and
+``car_order_group`` with 2 each, in a later run of the same steps on the same RTL). Every unit is
+routed with every net routed, no router violation and positive setup and hold slack at WC and BC.
+The worst WC setup slack is 416.9 ps (``car_setup``) and the worst hold slack 7.8 ps
+(``car_lod``). Five units (``car_regs``, ``car_coarse``, ``car_fine``, ``car_order_group``,
+``car_lod``) are proved equal to their RTL. ``car_bary`` gave no answer within its budget, and the
+check of ``car_setup`` did not finish (below).
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
 about 28, so the times are only a guide:
@@ -399,17 +400,17 @@ about 28, so the times are only a guide:
    * - ``car_coarse``
      - 220 s, 0.7 GB
      - 1,791 s, 1.7 GB
-     - not finished
+     - 231 s, 2.5 GB
      - not run
    * - ``car_fine``
-     - 58 s, 0.5 GB
-     - not finished
-     - not finished
+     - 86 s, 0.5 GB
+     - 474 s, 1.4 GB
+     - 100 s, 1.3 GB
      - not run
    * - ``car_order_group``
-     - 18 s, 0.2 GB
-     - not finished
-     - not finished
+     - 19 s, 0.2 GB
+     - 262 s, 0.9 GB
+     - 27 s, 0.3 GB
      - not run
    * - ``car_bary``
      - 190 s, 1.7 GB
@@ -419,7 +420,7 @@ about 28, so the times are only a guide:
    * - ``car_lod``
      - 399 s, 1.3 GB
      - 3,700 s, 3.7 GB
-     - not finished
+     - 341 s, 3.6 GB
      - not run
 
 Known issues

@@ -441,6 +441,6 @@ Known issues
 - The equivalence check of ``car_setup`` with the check free to choose the unreset registers'
   values after reset ran out of 1,800 s with no answer on the netlist before the bin-token merge
   (exit 2, 45,830 compare points undecided, 965 s of CPU time on a shared machine), and on the
-  final netlist it was still running within its 5,400 s when this note was written. Earlier runs
+  final netlist it had no answer after 5,282 s of its 5,400 s, when the run was stopped. Earlier runs
   without this setting, one without the reset (1,638 s) and two from reset (3,183 s and
   1,800 s), also ended without an answer.

@@ -226,9 +226,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
 - The equivalence check of the routed `car_setup`, with the check free to choose the unreset
-  registers' values after reset as it proposed, was still running within its 5,400 s when this
-  was written, so that unit is not proved equal to its RTL. On the netlist before the bin-token
-  merge the same job ran out of 1,800 s with no answer (`doc/layout.rst`). Synthesis merges
+  registers' values after reset as it proposed, had no answer on the final netlist after 5,282 s
+  of its 5,400 s budget, when the run was stopped, so that unit is not proved equal to its RTL. On
+  the netlist before the bin-token merge the same job ran out of 1,800 s with no answer
+  (`doc/layout.rst`). These were the two attempts that the sign-off allows, so the miss stands. Synthesis merges
   copies of its unreset data registers and removes unread and constant ones, which leaves 8,792
   reference registers without a partner. Because of this open sign-off check the block is not
   yet tagged as release 1.0.

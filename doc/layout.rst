@@ -353,7 +353,7 @@ standard cells and macros, without fill.
      - 0
      - 59,791
      - 16
-     - not proven (exit 2)
+     - equivalent
    * - ``car_lod``
      - 706.8
      - 36.9
@@ -372,9 +372,9 @@ the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make
 ``car_order_group`` with 2 each, in a later run of the same steps on the same RTL). Every unit is
 routed with every net routed, no router violation and positive setup and hold slack at WC and BC.
 The worst WC setup slack is 416.9 ps (``car_setup``) and the worst hold slack 7.8 ps
-(``car_lod``). Five units (``car_regs``, ``car_coarse``, ``car_fine``, ``car_order_group``,
-``car_lod``) are proved equal to their RTL. ``car_bary`` gave no answer within its budget, and the
-check of ``car_setup`` did not finish (below).
+(``car_lod``). Six units are proved equal to their RTL. ``car_bary`` gave no answer within its
+1,800 s in the first run and was proved in a second run of the same check on a quieter machine.
+The check of ``car_setup`` ended without an answer (below).
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
 about 28, so the times are only a guide:
@@ -431,8 +431,8 @@ Known issues
   run on them in the time we had, and the rerun on the final ``car_regs`` had not finished.
   ``make pnr`` therefore fails on the missing reports, and the DRC column shows ``missing``.
 - The layout runs of this commit took four to eight times as long as the same runs on a quieter
-  machine, and the equivalence check of ``car_bary``, proved in 176 s at the previous commit with
-  the same slacks, ran out of its 1,800 s here with no answer, so it is not counted as proved.
+  machine, and the first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer;
+  its second run proved it.
 - LVS is not run (see above).
 - The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
   Each unit is laid out alone, with the port constraints above standing in for its neighbours.

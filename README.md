@@ -98,7 +98,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
 | layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | `car_regs`, `car_coarse`, `car_fine`, `car_order_group`, `car_lod` proved equal; `car_bary` gave no answer within its 1,800 s budget; `car_setup` not finished (known issues) | every unit proved | `make pnr` (its steps) |
+| equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
@@ -234,8 +234,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   reference registers without a partner. Because of this open sign-off check the block is not
   yet tagged as release 1.0.
 - The layout runs of this commit shared the machine with other jobs and took up to eight times as
-  long as before. The equivalence check of `car_bary`, proved in 176 s at the previous commit with
-  the same slacks, ran out of its 1,800 s with no answer, so it is not counted (`doc/layout.rst`).
+  long as before; the first equivalence check of `car_bary` ran out of its 1,800 s and a second
+  run proved it (`doc/layout.rst`).
 - The KLayout DRC of the platform's deck has finished only on `car_regs`, on its layout before
   the bin-token change: 136 violations, all inside two library cells and four via definitions or
   on router wires that break M4 and M5 rules the router's technology file does not carry

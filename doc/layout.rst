@@ -415,7 +415,7 @@ about 28, so the times are only a guide:
    * - ``car_bary``
      - 190 s, 1.7 GB
      - 3,804 s, 5.0 GB
-     - not finished
+     - 354 s, 4.7 GB (second run)
      - not run
    * - ``car_lod``
      - 399 s, 1.3 GB

@@ -253,6 +253,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
   the simulator's regression seed and missed by one cycle in the coverage run under Verilator.
   `binner_perf_flush` is marked known.
+- Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) passes under the
+  simulator but reaches its testbench's limit of 1,000,000 cycles under Verilator in the coverage
+  run, after 43,871 frames checked without a mismatch, because the memory model's random timing
+  differs there. It is marked known.
 - Binner: two cover points are excluded from `make coverage` with their reasons
   (`dv/coverage/exclusions.txt`), because no test reaches them: the front end's record ring full
   (`ring_full_c`) and a commit during the three-cycle configuration check

@@ -266,6 +266,9 @@ Draws
    * - M71
      - ``draw.py --units bin_regs --control 1 --data 0 --seed 49``
      - in place of M70
+   * - M72
+     - ``draw.py --units bin_list --control 0 --data 1 --seed 51``
+     - in place of M61, whose line went with the timing closure of the list output
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -359,7 +362,9 @@ Results
 The figures below come from one ``MUTANT_JOBS=2 EQY_JOBS=2 make mutants`` run on the table and
 RTL before M64 was drawn. The run gave 54 passed and 0 failed: 49 rows killed, 4 proved equivalent
 and 1 waived. M64 to M71 were then run on their own with ``make mutants MUTANTS="..."``: the six
-live ones were killed, and M68 and M70 did not build and were retired. So 60 live rows stand: 55
+live ones were killed, and M68 and M70 did not build and were retired. M61's line then went with
+the timing closure of the list output, so it was retired and M72 drawn in its place. The binner's
+fourteen live rows were run again on the final RTL and all were killed. So 60 live rows stand: 55
 killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
 (load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
@@ -681,10 +686,10 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - line fill count falls
      - ``unit:bin_list``
      - killed (assertion)
-   * - M61
+   * - M72
      - bin_list
      - data
-     - write address subtracts the offset
+     - two-beat flag of a line beat forced high
      - ``unit:bin_list``
      - killed
    * - M62

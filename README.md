@@ -77,8 +77,9 @@ make lint test elab coverage formal mutants
 - `make pnr`: synthesis, layout, equivalence of the routed netlist and the layout table, for every
   unit in turn (`UNIT=car_lod` for one). It runs outside CI (`doc/layout.rst`).
 
-Which tool runs each step is written in `tools/README.rst`. A clean clone runs the CI command in
-about 15 minutes on 8 cores, most of it coverage.
+Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores shared
+with other jobs, lint, test and elab took 15 minutes and coverage 30 more; formal and the mutation
+run take about 5 and 15 minutes.
 
 ## Measured results
 
@@ -101,9 +102,9 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | 98.1% of lines (878 of 895), 98.8% of branches (816 of 826), 30 of 30 cover points | 90%, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (882 of 896), 98.9% of branches (819 of 828); binner 97.6% of lines (371 of 380), 99.7% of branches (602 of 604); 128 of 128 cover points, two binner points excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 60 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 55 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
-| proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4 | none | `make formal` |
+| proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
 slot storage. Layout and `make netlist-sim` use the register-file macros (`doc/memories.rst`).

@@ -13,12 +13,13 @@ run_one() {
   local log="$out/$name.log"
   local flist top args=""
   testlist_bench "$kind" "$target" || { echo "FAIL $name (unknown kind $kind)"; return; }
-  local dut
+  local dut module
   if testlist_scenario "$kind"; then
-    args="+TEST=$target --two-state=random:$seed --two-state-module $dut"
+    args="+TEST=$target --two-state=random:$seed"
+    for module in $dut; do args="$args --two-state-module $module"; done
   fi
   if [ "$kind" = sys ]; then
-    args="+TEST=$target +SEED=$seed --two-state=random:$seed --two-state-module car_top --two-state-module car_bin_top"
+    args="$args +SEED=$seed"
   fi
   local start=$SECONDS
   timeout "${REGRESS_TIMEOUT:-900}" poppy sim -F "$flist" --top "$top" --seed "$seed" $args $extra \

@@ -22,11 +22,12 @@ testlist_bench() {
   esac
 }
 
-# Kinds whose testbench takes +TEST=<target>, and the module that starts from a random state
+# Kinds whose testbench takes +TEST=<target>, and the modules that start from a random state
 testlist_scenario() {
   case "$1" in
     top|macro) dut=car_top ;;
-    bin|sys)   dut=car_bin_top ;;
+    bin)       dut=car_bin_top ;;
+    sys)       dut="car_top car_bin_top" ;;
     *)         return 1 ;;
   esac
 }

@@ -107,8 +107,9 @@ row's start.
      - from prep 4
 
 Every new value is a held value, or a held value plus or minus a step, formed before the move
-is known, so each move is one select. The two saved bins keep their
-neighbours and their far value.
+is known. The walk forms the set of each move (the five values with their signs) ahead of the
+decision and picks one set by the move, so the decision only selects. The two saved bins keep
+their neighbours and their far value.
 
 Cycle accounting
 ----------------
@@ -165,11 +166,20 @@ that half.
 The signs of the five held sets are registered beside them, each taken from the value that is
 loaded. So are the position tests (column at bx0, at bx1, at or left of the last leap column and
 past the right limit, row at by1), formed from the next column and row. The move decision
-therefore starts from flops and ends in the six-way select. Each step add feeds its select input
-and its own sign, so synthesis cannot share one adder behind the select. It did so on the
+therefore starts from flops and ends in the select of the next set. Each step add feeds its select
+input and its own sign, so synthesis cannot share one adder behind the select. It did so on the
 earlier RTL in ``make synth SYNTH_TOP=car_bin_top``, which put the decision in front of a 26-bit
-carry chain and missed by 78.8 ps. Prep 2 forms the corner offsets (41-bit differences) in split form, and prep 3 and 4
-add them to E.
+carry chain and missed by 78.8 ps. The sets are held in an array indexed by the move. When they
+were chosen in a case statement instead, ``make synth SYNTH_TOP=car_bin_walk`` met the clock with
+only 79.8 ps at the worst endpoint, the loaded values and signs, all timed from ``leftward_q``
+through the decision. Prep 2 forms the corner offsets (41-bit differences) in split form, and
+prep 3 and 4 add them to E.
+
+The split-form helpers (``f_load``, ``f_add``, ``f_negative``) repeat the rasterizer's walked-value
+functions in ``car_coarse_pkg`` at 52 bits instead of 50. They stay in the walk. A package
+function takes no width parameter, and one copy for both blocks would change ``car_coarse_pkg``.
+No other binner unit uses the split form, which would leave a shared module or a function in
+``car_bin_pkg`` with the walk as its only user.
 
 Figures
 -------
@@ -190,15 +200,18 @@ ports at 500 ps) under the balanced goal. The binner's top is timed in ``bin_syn
    * - ``make synth SYNTH_TOP=car_bin_walk``
      - 0
      - 0
-     - 407.1
-     - 4,563.7
-     - 30,089
+     - 384.9
+     - 4,563.0
+     - 30,282
      - 7,196
 
-The worst endpoints are the registered signs, from the steps through a 26-bit add and the sign
-test (407.1 ps). The 100 worst endpoints end at 646.1 ps. Flops take about half the area: the
-walk holds thirteen sets of three 53-bit values and five sets of signs, and the four prep stages
-each carry the triangle's fields.
+The worst endpoints are the registered signs, from the value at the first bin through a 26-bit
+add and the sign test (384.9 ps), and in the loop from the held values and steps (445.5 ps). The 100
+worst endpoints end at 573.0 ps, most of them the output queue's head from ``ref_ready_i``. The
+earlier case statement, which loaded the five values and their signs in every arm, gave 407.1 ps
+at the worst endpoint and 4,563.7 um^2. Flops take about half the area: the walk holds thirteen
+sets of three 53-bit values and five sets of signs, and the four prep stages each carry the
+triangle's fields.
 
 Earlier runs of the same synthesis missed the clock. With two prep stages the first bin's value
 (a three-term 52-bit sum) and the offsets straight from the input missed by 117.0 ps. Four prep

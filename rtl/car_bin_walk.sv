@@ -34,6 +34,21 @@ module car_bin_walk
     logic             carry;
   } walk_f_t;
 
+  // Values of one bin on the three edges, with their signs
+  typedef struct packed {
+    walk_f_t [2:0] value;
+    logic    [2:0] negative;
+  } walk_bin_t;
+
+  // A bin and the four bins whose values are held with it
+  typedef struct packed {
+    walk_bin_t here;
+    walk_bin_t left;
+    walk_bin_t right;
+    walk_bin_t below;
+    walk_bin_t leap;  // eight bins right
+  } walk_set_t;
+
   typedef enum logic [2:0] {
     MoveDone     = 3'd0,
     MoveLeft     = 3'd1,
@@ -96,6 +111,25 @@ module car_bin_walk
       signs[i] = f_negative(f[i].high, f[i].carry);
     end
     return signs;
+  endfunction
+
+  function automatic walk_bin_t f_bin(walk_f_t [2:0] value);
+    walk_bin_t bin;
+    bin.value    = value;
+    bin.negative = f_signs(value);
+    return bin;
+  endfunction
+
+  function automatic walk_set_t f_set(walk_f_t [2:0] here, walk_f_t [2:0] left,
+                                      walk_f_t [2:0] right, walk_f_t [2:0] below,
+                                      walk_f_t [2:0] leap);
+    walk_set_t set;
+    set.here  = f_bin(here);
+    set.left  = f_bin(left);
+    set.right = f_bin(right);
+    set.below = f_bin(below);
+    set.leap  = f_bin(leap);
+    return set;
   endfunction
 
   // INPUT SKID
@@ -567,113 +601,74 @@ module car_bin_walk
     end
   end
 
+  // A held bin keeps its registered signs, and a new add brings the signs of its own result
+  walk_set_t held;
+  walk_set_t next;
+  logic      load;
+
+  always_comb begin
+    held.here  = '{value: c_q, negative: neg_c_q};
+    held.left  = '{value: l_q, negative: neg_l_q};
+    held.right = '{value: r_q, negative: neg_r_q};
+    held.below = '{value: d_q, negative: neg_d_q};
+    held.leap  = '{value: far_q, negative: neg_far_q};
+  end
+
+  // The set is indexed by the move rather than chosen in a case statement. With the case,
+  // synthesis put the move decision in front of the step adds and the unit kept 80 ps of slack.
+  walk_set_t [7:0] move_set;  // by move_e
+
+  always_comb begin
+    move_set               = '{default: held};
+    move_set[MoveLeft]     = '{here: held.left, left: f_bin(l_left), right: held.here,
+                               below: f_bin(l_down), leap: f_bin(far_left)};
+    move_set[MoveRight]    = '{here: held.right, left: held.here, right: f_bin(r_right),
+                               below: f_bin(r_down), leap: f_bin(far_right)};
+    move_set[MoveJump]     = f_set(jump_q, jump_l_q, jump_r_q, jump_d_q, jump_far_q);
+    move_set[MoveLeap]     = '{here: held.leap, left: f_bin(far_left), right: f_bin(far_right),
+                               below: f_bin(far_down), leap: f_bin(far_leap)};
+    move_set[MoveRowNear]  = '{here: held.below, left: f_bin(d_left), right: f_bin(d_right),
+                               below: f_bin(d_down), leap: f_bin(far_down)};
+    move_set[MoveRowSaved] = f_set(saved_q, saved_l_q, saved_r_q, saved_d_q, saved_far_q);
+  end
+
+  assign next = start ? f_set(start_c, start_l, start_r, start_d, start_far) : move_set[move];
+
+  assign load = start ? p4_valid_q : adv && valid_q;
+
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      if (p4_valid_q) begin
-        tri_q     <= p4_q;
-        c_q       <= start_c;
-        l_q       <= start_l;
-        r_q       <= start_r;
-        d_q       <= start_d;
-        far_q     <= start_far;
-        neg_c_q   <= f_signs(start_c);
-        neg_l_q   <= f_signs(start_l);
-        neg_r_q   <= f_signs(start_r);
-        neg_d_q   <= f_signs(start_d);
-        neg_far_q <= f_signs(start_far);
-      end
-    end else if (adv && valid_q) begin
+    if (start && p4_valid_q) begin
+      tri_q <= p4_q;
+    end
+
+    if (!start && adv && valid_q) begin
       if (first_q) begin
-        jump_q   <= r_q;
-        jump_l_q <= c_q;
-        jump_r_q <= r_right;
-        jump_d_q <= r_down;
+        jump_q     <= r_q;
+        jump_l_q   <= c_q;
+        jump_r_q   <= r_right;
+        jump_d_q   <= r_down;
         jump_far_q <= far_right;
       end
       if (save_next) begin
-        saved_q   <= d_q;
-        saved_l_q <= d_left;
-        saved_r_q <= d_right;
-        saved_d_q <= d_down;
+        saved_q     <= d_q;
+        saved_l_q   <= d_left;
+        saved_r_q   <= d_right;
+        saved_d_q   <= d_down;
         saved_far_q <= far_down;
       end
+    end
 
-      unique case (move)
-        MoveLeft: begin
-          c_q       <= l_q;
-          l_q       <= l_left;
-          r_q       <= c_q;
-          d_q       <= l_down;
-          far_q     <= far_left;
-          neg_c_q   <= neg_l_q;
-          neg_l_q   <= f_signs(l_left);
-          neg_r_q   <= neg_c_q;
-          neg_d_q   <= f_signs(l_down);
-          neg_far_q <= f_signs(far_left);
-        end
-        MoveRight: begin
-          c_q       <= r_q;
-          l_q       <= c_q;
-          r_q       <= r_right;
-          d_q       <= r_down;
-          far_q     <= far_right;
-          neg_c_q   <= neg_r_q;
-          neg_l_q   <= neg_c_q;
-          neg_r_q   <= f_signs(r_right);
-          neg_d_q   <= f_signs(r_down);
-          neg_far_q <= f_signs(far_right);
-        end
-        MoveJump: begin
-          c_q       <= jump_q;
-          l_q       <= jump_l_q;
-          r_q       <= jump_r_q;
-          d_q       <= jump_d_q;
-          far_q     <= jump_far_q;
-          neg_c_q   <= f_signs(jump_q);
-          neg_l_q   <= f_signs(jump_l_q);
-          neg_r_q   <= f_signs(jump_r_q);
-          neg_d_q   <= f_signs(jump_d_q);
-          neg_far_q <= f_signs(jump_far_q);
-        end
-        MoveLeap: begin
-          c_q       <= far_q;
-          l_q       <= far_left;
-          r_q       <= far_right;
-          d_q       <= far_down;
-          far_q     <= far_leap;
-          neg_c_q   <= neg_far_q;
-          neg_l_q   <= f_signs(far_left);
-          neg_r_q   <= f_signs(far_right);
-          neg_d_q   <= f_signs(far_down);
-          neg_far_q <= f_signs(far_leap);
-        end
-        MoveRowNear: begin
-          c_q       <= d_q;
-          l_q       <= d_left;
-          r_q       <= d_right;
-          d_q       <= d_down;
-          far_q     <= far_down;
-          neg_c_q   <= neg_d_q;
-          neg_l_q   <= f_signs(d_left);
-          neg_r_q   <= f_signs(d_right);
-          neg_d_q   <= f_signs(d_down);
-          neg_far_q <= f_signs(far_down);
-        end
-        MoveRowSaved: begin
-          c_q       <= saved_q;
-          l_q       <= saved_l_q;
-          r_q       <= saved_r_q;
-          d_q       <= saved_d_q;
-          far_q     <= saved_far_q;
-          neg_c_q   <= f_signs(saved_q);
-          neg_l_q   <= f_signs(saved_l_q);
-          neg_r_q   <= f_signs(saved_r_q);
-          neg_d_q   <= f_signs(saved_d_q);
-          neg_far_q <= f_signs(saved_far_q);
-        end
-        default: begin
-        end
-      endcase
+    if (load) begin
+      c_q       <= next.here.value;
+      l_q       <= next.left.value;
+      r_q       <= next.right.value;
+      d_q       <= next.below.value;
+      far_q     <= next.leap.value;
+      neg_c_q   <= next.here.negative;
+      neg_l_q   <= next.left.negative;
+      neg_r_q   <= next.right.negative;
+      neg_d_q   <= next.below.negative;
+      neg_far_q <= next.leap.negative;
     end
   end
 

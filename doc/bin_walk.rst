@@ -166,14 +166,14 @@ that half.
 The signs of the five held sets are registered beside them, each taken from the value that is
 loaded. So are the position tests (column at bx0, at bx1, at or left of the last leap column and
 past the right limit, row at by1), formed from the next column and row. The move decision
-therefore starts from flops and ends in the select of the next set. Each step add feeds its select
-input and its own sign, so synthesis cannot share one adder behind the select. It did so on the
-earlier RTL in ``make synth SYNTH_TOP=car_bin_top``, which put the decision in front of a 26-bit
-carry chain and missed by 78.8 ps. The sets are held in an array indexed by the move. When they
-were chosen in a case statement instead, ``make synth SYNTH_TOP=car_bin_walk`` met the clock with
-only 79.8 ps at the worst endpoint, the loaded values and signs, all timed from ``leftward_q``
-through the decision. Prep 2 forms the corner offsets (41-bit differences) in split form, and
-prep 3 and 4 add them to E.
+therefore starts from flops and ends in the select of the next set. The step adds must stay ahead
+of that select, and synthesis has moved them behind it twice. On earlier RTL, whose adds fed only
+the select, ``make synth SYNTH_TOP=car_bin_top`` put the decision in front of a 26-bit carry chain
+and missed by 78.8 ps. Each add now feeds its own sign as well. With the sets chosen in a case
+statement, ``make synth SYNTH_TOP=car_bin_walk`` still timed the loaded values and signs from
+``leftward_q`` through the decision and met the clock with only 79.8 ps at the worst endpoint.
+The sets are therefore held in an array indexed by the move. Prep 2 forms the corner offsets
+(41-bit differences) in split form, and prep 3 and 4 add them to E.
 
 The split-form helpers (``f_load``, ``f_add``, ``f_negative``) repeat the rasterizer's walked-value
 functions in ``car_coarse_pkg`` at 52 bits instead of 50. They stay in the walk. A package

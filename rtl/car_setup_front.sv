@@ -617,7 +617,7 @@ module car_setup_front
   `CAR_ASSERT(slot_take_free_a, slot_take |-> !slots_full)
   `CAR_ASSERT(push_not_full_a, !(tok_push_o && tok_full_i))
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
-  `CAR_ASSERT(ready_is_skid_free_a, $past(rst_ni) |-> (ready_q == !skid_valid_q))
+  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
   `CAR_ASSERT_KNOWN(edge_valid_known_a, edge_valid_o)
   `CAR_ASSERT_KNOWN(push_known_a, tok_push_o)

@@ -188,7 +188,8 @@ car_regs
 
 APB4 slave with staging and committed sets, sticky error flags, interrupt enable, status and
 counters, as ``interface.rst`` gives them. The committed set feeds setup, which snapshots it at
-each token.
+each token. The access decode and the response come from ``car_apb_access``, and a write merges
+its byte lanes with ``car_apb_merge`` of ``car_pkg``. The binner's ``car_bin_regs`` uses both.
 
 Shared blocks
 -------------
@@ -198,6 +199,8 @@ Shared blocks
   are not reset. With ``CAR_RAM_MACROS`` defined, arrays above 4,096 bits map to the PDK's
   register-file macros (``memories.rst``).
 - ``car_fifo``: first-word-fall-through FIFO over ``car_ram_1r1w``.
+- ``car_apb_access``: APB4 access decode, ready flop, read data and ``pslverr_o`` of a register
+  file, from the address decode and read value that the file gives it.
 - ``car_fp_mul``, ``car_fp_add``, ``car_int2fp``: FP32 pipelines with round to nearest even,
   denormal inputs and results flushed to zero, and the latencies of ``car_pkg``.
 - ``car_recip``: FP32 reciprocal from a generated seed table and Newton-Raphson iterations, one

@@ -55,7 +55,7 @@ Units
      - Two in-order read streams with their own buffers and reservations.
    * - ``car_bin_regs``
      - APB4 registers, the consistency check of the committed configuration, errors, interrupt
-       and counters.
+       and counters. The access decode and the response are the rasterizer's ``car_apb_access``.
 
 Passes and banks
 ----------------

@@ -64,8 +64,6 @@ module car_bin_regs
   } bank_reg_e;
 
   // ACCESS DECODE
-  logic                   ready_q;
-  logic                   access;
   logic                   wr;
   logic [CarApbAddrW-1:0] addr;
   logic [31:0]            strobe_mask;
@@ -75,25 +73,26 @@ module car_bin_regs
   logic                   bank_mapped;
   logic                   mapped;
   logic                   read_only;
+  logic [31:0]            read_value;
 
-  // Ready comes from a flop, low in reset and in the first cycle after it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign access = psel_i && penable_i && ready_q;
-  assign wr     = access && pwrite_i;
-  assign addr   = {paddr_i[CarApbAddrW-1:2], 2'b00};
-
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      strobe_mask[lane*8+:8] = {8{pstrb_i[lane]}};
-    end
-  end
+  car_apb_access u_access (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pstrb_i       (pstrb_i),
+    .prdata_o      (prdata_o),
+    .pready_o      (pready_o),
+    .pslverr_o     (pslverr_o),
+    .write_o       (wr),
+    .addr_o        (addr),
+    .strobe_mask_o (strobe_mask),
+    .mapped_i      (mapped),
+    .read_only_i   (read_only),
+    .read_value_i  (read_value)
+  );
 
   // Bank A's block starts at 0x040 and bank B's at 0x080.
   assign bank_block  = (addr[CarApbAddrW-1:6] == 6'd1) || (addr[CarApbAddrW-1:6] == 6'd2);
@@ -123,11 +122,6 @@ module car_bin_regs
       endcase
     end
   end
-
-  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
-                                        input logic [31:0] mask);
-    return (old_value & ~mask) | (data & mask);
-  endfunction
 
   // STAGING SET
   car_bin_cfg_t staging_q;
@@ -175,7 +169,7 @@ module car_bin_regs
         default:             old_value = '0;
       endcase
     end
-    write_value = merge(old_value, pwdata_i, strobe_mask);
+    write_value = car_apb_merge(old_value, pwdata_i, strobe_mask);
   end
 
   assign commit = wr && (addr == CarBinRegCommit) && pstrb_i[0] && pwdata_i[0];
@@ -388,7 +382,7 @@ module car_bin_regs
   assign err_set[CarBinErrConfig]    = cfg_bad_event;
   assign err_clear  = (wr && addr == CarBinRegErr) ?
                       (pwdata_i[CarBinErrBits-1:0] & strobe_mask[CarBinErrBits-1:0]) : '0;
-  assign irq_en_new = merge({25'b0, irq_en_q}, pwdata_i, strobe_mask);
+  assign irq_en_new = car_apb_merge({25'b0, irq_en_q}, pwdata_i, strobe_mask);
 
   // A new event wins over a clear in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,8 +444,6 @@ module car_bin_regs
   end
 
   // READ MUX
-  logic [31:0] read_value;
-
   always_comb begin
     if (bank_block) begin
       read_value = bank_mapped ? bank_word : '0;
@@ -483,18 +475,12 @@ module car_bin_regs
     end
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? read_value : '0;
-  assign pready_o  = ready_q;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
-
   // CHECKS
-  `CAR_ASSERT(apb_setup_before_access_a, psel_i && penable_i |-> $past(psel_i))
   `CAR_ASSERT(commit_copies_staging_a, commit |=> committed_q == $past(staging_q))
   `CAR_ASSERT(err_sticky_a, |(err_q & ~err_clear) |=> |err_q)
   `CAR_ASSERT(no_frame_config_while_checking_a, check_count_q != '0 |-> !cfg_ok_q)
   `CAR_ASSERT(grid_within_limit_a, cfg_ok_q |-> 32'(grid_q.count) <= CarBinMaxBins &&
                                                grid_q.count != '0)
-  `CAR_ASSERT_KNOWN(pready_known_a, pready_o)
   `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
   `CAR_ASSERT_KNOWN(cfg_ok_known_a, cfg_ok_o)
   `CAR_COVER(config_rejected_c, cfg_bad_event)
@@ -503,6 +489,6 @@ module car_bin_regs
   // Fields that no register keeps
   logic unused_bits;
 
-  assign unused_bits = ^{pprot_i, paddr_i[1:0], irq_en_new[31:CarBinErrBits], write_value};
+  assign unused_bits = ^{pprot_i, irq_en_new[31:CarBinErrBits], write_value};
 
 endmodule

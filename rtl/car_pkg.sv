@@ -461,4 +461,12 @@ package car_pkg;
     vp_x0:   '0
   };
 
+  // APB4 WRITE
+  // Strobed byte lanes take the bus data
+  function automatic logic [CarApbDataW-1:0] car_apb_merge(
+      input logic [CarApbDataW-1:0] old_value, input logic [CarApbDataW-1:0] data,
+      input logic [CarApbDataW-1:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
 endpackage

@@ -35,33 +35,31 @@ module car_regs
   } counter_e;
 
   // ACCESS DECODE
-  logic                   ready_q;
-  logic                   access;
   logic                   wr;
   logic [CarApbAddrW-1:0] addr;
   logic [31:0]            strobe_mask;
   logic                   mapped;
   logic                   read_only;
+  logic [31:0]            read_value;
 
-  // Ready comes from a flop so that rst_ni reaches no data path. It is low in reset and in the
-  // first cycle after it, so an access phase in that cycle takes one wait state.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign access   = psel_i && penable_i && ready_q;
-  assign wr       = access && pwrite_i;
-  assign addr     = {paddr_i[CarApbAddrW-1:2], 2'b00};
-
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      strobe_mask[lane*8+:8] = {8{pstrb_i[lane]}};
-    end
-  end
+  car_apb_access u_access (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pstrb_i       (pstrb_i),
+    .prdata_o      (prdata_o),
+    .pready_o      (pready_o),
+    .pslverr_o     (pslverr_o),
+    .write_o       (wr),
+    .addr_o        (addr),
+    .strobe_mask_o (strobe_mask),
+    .mapped_i      (mapped),
+    .read_only_i   (read_only),
+    .read_value_i  (read_value)
+  );
 
   always_comb begin
     mapped    = 1'b1;
@@ -103,11 +101,6 @@ module car_regs
                            staging_q.pattern[2].y, staging_q.pattern[2].x};
   assign bin_ctrl_word  = {31'b0, staging_q.bin_en};
 
-  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
-                                        input logic [31:0] mask);
-    return (old_value & ~mask) | (data & mask);
-  endfunction
-
   function automatic logic [CarVpSizeW-1:0] clamp_size(input logic [14:0] value);
     return (32'(value) > CarVpSizeMax) ? CarVpSizeW'(CarVpSizeMax) : value;
   endfunction
@@ -121,14 +114,14 @@ module car_regs
   logic [31:0] sample23_new;
   logic [31:0] bin_ctrl_new;
 
-  assign vp_origin_new = merge(vp_origin_word, pwdata_i, strobe_mask);
-  assign vp_size_new   = merge(vp_size_word, pwdata_i, strobe_mask);
-  assign sc_ctrl_new   = merge(sc_ctrl_word, pwdata_i, strobe_mask);
-  assign sc_min_new    = merge(sc_min_word, pwdata_i, strobe_mask);
-  assign sc_max_new    = merge(sc_max_word, pwdata_i, strobe_mask);
-  assign sample01_new  = merge(sample01_word, pwdata_i, strobe_mask);
-  assign sample23_new  = merge(sample23_word, pwdata_i, strobe_mask);
-  assign bin_ctrl_new  = merge(bin_ctrl_word, pwdata_i, strobe_mask);
+  assign vp_origin_new = car_apb_merge(vp_origin_word, pwdata_i, strobe_mask);
+  assign vp_size_new   = car_apb_merge(vp_size_word, pwdata_i, strobe_mask);
+  assign sc_ctrl_new   = car_apb_merge(sc_ctrl_word, pwdata_i, strobe_mask);
+  assign sc_min_new    = car_apb_merge(sc_min_word, pwdata_i, strobe_mask);
+  assign sc_max_new    = car_apb_merge(sc_max_word, pwdata_i, strobe_mask);
+  assign sample01_new  = car_apb_merge(sample01_word, pwdata_i, strobe_mask);
+  assign sample23_new  = car_apb_merge(sample23_word, pwdata_i, strobe_mask);
+  assign bin_ctrl_new  = car_apb_merge(bin_ctrl_word, pwdata_i, strobe_mask);
 
   logic commit;
 
@@ -199,7 +192,7 @@ module car_regs
   assign err_set[CarErrGuard]     = setup_ev_i.err_guard;
   assign err_clear  = (wr && addr == CarRegErr) ? (pwdata_i[CarErrBits-1:0] &
                                                    strobe_mask[CarErrBits-1:0]) : '0;
-  assign irq_en_new = merge({29'b0, irq_en_q}, pwdata_i, strobe_mask);
+  assign irq_en_new = car_apb_merge({29'b0, irq_en_q}, pwdata_i, strobe_mask);
 
   // A new event wins over a clear in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,8 +235,6 @@ module car_regs
   end
 
   // READ MUX
-  logic [31:0] read_value;
-
   always_comb begin
     unique case (addr)
       CarRegId:         read_value = CarIdValue;
@@ -268,23 +259,17 @@ module car_regs
     endcase
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? read_value : '0;
-  assign pready_o  = ready_q;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
-
   // CHECKS
-  `CAR_ASSERT(apb_setup_before_access_a, psel_i && penable_i |-> $past(psel_i))
   `CAR_ASSERT(commit_copies_staging_a, commit |=> committed_q == $past(staging_q))
   `CAR_ASSERT(err_sticky_a, |(err_q & ~err_clear) |=> |err_q)
   `CAR_ASSERT(vp_size_bound_a, 32'(staging_q.vp_w) <= CarVpSizeMax &&
                                32'(staging_q.vp_h) <= CarVpSizeMax)
-  `CAR_ASSERT_KNOWN(pready_known_a, pready_o)
   `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
 
   // Fields that no register keeps
   logic unused_bits;
 
-  assign unused_bits = ^{pprot_i, paddr_i[1:0], vp_origin_new[31:30], vp_origin_new[15:14],
+  assign unused_bits = ^{pprot_i, vp_origin_new[31:30], vp_origin_new[15:14],
                          vp_size_new[31], vp_size_new[15], sc_ctrl_new[31:1], sc_min_new[31],
                          sc_min_new[15], sc_max_new[31], sc_max_new[15], bin_ctrl_new[31:1],
                          irq_en_new[31:3]};

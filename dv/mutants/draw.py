@@ -27,7 +27,7 @@ UNITS = {
     "bary": (["car_bary.sv", "car_bary_pixel.sv", "car_bary_eval.sv", "car_bary_add3.sv"],
              "unit:bary"),
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
-    "regs": (["car_regs.sv"], "top:regs"),
+    "regs": (["car_regs.sv", "car_apb_access.sv"], "top:regs"),
     "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
     "bin_front": (["car_bin_front.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
     "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),
@@ -162,6 +162,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--files", help="draw only from these files of the units, all of them by default")
+    parser.add_argument("--prefix", default="M",
+                        help="id prefix; a branch draws under a provisional one, renumbered when merged")
     args = parser.parse_args()
     control_count = args.count // 2 if args.control is None else args.control
     data_count = args.count - control_count if args.data is None else args.data
@@ -171,7 +173,10 @@ def main():
     rows = read_rows(TABLE)
     retired = read_rows(RETIRED)
     existing = {(fields[2], fields[5]) for fields in rows}
-    numbers = [int(fields[0][1:]) for fields in rows + retired]
+    own_id = re.compile(re.escape(args.prefix) + r"(\d+)")
+    numbers = [int(match.group(1)) for fields in rows + retired
+               if (match := own_id.fullmatch(fields[0]))]
+    width = 2 if args.prefix == "M" else 1
 
     # A unit with its own testbench can be a subset of a draw unit's files
     units = args.units.split(",")
@@ -216,8 +221,8 @@ def main():
                 continue
             test = FILE_TESTS.get(name, UNITS[unit][1])
             kind = "control" if entry in control else "data"
-            handle.write("\t".join([f"M{next_id:02d}", unit, name, number, kind, text.strip(),
-                                    new.strip(), test, "not run"]) + "\n")
+            handle.write("\t".join([f"{args.prefix}{next_id:0{width}d}", unit, name, number, kind,
+                                    text.strip(), new.strip(), test, "not run"]) + "\n")
             next_id += 1
     return 0
 

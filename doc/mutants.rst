@@ -13,7 +13,8 @@ The table holds 60 live rows, 32 of them in control logic. ``dv/mutants/draw.py`
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
-of a unit, so that a file group with a testbench of its own can be drawn alone. The fault of a line
+of a unit, so that a file group with a testbench of its own can be drawn alone, and ``--prefix``
+sets the letter of the new ids (``M`` by default). The fault of a line
 is the first operator of a fixed list that applies, starting at a place set by a hash of the unit,
 file and line number. Lines already in the table are matched by their text and not drawn again.
 
@@ -116,11 +117,11 @@ exercises that file. The table lists the live rows of each file group.
      - lod
      - M06, M07
      - M38
-   * - ``car_regs``
+   * - ``car_regs``, ``car_apb_access``
      - ``top:regs``
      - regs
-     - M53
-     - M29
+     - A1
+     - A2
    * - ``car_delay``
      - ``unit:bary``
      - shared
@@ -269,14 +270,18 @@ Draws
    * - M72
      - ``draw.py --units bin_list --control 0 --data 1 --seed 51``
      - in place of M61, whose line went with the timing closure of the list output
+   * - A1, A2
+     - ``draw.py --units regs --control 1 --data 1 --seed 53 --prefix A``
+     - in place of M53 and M29, whose lines moved to ``car_apb_access.sv``
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
 operators of their own, before M37 was drawn. ``--files`` was added, and ``car_issue`` given to
 the ``order`` testbench, in a commit of their own before M40 was drawn, and the two binner units
 were added the same way before M56, and the next two before M60. The binner's ports, bank and
-registers, and the ``bin:`` tests of ``run.sh``, were added before M64. Each draw from M40 on was
-committed before its rows were run.
+registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_apb_access`` joined
+the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of A1 and
+A2. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -308,6 +313,9 @@ Retired rows
    * - M25, M37
      - ``car_setup_edge.sv``
      - line gone after the timing closure of the setup edge
+   * - M29, M53
+     - ``car_regs.sv``
+     - line gone, the APB access decode moved to ``car_apb_access.sv``
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -364,7 +372,11 @@ RTL before M64 was drawn. The run gave 54 passed and 0 failed: 49 rows killed, 4
 and 1 waived. M64 to M71 were then run on their own with ``make mutants MUTANTS="..."``: the six
 live ones were killed, and M68 and M70 did not build and were retired. M61's line then went with
 the timing closure of the list output, so it was retired and M72 drawn in its place. The binner's
-fourteen live rows were run again on the final RTL and all were killed. So 60 live rows stand: 55
+fourteen live rows were run again on the final RTL and all were killed. When the APB access
+decode of both register files moved to ``car_apb_access``, M29 and M53 lost their lines and were
+retired, and A1 and A2 were drawn in their place. The four rows in the register files (A1, A2,
+M69 and M71) were then run with ``dv/mutants/run.sh A1 A2 M69 M71``, and all four were killed.
+So 60 live rows stand: 55
 killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
 (load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
@@ -506,12 +518,6 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - left end with ``||``
      - ``unit:coarse``
      - killed (watchdog)
-   * - M29
-     - regs
-     - data
-     - APB write with ``||``
-     - ``top:regs``
-     - killed
    * - M30
      - setup
      - data
@@ -638,12 +644,6 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - end items take a quad queue credit
      - ``unit:order``
      - killed (watchdog)
-   * - M53
-     - regs
-     - control
-     - APB access with ``||``
-     - ``top:regs``
-     - killed
    * - M54
      - setup
      - control
@@ -740,6 +740,18 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - configuration error only with a commit
      - ``bin:regs``
      - killed
+   * - A1
+     - regs
+     - control
+     - ready flop resets to one
+     - ``top:regs``
+     - killed
+   * - A2
+     - regs
+     - data
+     - error clear inverted
+     - ``top:regs``
+     - killed (assertion)
 
 Every live row but the waived M48 is killed or proved, and each file group of the units
 table with a testbench of its own has at least one killed or proved row of each class, apart

@@ -120,8 +120,8 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_regs``, ``car_apb_access``
      - ``top:regs``
      - regs
-     - A1
-     - A2
+     - M73
+     - M74
    * - ``car_delay``
      - ``unit:bary``
      - shared
@@ -151,7 +151,7 @@ exercises that file. The table lists the live rows of each file group.
      - ``unit:bin_list``
      - bin_list
      - M60
-     - M61
+     - M72
    * - ``car_bin_replay``, ``car_bin_replay_pkg``, ``car_bin_replay_decode``,
        ``car_bin_replay_emit``, ``car_bin_replay_out``
      - ``unit:bin_replay``
@@ -270,9 +270,9 @@ Draws
    * - M72
      - ``draw.py --units bin_list --control 0 --data 1 --seed 51``
      - in place of M61, whose line went with the timing closure of the list output
-   * - A1, A2
+   * - M73, M74
      - ``draw.py --units regs --control 1 --data 1 --seed 53 --prefix A``
-     - in place of M53 and M29, whose lines moved to ``car_apb_access.sv``
+     - in place of M53 and M29, whose lines moved to ``car_apb_access.sv``; drawn as A1 and A2 while other draws were open, and numbered on when the table was merged
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -280,8 +280,8 @@ operators of their own, before M37 was drawn. ``--files`` was added, and ``car_i
 the ``order`` testbench, in a commit of their own before M40 was drawn, and the two binner units
 were added the same way before M56, and the next two before M60. The binner's ports, bank and
 registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_apb_access`` joined
-the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of A1 and
-A2. Each draw from M40 on was committed before its rows were run.
+the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of M73 and
+M74. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -374,8 +374,8 @@ live ones were killed, and M68 and M70 did not build and were retired. M61's lin
 the timing closure of the list output, so it was retired and M72 drawn in its place. The binner's
 fourteen live rows were run again on the final RTL and all were killed. When the APB access
 decode of both register files moved to ``car_apb_access``, M29 and M53 lost their lines and were
-retired, and A1 and A2 were drawn in their place. The four rows in the register files (A1, A2,
-M69 and M71) were then run with ``dv/mutants/run.sh A1 A2 M69 M71``, and all four were killed.
+retired, and M73 and M74 were drawn in their place. The four rows in the register files (M73, M74,
+M69 and M71) were then run with ``dv/mutants/run.sh M73 M74 M69 M71`` (under their draw ids), and all four were killed.
 So 60 live rows stand: 55
 killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
@@ -740,13 +740,13 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - configuration error only with a commit
      - ``bin:regs``
      - killed
-   * - A1
+   * - M73
      - regs
      - control
      - ready flop resets to one
      - ``top:regs``
      - killed
-   * - A2
+   * - M74
      - regs
      - data
      - error clear inverted

@@ -135,7 +135,9 @@ netlist-sim: $(NETLIST_DIR)/car_top.v
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
-drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc/$(1)
+# DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts
+DRC_MODE ?= parts
+drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
 
 .PHONY: pnr equiv drc layout-table
 

@@ -17,8 +17,13 @@ def main():
         return 1
     top = tops[0]
 
+    # The register-file macros have no layout in the GDS, only their abstracts, and are left out
     variants = {}
+    empty = set()
     for instance in top.each_inst():
+        if layout.cell(instance.cell_index).bbox().empty():
+            empty.add(layout.cell(instance.cell_index).name)
+            continue
         trans = instance.cell_inst.trans
         key = (instance.cell_index, trans.rot, trans.is_mirror())
         variants.setdefault(key, db.Trans(trans.rot, trans.is_mirror(), 0, 0))
@@ -40,6 +45,8 @@ def main():
     layout.prune_cell(top.cell_index(), -1)
     layout.write(target)
     print(f"cell variants placed: {len(variants)}")
+    for name in sorted(empty):
+        print(f"left out, no layout: {name}")
     return 0
 
 

@@ -48,7 +48,7 @@ parts=$(mktemp -d)
 trap 'rm -rf "$parts"' EXIT
 python3 "$root/syn/drc_deck.py" "$deck" routing "$parts/routing.lydrc" || exit 1
 python3 "$root/syn/drc_deck.py" "$deck" cells "$parts/cells.lydrc" || exit 1
-python3 "$root/syn/drc_cells.py" "$work/pins.gds" "$work/cells.gds" > "$work/cells.log" 2>&1 || { cat "$work/cells.log"; exit 1; }
+python3 "$root/syn/drc_cells.py" "$work/pins.gds" "$work/cells.gds" > "$work/placement.log" 2>&1 || { cat "$work/placement.log"; exit 1; }
 
 run_deck "$parts/routing.lydrc" "$work/pins.gds" "$work/routing" &
 routing=$!

@@ -16,7 +16,7 @@ port takes the output beat, which read beat arrives, which stream wins the AR po
 the output takes a data beat. Every stage reads the values of the cycle before, as flops do.
 
 The model holds every table of the pipeline: the state RAM with its read data register and
-one cycle of latency, the valid bits, the write-back register used for forwarding, the
+one cycle of latency (each word with its held triangle entry), the valid bits, the write-back register used for forwarding, the
 allocator, the two pipeline stages, the open lines with their round-robin victim pointer, the
 two write queues, the output beat, the flush walk and the tail tables. The stalls are the ones
 of the RTL: the line stage waits while either write queue is full, the state stage waits for
@@ -99,17 +99,20 @@ Results
      - rules fired
      - time
    * - as committed (``make model``, 2 threads)
-     - 208,894
-     - 12,650,816
-     - 168 s
-   * - 8 entries a chunk, 3 token changes (by hand)
-     - 432,940
-     - 24,936,056
-     - 160 s
-   * - 2 open lines, 3 refs a pass (by hand)
-     - 51,123
-     - 3,123,410
-     - 21 s
+     - 207,247
+     - 12,633,536
+     - 45 s
+   * - 8 entries a chunk, 3 token changes (by hand, 2 threads)
+     - 418,684
+     - 24,061,634
+     - 197 s
+   * - 2 open lines, 3 refs a pass (by hand, 2 threads)
+     - 51,143
+     - 3,121,346
+     - 54 s
+
+These runs are of the model with held entries. Before them, the same three configurations had
+208,894, 432,940 and 51,123 states. The times depend on the load of the shared machine.
 
 The committed configuration has one line to a chunk, so every line change is also a chunk
 change, and it reaches every case of the link slot: a link before a state and a triangle entry,
@@ -129,17 +132,31 @@ reservation overflows the counter; and a line stage that does not wait for queue
 that queue, which takes four refs to alternating bins while the write port is stalled (the
 committed configuration).
 
+Two more faults were put into copies of the model with held entries, and each was stopped by
+the list check with an entry missing: a flush that drops the held entry instead of merging it
+with the end entry, and a state stage that takes the triangle entry off the ref without marking
+it held.
+
 What the model decided
 ~~~~~~~~~~~~~~~~~~~~~~
 
 - A ref reads the state RAM when it is accepted. Only the item in the state stage writes at that
   edge, so forwarding from it alone is enough, and the read is then left out, because the RAM
   may not read and write one address in one cycle.
-- A ref's entries (at most three) touch at most two lines: the bin's tail line and, when that
+- A ref's entries, with a held entry in front (at most three in the RTL, four with the model's
+  2-entry beats), touch at most two lines: the bin's tail line and, when that
   line ends, the next line from its first slot. The next line can never be open. The tail line
   is then written out whole through queue A, and the next line takes the tail line's place in
   the buffer, or a free place, or the victim's place, with the victim sent to queue B. So the
   buffer takes every ref in one cycle.
+- A triangle entry that would open a write beat behind another entry of the same ref is held in
+  the bin's state word instead of being sent to the line stage. With 4-entry beats this happens
+  when a state entry ends a beat, a line or a chunk, and when a link is followed by a triangle
+  entry alone. The held entry sits in the first slot of its beat, so the bin's next ref sends it
+  first, in front of its own entries and in the same beat, and at the pass end the walk merges
+  it with the end entry. Without it, a list with a token change before every third triangle of
+  a large triangle stream costs four write beats for three refs. The memory image is unchanged,
+  and the checks above hold as before.
 - The line stage stalls on either queue being full, whatever the ref needs, so that the stall
   does not wait on the line lookup.
 - At a pass end the walk sends each bin's end entry into queue A, merged into the bin's open

@@ -55,9 +55,12 @@ type
     last: tok_t;
     fill: slot_t;        -- next free slot of the tail chunk
     tail: chunk_t;
+    held: boolean;       -- the triangle entry in slot fill - 1 is not written yet
+    hrec: ref_t;
   end;
 
   pair_t: array [0..1] of entry_t;
+  trio_t: array [0..2] of entry_t;
 
   burst_t: record
     chunk: chunk_t;
@@ -141,8 +144,8 @@ var
   s2_bin:   bin_t;
   s2_chunk1: chunk_t;
   s2_slot1: slot_t;
-  s2_n1:    0..2;
-  s2_e1:    pair_t;
+  s2_n1:    0..3;
+  s2_e1:    trio_t;
   s2_chunk2: chunk_t;
   s2_line2: line_t;
   s2_n2:    0..2;
@@ -342,10 +345,11 @@ var accept: boolean;
     st: state_t;
     first: boolean;
     need: boolean;
-    n: 0..3;
-    ech: array [0..2] of chunk_t;
-    esl: array [0..2] of slot_t;
-    ent: array [0..2] of entry_t;
+    n: 0..4;
+    h: 0..1;
+    ech: array [0..3] of chunk_t;
+    esl: array [0..3] of slot_t;
+    ent: array [0..3] of entry_t;
     newc: chunk_t;
     alloced: boolean;
     hit: boolean;
@@ -470,6 +474,12 @@ begin
           undefine lb[i].body;
         end;
       end;
+      if ram_q.held then
+        assert pos > 0 "held entry outside the end entry's line";
+        assert !m.mask[pos - 1] "held entry over a written entry";
+        m.data[pos - 1] := mk(KTri, ram_q.hrec);
+        m.mask[pos - 1] := true;
+      end;
       m.data[pos] := mk(KEnd, 0);
       m.mask[pos] := true;
       qpush(qa, m);
@@ -548,7 +558,7 @@ begin
     else
       m := empty_line(s2_chunk1, s2_slot1 / LINE);
     end;
-    for j: 0..1 do
+    for j: 0..2 do
       if j < s2_n1 then
         pos := (s2_slot1 + j) % LINE;
         assert !m.mask[pos] "entry slot taken twice in a line";
@@ -619,48 +629,67 @@ begin
         undefine st;
         st.fill := 0;
         st.tail := s1_bin;
+        st.held := false;
       end;
       need := first;
       if !first then
         need := st.last != s1_tok;
       end;
 
-      -- Entries in order, each with its chunk and slot
+      -- Entries in order, each with its chunk and slot, starting with a held entry
       n := 0;
       alloced := false;
       newc := NBINS + alloc;
+      if st.held then
+        assert st.fill % BEAT = 1 "held entry not at the start of its beat";
+        ech[0] := st.tail; esl[0] := st.fill - 1; ent[0] := mk(KTri, st.hrec);
+        n := 1;
+      end;
+      h := n;
       if need then
         if st.fill = SLOTS - 1 then
-          ech[0] := st.tail; esl[0] := st.fill; ent[0] := mk(KLink, newc);
-          ech[1] := newc;    esl[1] := 0;       ent[1] := mk(KState, s1_tok);
-          ech[2] := newc;    esl[2] := 1;       ent[2] := mk(KTri, s1_rec);
-          n := 3; alloced := true;
+          ech[h]     := st.tail; esl[h]     := st.fill; ent[h]     := mk(KLink, newc);
+          ech[h + 1] := newc;    esl[h + 1] := 0;       ent[h + 1] := mk(KState, s1_tok);
+          ech[h + 2] := newc;    esl[h + 2] := 1;       ent[h + 2] := mk(KTri, s1_rec);
+          n := h + 3; alloced := true;
           st.fill := 2;
         elsif st.fill = SLOTS - 2 then
-          ech[0] := st.tail; esl[0] := st.fill;     ent[0] := mk(KState, s1_tok);
-          ech[1] := st.tail; esl[1] := st.fill + 1; ent[1] := mk(KLink, newc);
-          ech[2] := newc;    esl[2] := 0;           ent[2] := mk(KTri, s1_rec);
-          n := 3; alloced := true;
+          ech[h]     := st.tail; esl[h]     := st.fill;     ent[h]     := mk(KState, s1_tok);
+          ech[h + 1] := st.tail; esl[h + 1] := st.fill + 1; ent[h + 1] := mk(KLink, newc);
+          ech[h + 2] := newc;    esl[h + 2] := 0;           ent[h + 2] := mk(KTri, s1_rec);
+          n := h + 3; alloced := true;
           st.fill := 1;
         else
-          ech[0] := st.tail; esl[0] := st.fill;     ent[0] := mk(KState, s1_tok);
-          ech[1] := st.tail; esl[1] := st.fill + 1; ent[1] := mk(KTri, s1_rec);
-          n := 2;
+          ech[h]     := st.tail; esl[h]     := st.fill;     ent[h]     := mk(KState, s1_tok);
+          ech[h + 1] := st.tail; esl[h + 1] := st.fill + 1; ent[h + 1] := mk(KTri, s1_rec);
+          n := h + 2;
           st.fill := st.fill + 2;
         end;
         st.last := s1_tok;
       else
         if st.fill = SLOTS - 1 then
-          ech[0] := st.tail; esl[0] := st.fill; ent[0] := mk(KLink, newc);
-          ech[1] := newc;    esl[1] := 0;       ent[1] := mk(KTri, s1_rec);
-          n := 2; alloced := true;
+          ech[h]     := st.tail; esl[h]     := st.fill; ent[h]     := mk(KLink, newc);
+          ech[h + 1] := newc;    esl[h + 1] := 0;       ent[h + 1] := mk(KTri, s1_rec);
+          n := h + 2; alloced := true;
           st.fill := 1;
         else
-          ech[0] := st.tail; esl[0] := st.fill; ent[0] := mk(KTri, s1_rec);
-          n := 1;
+          ech[h] := st.tail; esl[h] := st.fill; ent[h] := mk(KTri, s1_rec);
+          n := h + 1;
           st.fill := st.fill + 1;
         end;
       end;
+
+      -- A triangle entry that opens a beat behind another entry of the ref is held in the
+      -- state word and goes out with the bin's next ref or its end entry.
+      if n >= 2 & esl[n - 1] % BEAT = 0 then
+        st.held := true;
+        st.hrec := s1_rec;
+        n := n - 1;
+      else
+        st.held := false;
+        undefine st.hrec;
+      end;
+
       if alloced then
         st.tail := newc;
         assert alloc < MAXREFS "allocator past the pool";
@@ -679,7 +708,7 @@ begin
       undefine s2_e2;
       undefine s2_chunk2;
       undefine s2_line2;
-      for i: 0..2 do
+      for i: 0..3 do
         if i < n then
           if ech[i] = ech[0] & esl[i] / LINE = esl[0] / LINE then
             assert s2_n2 = 0 "entries of one line out of order";

@@ -24,8 +24,9 @@ A ref passes three stages.
        the ref for forwarding
    * - state
      - takes the word from the RAM, from the write-back register or, for the bin's first ref of
-       the pass, as slot 0 of chunk ``bin``; decides the entries, allocates a chunk when an entry
-       would fall into slot 63, writes the new word back and sets the valid bit
+       the pass, as slot 0 of chunk ``bin``; decides the entries, holds back a triangle entry that
+       would open a write beat alone, allocates a chunk when an entry would fall into slot 63,
+       writes the new word back and sets the valid bit
    * - line
      - merges the entries into the bin's open line, writes completed lines to queue A and
        evicted lines to queue B
@@ -43,43 +44,78 @@ Entries of one ref
 ~~~~~~~~~~~~~~~~~~
 
 With fill f the next free slot of the bin's tail chunk T and C the allocator's next chunk, a ref
-writes one of these sets. A state entry is needed for the bin's first ref of the pass and
-whenever the token index differs from the bin's last.
+adds one of these sets of entries to its list. A state entry is needed for the bin's first ref of
+the pass and whenever the token index differs from the bin's last.
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - tail line of T
-     - next line
+     - entries
      - new fill
    * - no state entry, f < 63
      - triangle at f
-     - none
      - f + 1
    * - no state entry, f = 63
-     - link to C at 63
-     - triangle at C slot 0
+     - link to C at 63, triangle at C slot 0
      - 1
    * - state entry, f = 63
-     - link to C at 63
-     - state and triangle at C slots 0 and 1
+     - link to C at 63, state and triangle at C slots 0 and 1
      - 2
    * - state entry, f = 62
-     - state at 62, link to C at 63
-     - triangle at C slot 0
+     - state at 62, link to C at 63, triangle at C slot 0
      - 1
-   * - state entry, f mod 8 = 7
-     - state at f
-     - triangle at f + 1, next line of T
+   * - state entry, otherwise
+     - state and triangle at f and f + 1
      - f + 2
+
+The list is written in beats of four entries, and every beat of a big triangle's refs is a beat
+of its own, because no line stays open between two refs of one bin (see below). A triangle
+entry that would open a beat behind another entry of the same ref would then cost a second
+beat. It is therefore held in the bin's state word instead (``held``, with its record and
+primitive ID), and the bin's next ref sends it in front of its own entries, in the same beat.
+At the pass end it goes out with the end entry. The memory image is the same either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - sent to the tail line
+     - sent to the next line
+     - held
+   * - held entry from the bin's last ref (f mod 4 = 1)
+     - held entry at f - 1, then the ref's state and triangle entries
+     - none
+     - no
+   * - no state entry, f < 63
+     - triangle at f
+     - none
+     - no
+   * - no state entry, f = 63
+     - link at 63
+     - none
+     - triangle
+   * - state entry, f = 63
+     - link at 63
+     - state and triangle at C slots 0 and 1
+     - no
+   * - state entry, f = 62
+     - state at 62, link at 63
+     - none
+     - triangle
+   * - state entry, f mod 4 = 3
+     - state at f
+     - none
+     - triangle
    * - state entry, otherwise
      - state and triangle at f and f + 1
      - none
-     - f + 2
+     - no
 
-So a ref touches at most two lines, and the second one starts at its slot 0, which means it can
-never be open. When the second line exists, the first one has just been completed.
+A held entry lies in slot 0 of its beat, so the next ref finds f mod 4 = 1 and needs neither a
+link nor a second line, and its up to three entries fill slots f - 1 to f + 1 of one beat. A ref
+sends to at most two lines, and the second one starts at its slot 0, which means it can never be
+open. When the second line exists, the first one has just been completed.
 
 Open lines
 ~~~~~~~~~~
@@ -112,11 +148,12 @@ Flush
 
 A pass-end ref blocks later refs. Once it leaves the state stage, the walk reads bins 0 to
 N - 1 one a cycle, and looks each bin up in the line buffer in the same cycle. In the cycle after
-a read, a bin with a list sends its end entry into queue A, and every bin's tail word is written
-into the pass bank's tail table: {1, fill + 1, tail chunk} for a bin with a list and zero for an
-empty one. An open line holds its bin's last entry and is never complete, so the end entry
-always falls into it. The open line then leaves with the end entry merged in, and the end entry
-of a bin without an open line leaves as a line of its own. The flush thus writes no more beats
+a read, a bin with a list sends its end entry into queue A, with its held entry in the slot
+before it when the word has one, and every bin's tail word is written into the pass bank's tail
+table: {1, fill + 1, tail chunk} for a bin with a list and zero for an empty one. An open line
+holds its bin's last written entry and is never complete, so the end entry always falls into it.
+The open line then leaves with the held and end entries merged in, and the end entry of a bin
+without an open line leaves as a line of its own. The flush thus writes no more beats
 than there are end entries, except where an open line and its end entry span both beats. When
 the walk is done, no line is open and the last beat has been taken by the write port,
 ``flush_done_o`` pulses with ``chunk_top_o`` and the bitmap is cleared.
@@ -140,7 +177,7 @@ Memories
      - words by bits
      - port use
    * - state RAM
-     - 4,096 by 50 (``car_bin_state_t``)
+     - 4,096 by 107 (``car_bin_state_t`` and the held entry's flag, record and primitive ID)
      - read at ref accept or by the walk, written by the state stage
    * - tail table, one per bank
      - 4,096 by 28 (``car_bin_tail_t``)
@@ -181,7 +218,8 @@ of 4 entries and one open line (``model/car_bin_list.m``, ``make model``, ``doc/
 The model fixed the choices above: forwarding only from the ref directly ahead, with the RAM read
 left out; a ref split into its tail line and a next line that starts at slot 0, so the buffer
 takes three entries in one cycle; the line stage stalling on either queue; and the flush done
-only after the last beat has left. The model first drained the open lines beside the walk. It
+only after the last beat has left. The held triangle entry was added to the model, and run there
+without an error, before it went into the RTL. The model first drained the open lines beside the walk. It
 now merges each bin's open line with its end entry, as the RTL does, and checks that the line is
 the bin's tail line and that no line is left when the walk ends. It found no error in the
 pipeline. Its counterexample on the read side (chunk reads of a list overtaken by the next
@@ -203,10 +241,10 @@ these figures; they become register-file macros in layout.
      - cells
      - flops
    * - ``car_bin_list``
-     - 0 (16 ps to spare)
-     - 11,739.5
-     - 71,919
-     - 18,946
+     - 0 (worst endpoint +148.6 ps)
+     - 12,056.9
+     - 73,824
+     - 19,382
    * - ``car_bin_axi_wr``
      - 0 (193 ps to spare)
      - 1,345.6
@@ -214,18 +252,25 @@ these figures; they become register-file macros in layout.
      - 2,526
 
 The figures of ``car_bin_list`` come from ``make synth SYNTH_TOP=car_bin_list`` with the
-complete ``rtl/car_bin.f``, after the flush began to merge open lines with their end entries.
-Its latest path runs from queue B's count through the burst selection to the output beat. The
+complete ``rtl/car_bin.f``, with the held entry. The synthesis estimate of the layout leaves
+3 ps to spare, and its latest path runs from the bank register through the grid size to the
+flush walk. The same run on the RTL before the held entry gave 11,914.0 um2, 72,823 cells,
+19,209 flops and a worst endpoint of +37.2 ps (61 ps to spare by the layout estimate). The held
+entry costs 143 um2 (about 1 %), mostly the wider line stage input and write-back register. The
 figures of ``car_bin_axi_wr`` were taken earlier with the same synthesis script, on a copy whose
 ``rtl/car_bin.f`` listed only the files that existed then.
 
-The unit testbench measures, with the write port never stalling (``make vunit UNIT=bin_list``):
+The unit testbench measures, with the write port never stalling:
 
-- 0.997 listed bins a cycle over twelve triangles of 1,200 bins each, all under one token,
-- 0.748 (Verilator) and 0.749 (the simulator, ``make unit``) listed bins a cycle for the same
-  triangles with a token before every third one (``+rate_tokens``), which is below the
-  specification's 0.9, see below,
-- 4,118 cycles from the pass end to ``flush_done_o`` for a grid of 4,096 bins.
+- 0.997 listed bins a cycle (``make unit UNIT=bin_list``) over twelve triangles of 1,200 bins
+  each, all under one token, and 0.997 to 0.998 with ``+seed=1`` to ``+seed=5``,
+- 0.996 listed bins a cycle (``make unit UNIT=bin_list PLUSARGS=+rate_tokens``) and 0.997 under
+  Verilator (``make vunit UNIT=bin_list PLUSARGS=+rate_tokens``) for the same triangles with a
+  token before every third one, and 0.997 to 0.998 with ``+seed=1`` to ``+seed=5``. Without the
+  held entry the same run gives 0.748, because each token change then puts the bin's state and
+  triangle entries into two beats,
+- 4,119 cycles from the pass end to ``flush_done_o`` for a grid of 4,096 bins (``make unit
+  UNIT=bin_list``), and 4,103 with some seeds.
 
 Verification
 ------------
@@ -249,9 +294,13 @@ back to back, refs through more bins than there are open lines with the write po
 to 40 percent of cycles, lists that end in slot 63 and every link case, a line crossed by a
 state entry in slot 7, passes without refs, and pass ends with a stalled write port. A pass with
 responses delayed up to 400 cycles brings a bank to its 64 outstanding bursts. Forty random
-passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators, passes with
-seeds 1 to 4 under Verilator, and reaches every cover point of both units (counted with
-Verilator's ``--coverage-user``).
+passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators. With the
+held entry it passed with ``+seed=1`` to ``+seed=5`` under the simulator, with and without
+``+rate_tokens``, and the two runs together reach all 45 cover points of both units, those of the
+held entry included (counted with Verilator's ``--coverage-user``). The random passes and the
+rate run reach every case of a held entry: a state entry that ends a beat, a line or a chunk, a
+link followed by a lone triangle entry, a held entry taken with and without a state entry or
+through forwarding, and a held entry flushed with and without an open line.
 
 These deliberate test bugs were applied to copies of the RTL, one at a time, and each run failed:
 
@@ -282,11 +331,11 @@ These deliberate test bugs were applied to copies of the RTL, one at a time, and
 Known issues
 ------------
 
-- With big triangles and token changes the rate drops below 0.9 listed bins a cycle (0.748 with
-  a token before every third triangle). No open line survives a triangle of more than 16 bins, so
-  every listed bin costs at least one write beat, and two when its state and triangle entries
-  fall into two beats. The write port's one beat a cycle is then the limit, not the line buffer.
-  The test ``bin_list_rate_tokens`` is kept as a known failure.
+- The held entry more than doubles the state word, from 50 to 107 bits. The RAM's area is not in
+  the figures above, and with the register-file macros it takes two tiles of 64 bits a row
+  instead of one (see ``doc/bin_synthesis.rst`` for the tiling).
+- Holding covers the refs whose own entries would need two beats. A big triangle's ref of one
+  entry still costs a beat of its own, so lists of one entry a ref are written one beat a ref.
 - The flush takes the walk's N cycles plus about 20 of latency, so a small grid takes more than
   one cycle a bin from the pass end to ``flush_done_o``. The write beats of the flush come at
   one a cycle.

@@ -36,12 +36,22 @@ module car_bin_list
   `include "car_assert.svh"
 
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned StateW = $bits(car_bin_state_t);
   localparam int unsigned TailW = $bits(car_bin_tail_t);
   localparam logic [CarBinSlotW-1:0] SlotLink = CarBinSlotW'(CarBinLinkSlot);
   localparam logic [CarBinSlotW-1:0] SlotBeforeLink = CarBinSlotW'(CarBinLinkSlot - 1);
 
   typedef logic [CarBinChunkIdxW:0] chunk_count_t;
+
+  // A triangle entry that would open a write beat of its own is held back in the bin's word
+  // until the bin's next ref or end entry shares that beat with it.
+  typedef struct packed {
+    logic           held;         // the triangle entry of slot fill - 1 is not written yet
+    car_bin_rec_t   held_record;
+    car_prim_id_t   held_prim;
+    car_bin_state_t state;
+  } bin_word_t;
+
+  localparam int unsigned StateW = $bits(bin_word_t);
 
   // PASS STATE
   logic            closing_q;     // a pass end is in, its flush is not done
@@ -97,8 +107,8 @@ module car_bin_list
   // The ref ahead writes its bin's word at the edge that accepts the next ref, so a ref of the
   // same bin skips the read and takes the word from the write-back register.
   car_bin_idx_t   walk_bin;
-  car_bin_state_t state_rdata;
-  car_bin_state_t state_wdata;
+  bin_word_t      state_rdata;
+  bin_word_t      state_wdata;
 
   assign forward    = accept_tri && s1_tri_fire && (s1_bin_q == ref_i.bin);
   assign read_bin   = walk_read ? walk_bin : ref_i.bin;
@@ -124,7 +134,7 @@ module car_bin_list
   car_bin_tok_t   s1_token_q;
   logic           s1_forward_q;
   logic           s1_stored_q;   // the RAM word is valid
-  car_bin_state_t writeback_q;
+  bin_word_t      writeback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,18 +162,21 @@ module car_bin_list
   end
 
   // ENTRIES OF ONE REF
-  car_bin_state_t        current;
+  bin_word_t             current;
   logic                  first_ref;
   logic                  need_state;
+  logic                  held;
+  logic                  hold;
   logic [CarBinSlotW-1:0] fill;
   car_bin_chunk_t        new_chunk;
   logic                  alloc;
   car_bin_entry_t        tri_entry;
   car_bin_entry_t        state_entry;
   car_bin_entry_t        link_entry;
+  car_bin_entry_t        held_entry;
   logic [CarBinSlotW-1:0] slot;
   logic [1:0]            count;
-  car_bin_entry_t [1:0]  entries;
+  car_bin_entry_t [2:0]  entries;
   car_bin_chunk_t        next_chunk;
   logic [2:0]            next_line;
   logic [1:0]            next_count;
@@ -175,61 +188,79 @@ module car_bin_list
     end else if (s1_stored_q) begin
       current = state_rdata;
     end else begin
-      current = '{last_tok: '0, fill: '0, tail: car_bin_chunk_t'(s1_bin_q)};
+      current = '{held: 1'b0, held_record: '0, held_prim: '0,
+                  state: '{last_tok: '0, fill: '0, tail: car_bin_chunk_t'(s1_bin_q)}};
     end
   end
 
   assign first_ref  = !s1_forward_q && !s1_stored_q;
-  assign need_state = first_ref || (current.last_tok != s1_token_q);
-  assign fill       = current.fill;
+  assign need_state = first_ref || (current.state.last_tok != s1_token_q);
+  assign held       = current.held;
+  assign fill       = current.state.fill;
   assign new_chunk  = car_bin_chunk_t'(next_chunk_q);
 
   assign tri_entry   = '{kind: CarBinEntryTri, zero: '0, record: s1_record_q, value: s1_prim_q};
   assign state_entry = '{kind: CarBinEntryState, zero: '0, record: '0, value: 32'(s1_token_q)};
   assign link_entry  = '{kind: CarBinEntryLink, zero: '0, record: '0, value: 32'(new_chunk)};
+  assign held_entry  = '{kind: CarBinEntryTri, zero: '0, record: current.held_record,
+                         value: current.held_prim};
 
+  // A held entry sits in the first slot of a beat, so fill mod 4 is 1 and the ref needs
+  // neither a link nor a second line. Without one, the triangle entry is held whenever it
+  // would open a beat behind another entry of the ref.
   always_comb begin
     slot         = fill;
     count        = 2'd1;
-    entries      = {tri_entry, tri_entry};
-    next_chunk   = current.tail;
+    entries      = {tri_entry, tri_entry, tri_entry};
+    next_chunk   = current.state.tail;
     next_line    = fill[5:3] + 3'd1;
     next_count   = 2'd0;
     next_entries = {tri_entry, tri_entry};
     alloc        = 1'b0;
-    state_wdata  = '{last_tok: need_state ? s1_token_q : current.last_tok,
-                     fill: fill + 1'b1, tail: current.tail};
+    hold         = 1'b0;
+    state_wdata  = '{held: 1'b0, held_record: s1_record_q, held_prim: s1_prim_q,
+                     state: '{last_tok: need_state ? s1_token_q : current.state.last_tok,
+                              fill: fill + 1'b1, tail: current.state.tail}};
 
-    if (fill == SlotLink) begin
-      // Link, then the entries from slot 0 of the new chunk
+    if (held) begin
+      // Held entry first, in the beat that the ref fills up
+      slot       = fill - 1'b1;
+      count      = need_state ? 2'd3 : 2'd2;
+      entries[0] = held_entry;
+      entries[1] = need_state ? state_entry : tri_entry;
+      state_wdata.state.fill = need_state ? fill + 6'd2 : fill + 6'd1;
+    end else if (fill == SlotLink) begin
+      // Link, then the entries from slot 0 of the new chunk, a lone triangle entry held
       entries[0]   = link_entry;
       next_chunk   = new_chunk;
       next_line    = 3'd0;
-      next_count   = need_state ? 2'd2 : 2'd1;
-      next_entries = need_state ? {tri_entry, state_entry} : {tri_entry, tri_entry};
+      next_count   = need_state ? 2'd2 : 2'd0;
+      next_entries = {tri_entry, state_entry};
       alloc        = 1'b1;
-      state_wdata.fill = need_state ? 6'd2 : 6'd1;
-      state_wdata.tail = new_chunk;
+      hold         = !need_state;
+      state_wdata.state.fill = need_state ? 6'd2 : 6'd1;
+      state_wdata.state.tail = new_chunk;
     end else if (need_state && fill == SlotBeforeLink) begin
-      // State entry and link end the chunk, the triangle opens the new one
+      // State entry and link end the chunk, the triangle entry is held for slot 0 of the new one
       count        = 2'd2;
-      entries      = {link_entry, state_entry};
+      entries      = {tri_entry, link_entry, state_entry};
       next_chunk   = new_chunk;
       next_line    = 3'd0;
-      next_count   = 2'd1;
       alloc        = 1'b1;
-      state_wdata.fill = 6'd1;
-      state_wdata.tail = new_chunk;
-    end else if (need_state && fill[2:0] == 3'd7) begin
-      // State entry ends the line, the triangle opens the next line
+      hold         = 1'b1;
+      state_wdata.state.fill = 6'd1;
+      state_wdata.state.tail = new_chunk;
+    end else if (need_state && fill[1:0] == 2'd3) begin
+      // State entry ends a beat, the triangle entry is held for the next one
       entries[0]  = state_entry;
-      next_count  = 2'd1;
-      state_wdata.fill = fill + 6'd2;
+      hold        = 1'b1;
+      state_wdata.state.fill = fill + 6'd2;
     end else if (need_state) begin
       count       = 2'd2;
-      entries     = {tri_entry, state_entry};
-      state_wdata.fill = fill + 6'd2;
+      entries     = {tri_entry, tri_entry, state_entry};
+      state_wdata.state.fill = fill + 6'd2;
     end
+    state_wdata.held = hold;
   end
 
   // ALLOCATOR
@@ -284,7 +315,7 @@ module car_bin_list
     .in_valid_i      (s1_valid_q && !s1_pass_end_q),
     .in_ready_o      (lines_ready),
     .in_bin_i        (s1_bin_q),
-    .in_chunk_i      (current.tail),
+    .in_chunk_i      (current.state.tail),
     .in_slot_i       (slot),
     .in_count_i      (count),
     .in_entry_i      (entries),
@@ -295,8 +326,8 @@ module car_bin_list
     .walk_read_i     (walk_read),
     .walk_bin_i      (walk_bin),
     .walk_take_i     (walk_end_push),
-    .walk_chunk_i    (state_rdata.tail),
-    .walk_line_i     (state_rdata.fill[5:3]),
+    .walk_chunk_i    (state_rdata.state.tail),
+    .walk_line_i     (state_rdata.state.fill[5:3]),
     .walk_hit_o      (walk_hit),
     .walk_mask_o     (walk_mask),
     .walk_data_o     (walk_data),
@@ -318,9 +349,9 @@ module car_bin_list
 
   // FLUSH WALK
   // The walk reads one bin's state a cycle. In the next cycle a bin with a list sends its end
-  // entry to queue A, merged into its open line if it has one, and every bin gets its tail word.
-  // An open line holds the bin's last entry and is not complete, so the end entry always falls
-  // into it, and the flush costs no beat beyond the end entries.
+  // entry to queue A, merged with its held entry and its open line if it has them, and every bin
+  // gets its tail word. An open line holds the bin's last written entry and is not complete, so
+  // the end entry always falls into it, and the flush costs no beat beyond the end entries.
   car_bin_num_t   walk_next_q;
   logic           walk_valid_q;   // the state of walk_out_bin_q is on the RAM output
   logic           walk_stored_q;
@@ -336,7 +367,8 @@ module car_bin_list
                          lines_empty && out_idle;
 
   assign tail_word = walk_stored_q ?
-                     '{nonempty: 1'b1, fill: {1'b0, state_rdata.fill} + 7'd1, tail: state_rdata.tail} :
+                     '{nonempty: 1'b1, fill: {1'b0, state_rdata.state.fill} + 7'd1,
+                       tail: state_rdata.state.tail} :
                      '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,23 +444,34 @@ module car_bin_list
   logic [7:0]           a_mask;
   car_bin_entry_t [7:0] a_data;
   car_bin_entry_t       end_entry;
+  car_bin_entry_t       walk_held_entry;
   logic [7:0]           end_mask;
+  logic [7:0]           walk_held_mask;
   logic [7:0]           end_line_mask;
   car_bin_entry_t [7:0] end_line_data;
 
-  assign end_entry = '{kind: CarBinEntryEnd, zero: '0, record: '0, value: '0};
-  assign end_mask  = 8'd1 << state_rdata.fill[2:0];
+  assign end_entry       = '{kind: CarBinEntryEnd, zero: '0, record: '0, value: '0};
+  assign walk_held_entry = '{kind: CarBinEntryTri, zero: '0, record: state_rdata.held_record,
+                             value: state_rdata.held_prim};
+  assign end_mask        = 8'd1 << state_rdata.state.fill[2:0];
+  assign walk_held_mask  = state_rdata.held ? (end_mask >> 1) : '0;
 
   always_comb begin
-    end_line_mask = end_mask | (walk_hit ? walk_mask : '0);
+    end_line_mask = end_mask | walk_held_mask | (walk_hit ? walk_mask : '0);
     for (int e = 0; e < 8; e++) begin
-      end_line_data[e] = end_mask[e] ? end_entry : walk_data[e];
+      if (end_mask[e]) begin
+        end_line_data[e] = end_entry;
+      end else if (walk_held_mask[e]) begin
+        end_line_data[e] = walk_held_entry;
+      end else begin
+        end_line_data[e] = walk_data[e];
+      end
     end
   end
 
   assign a_push    = lines_a_push || walk_end_push;
-  assign a_chunk   = walk_end_push ? state_rdata.tail : lines_a_chunk;
-  assign a_line    = walk_end_push ? state_rdata.fill[5:3] : lines_a_line;
+  assign a_chunk   = walk_end_push ? state_rdata.state.tail : lines_a_chunk;
+  assign a_line    = walk_end_push ? state_rdata.state.fill[5:3] : lines_a_line;
   assign a_mask    = walk_end_push ? end_line_mask : lines_a_mask;
   assign a_data    = walk_end_push ? end_line_data : lines_a_data;
 
@@ -460,7 +503,8 @@ module car_bin_list
   // RESULTS AND EVENTS
   logic [1:0] ref_entries;
 
-  assign ref_entries = count + next_count;
+  // Entries that the ref itself adds, held or not
+  assign ref_entries = 2'd1 + 2'(need_state) + 2'(alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,11 +547,16 @@ module car_bin_list
   `CAR_ASSERT(list_walk_alone_a, walk_read |-> !s1_valid_q && !accept)
   `CAR_ASSERT(list_flush_after_refs_a, flush_q |-> !s1_valid_q)
   `CAR_ASSERT(list_walk_range_a, walk_next_q <= grid_count || !flush_q)
-  `CAR_ASSERT(list_fill_range_a, s1_tri_fire |-> state_wdata.fill != '0)
+  `CAR_ASSERT(list_fill_range_a, s1_tri_fire |-> state_wdata.state.fill != '0)
+  `CAR_ASSERT(list_held_slot_a, s1_tri_fire && held |-> fill[1:0] == 2'd1)
+  `CAR_ASSERT(list_hold_slot_a, s1_tri_fire && hold |-> state_wdata.state.fill[1:0] == 2'd1)
+  `CAR_ASSERT(list_walk_held_slot_a, walk_end_push && state_rdata.held |->
+              state_rdata.state.fill[1:0] == 2'd1)
   `CAR_ASSERT(list_a_one_source_a, !(lines_a_push && walk_end_push))
   `CAR_ASSERT(list_walk_hit_listed_a, walk_valid_q && walk_hit |-> walk_stored_q)
   `CAR_ASSERT(list_end_after_line_a, walk_end_push && walk_hit |->
-              (walk_mask & end_mask) == '0 && walk_mask[state_rdata.fill[2:0] - 3'd1])
+              (walk_mask & (end_mask | walk_held_mask)) == '0 &&
+              walk_mask[state_rdata.state.fill[2:0] - 3'd1 - 3'(state_rdata.held)])
   `CAR_ASSERT(list_lines_taken_a, flush_q && walk_next_q == grid_count && !walk_valid_q |->
               lines_empty)
   `CAR_ASSERT(list_s1_bank_a, s1_valid_q |-> s1_bank_q == bank_q)
@@ -520,7 +569,15 @@ module car_bin_list
   `CAR_COVER(list_link_tri_c, s1_tri_fire && fill == SlotLink && !need_state)
   `CAR_COVER(list_state_link_tri_c, s1_tri_fire && need_state && fill == SlotBeforeLink)
   `CAR_COVER(list_line_cross_c, s1_tri_fire && need_state && fill[2:0] == 3'd7 && fill != SlotLink)
-  `CAR_COVER(list_end_in_link_slot_c, walk_end_push && state_rdata.fill == SlotLink)
+  `CAR_COVER(list_hold_beat_c, s1_tri_fire && hold && fill[2:0] == 3'd3)
+  `CAR_COVER(list_hold_state_link_c, s1_tri_fire && hold && fill == SlotBeforeLink)
+  `CAR_COVER(list_hold_link_c, s1_tri_fire && hold && fill == SlotLink)
+  `CAR_COVER(list_held_tri_c, s1_tri_fire && held && !need_state)
+  `CAR_COVER(list_held_state_tri_c, s1_tri_fire && held && need_state)
+  `CAR_COVER(list_held_forward_c, s1_tri_fire && held && s1_forward_q)
+  `CAR_COVER(list_end_held_c, walk_end_push && state_rdata.held && !walk_hit)
+  `CAR_COVER(list_end_held_line_c, walk_end_push && state_rdata.held && walk_hit)
+  `CAR_COVER(list_end_in_link_slot_c, walk_end_push && state_rdata.state.fill == SlotLink)
   `CAR_COVER(list_end_in_open_line_c, walk_end_push && walk_hit)
   `CAR_COVER(list_end_alone_c, walk_end_push && !walk_hit)
   `CAR_COVER(list_empty_bin_c, walk_step && !walk_stored_q)

@@ -8,15 +8,15 @@ module car_bin_list_lines
   input  logic                   clk_i,
   input  logic                   rst_ni,
 
-  // Entries of one ref: one or two in the bin's tail line, then up to two from the first slot
-  // of the next line
+  // Entries of one ref: one to three in the bin's tail line, then up to two from the first
+  // slot of the next line
   input  logic                   in_valid_i,
   output logic                   in_ready_o,
   input  car_bin_idx_t           in_bin_i,
   input  car_bin_chunk_t         in_chunk_i,
   input  logic [CarBinSlotW-1:0] in_slot_i,
   input  logic [1:0]             in_count_i,
-  input  car_bin_entry_t [1:0]   in_entry_i,
+  input  car_bin_entry_t [2:0]   in_entry_i,
   input  car_bin_chunk_t         in_next_chunk_i,
   input  logic [2:0]             in_next_line_i,
   input  logic [1:0]             in_next_count_i,
@@ -66,7 +66,7 @@ module car_bin_list_lines
   car_bin_chunk_t       chunk_q;
   logic [CarBinSlotW-1:0] slot_q;
   logic [1:0]           count_q;
-  car_bin_entry_t [1:0] entry_q;
+  car_bin_entry_t [2:0] entry_q;
   car_bin_chunk_t       next_chunk_q;
   logic [2:0]           next_line_q;
   logic [1:0]           next_count_q;
@@ -142,8 +142,15 @@ module car_bin_list_lines
   always_comb begin
     for (int e = 0; e < LineEntries; e++) begin
       new_mask[e]  = ((count_q != 2'd0) && (3'(e) == first)) ||
-                     ((count_q == 2'd2) && (3'(e) == first + 3'd1));
-      new_data[e]  = (3'(e) == first) ? entry_q[0] : entry_q[1];
+                     ((count_q >= 2'd2) && (3'(e) == first + 3'd1)) ||
+                     ((count_q == 2'd3) && (3'(e) == first + 3'd2));
+      if (3'(e) == first) begin
+        new_data[e] = entry_q[0];
+      end else if (3'(e) == first + 3'd1) begin
+        new_data[e] = entry_q[1];
+      end else begin
+        new_data[e] = entry_q[2];
+      end
       next_mask[e] = (e == 0 && next_count_q != 2'd0) || (e == 1 && next_count_q == 2'd2);
       next_data[e] = (e == 1) ? next_entry_q[1] : next_entry_q[0];
     end
@@ -294,10 +301,10 @@ module car_bin_list_lines
 
   // CHECKS
   `CAR_ASSERT(lines_one_per_bin_a, valid_q |-> $onehot0(match))
-  `CAR_ASSERT(lines_pair_in_line_a, valid_q && count_q == 2'd2 |-> first != 3'd7)
+  `CAR_ASSERT(lines_in_line_a, valid_q |-> 4'(first) + 4'(count_q) <= 4'd8)
   `CAR_ASSERT(lines_no_overwrite_a, fire && hit |-> (hit_mask & new_mask) == '0)
   `CAR_ASSERT(lines_next_after_end_a, valid_q && next_open |-> ends)
-  `CAR_ASSERT(lines_entries_a, valid_q |-> count_q != 2'd0 && count_q != 2'd3 && next_count_q != 2'd3)
+  `CAR_ASSERT(lines_entries_a, valid_q |-> count_q != 2'd0 && next_count_q != 2'd3)
   `CAR_ASSERT(lines_walk_alone_a, walk_read_i || walk_take_i |-> !valid_q && !in_valid_i)
   `CAR_ASSERT(lines_walk_one_line_a, $onehot0(walk_match_q))
   `CAR_ASSERT(lines_victim_other_bin_a, evict |-> line_bin_q[victim_q] != bin_q)
@@ -314,6 +321,8 @@ module car_bin_list_lines
   `CAR_COVER(lines_partial_complete_c, fire && ends && (merged_mask != '1))
   `CAR_COVER(lines_next_line_c, fire && next_open)
   `CAR_COVER(lines_next_two_c, fire && next_count_q == 2'd2)
+  `CAR_COVER(lines_three_c, fire && count_q == 2'd3)
+  `CAR_COVER(lines_three_hit_c, fire && count_q == 2'd3 && hit)
   `CAR_COVER(lines_evict_c, evict)
   `CAR_COVER(lines_evict_one_beat_c, evict && ((line_mask_q[victim_q][3:0] == '0) ||
                                                (line_mask_q[victim_q][7:4] == '0)))

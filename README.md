@@ -190,13 +190,13 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | --- | --- | --- | --- |
 | binning of single-bin mesh triangles, memory never stalling | 3.364 cycles a triangle | at most 3.4 | `make bin TEST=perf_bin_mesh` |
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
-| the same, with a token change before every third triangle (list unit alone) | 0.749 listed bins a cycle (known issue) | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
+| the same, with a token change before every third triangle (list unit alone) | 0.996 listed bins a cycle | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
-| protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 229,431 states, no error or deadlock | none | `make model` |
+| protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
 
 ## Known issues
@@ -246,10 +246,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   cell netlists and the macros exist only as LEF views.
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
-- Binner: with a token change before every third large triangle, binning lists 0.749 bins a
-  cycle against 0.9, because each listed bin then costs a write beat of its own and the write
-  port takes one beat a cycle (`bin_list_rate_tokens`, a known failure). With few token changes
-  the rate is 0.997 in the list unit and 1.908 at the top level.
 - Binner: the flush of a full 4,096-bin grid writes its last beat 4,096 or 4,097 cycles after its
   first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
   the simulator's regression seed and missed by one cycle in the coverage run under Verilator.

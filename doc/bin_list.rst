@@ -327,6 +327,10 @@ These deliberate test bugs were applied to copies of the RTL, one at a time, and
      - count sum assertion
    * - every beat marked last
      - write port's burst assertion
+   * - held entry left out of the flush
+     - list check (entry missing)
+   * - next ref's triangle entry written in place of the held one
+     - list check
 
 Known issues
 ------------

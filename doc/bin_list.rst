@@ -336,8 +336,10 @@ Known issues
 ------------
 
 - The held entry more than doubles the state word, from 50 to 107 bits. The RAM's area is not in
-  the figures above, and with the register-file macros it takes two tiles of 64 bits a row
-  instead of one (see ``doc/bin_synthesis.rst`` for the tiling).
+  the figures above. With the register-file macros (``make synth-macros SYNTH_TOP=car_bin_list``)
+  the state RAM takes 64 tiles of 128x64 instead of 32, and the unit grows from 96 to 128 macros
+  and from 38,552.6 to 47,575.5 um2, with its worst endpoint at +28.3 ps instead of +72.6 ps. The
+  macro table of ``doc/bin_synthesis.rst`` still shows the 50-bit word.
 - Holding covers the refs whose own entries would need two beats. A big triangle's ref of one
   entry still costs a beat of its own, so lists of one entry a ref are written one beat a ref.
 - The flush takes the walk's N cycles plus about 20 of latency, so a small grid takes more than

@@ -69,9 +69,9 @@ the pass and whenever the token index differs from the bin's last.
      - state and triangle at f and f + 1
      - f + 2
 
-The list is written in beats of four entries, and every beat of a big triangle's refs is a beat
-of its own, because no line stays open between two refs of one bin (see below). A triangle
-entry that would open a beat behind another entry of the same ref would then cost a second
+The list is written in beats of four entries. With big triangles no line stays open between two
+refs of one bin (see below), so the entries of each ref go out in beats of their own, and a
+triangle entry that would open a beat behind another entry of the same ref would cost a second
 beat. It is therefore held in the bin's state word instead (``held``, with its record and
 primitive ID), and the bin's next ref sends it in front of its own entries, in the same beat.
 At the pass end it goes out with the end entry. The memory image is the same either way.

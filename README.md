@@ -171,9 +171,9 @@ covers every sample exactly once, as immediate mode does. The specification is
   `car_setup_edge`); bin box clipped to a grid of up to 16,384 pixels square and 4,096 bins of 16
   to 256 pixels a side.
 - Row-interval bin walk with exact corner tests, one candidate bin a cycle.
-- Per-bin state RAM with forwarding, lazy state entries, 16 open 64-byte lines written as beats
-  with byte strobes, bump-allocated 512-byte chunks with links, end entries and a tail table per
-  bank.
+- Per-bin state RAM with forwarding, lazy state entries, a held triangle entry so that a token
+  change seldom costs an extra write beat, 16 open 64-byte lines written as beats with byte strobes,
+  bump-allocated 512-byte chunks with links, end entries and a tail table per bank.
 - Reservation of record, token and chunk space before a triangle enters; overflow passes that
   depend only on the input; per-frame copy of the configuration.
 - Replay with chunk reads of only the beats that hold entries, two read streams with their own
@@ -194,8 +194,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +175.9 ps, 30,224.0 um2, 189,264 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +24.8 ps, 159 macros, 67,571.7 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
 

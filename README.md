@@ -172,8 +172,8 @@ covers every sample exactly once, as immediate mode does. The specification is
   to 256 pixels a side.
 - Row-interval bin walk with exact corner tests, one candidate bin a cycle.
 - Per-bin state RAM with forwarding, lazy state entries, a held triangle entry so that a token
-  change seldom costs an extra write beat, 16 open 64-byte lines written as beats with byte strobes,
-  bump-allocated 512-byte chunks with links, end entries and a tail table per bank.
+  change seldom costs an extra write beat, 16 open 64-byte lines written as beats with byte
+  strobes, bump-allocated 512-byte chunks with links, end entries and a tail table per bank.
 - Reservation of record, token and chunk space before a triangle enters; overflow passes that
   depend only on the input; per-frame copy of the configuration.
 - Replay with chunk reads of only the beats that hold entries, two read streams with their own

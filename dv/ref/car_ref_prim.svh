@@ -227,6 +227,13 @@ class car_ref_prim;
                          + vals.b[p][2] * u[set][2];
         vals.v[p][set] = vals.b[p][0] * v[set][0] + vals.b[p][1] * v[set][1]
                          + vals.b[p][2] * v[set][2];
+
+        // A coordinate equal at all three vertices is that value exactly, because the b_i sum to
+        // one (interface specification, "Barycentrics" and "Texture coordinates"). Rounding of the
+        // sum above would give it derivatives of rounding size instead of zero, and so a LOD far
+        // above the -128 of "Level of detail".
+        if (u[set][0] == u[set][1] && u[set][1] == u[set][2]) vals.u[p][set] = u[set][0];
+        if (v[set][0] == v[set][1] && v[set][1] == v[set][2]) vals.v[p][set] = v[set][0];
       end
 
       // Analytic derivatives, in pixels

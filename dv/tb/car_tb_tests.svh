@@ -2277,3 +2277,1085 @@ task automatic test_perf_bin_tokens();
     if (real'(in_beats) / cycles < 1.0) tb_fail("perf_bin_tokens: below one bin token a cycle at the input");
   end
 endtask
+
+// RELEASE PROBES
+// Coverage here is checked against our own count of the samples inside a half-open rectangle,
+// not only against the model.
+
+int unsigned probe_checks;
+
+task automatic probe_check(bit condition, string message);
+  probe_checks++;
+  if (!condition) tb_fail(message);
+endtask
+
+task automatic probe_state(car_tb_draw_t draw, int vp_x0, int vp_y0, int vp_w, int vp_h, bit sc_en,
+                           int sc_x0, int sc_y0, int sc_x1, int sc_y1);
+  drain();
+  set_viewport(vp_x0, vp_y0, vp_w, vp_h);
+  set_scissor(sc_en, sc_x0, sc_y0, sc_x1, sc_y1);
+  apb_commit();
+  send_token(draw);
+endtask
+
+// Inclusive pixel clip of a register set
+function automatic void probe_clip(car_state_regs_t regs, output int x0, output int y0, output int x1,
+                                   output int y1);
+  x0 = int'(regs.vp_x0);
+  y0 = int'(regs.vp_y0);
+  x1 = int'(regs.vp_x0) + int'(regs.vp_w) - 1;
+  y1 = int'(regs.vp_y0) + int'(regs.vp_h) - 1;
+  if (regs.sc_en) begin
+    if (int'(regs.sc_x0) > x0) x0 = int'(regs.sc_x0);
+    if (int'(regs.sc_y0) > y0) y0 = int'(regs.sc_y0);
+    if (int'(regs.sc_x1) - 1 < x1) x1 = int'(regs.sc_x1) - 1;
+    if (int'(regs.sc_y1) - 1 < y1) y1 = int'(regs.sc_y1) - 1;
+  end
+endfunction
+
+// Rectangle [rx0, rx1) by [ry0, ry1) in subpixels as two triangles with a random diagonal, first
+// vertex and winding. Under the top-left rule a sample is covered exactly once when it lies in the
+// half-open rectangle and its pixel in the clip, and never otherwise.
+task automatic rect_case(string name, int rx0, int ry0, int rx1, int ry1, bit four, car_state_regs_t regs,
+                         bit bin = 1'b0, int bx0 = 0, int by0 = 0, int bx1 = 0, int by1 = 0,
+                         bit use_fp = 1'b0, real fx0 = 0.0, real fy0 = 0.0, real fx1 = 0.0, real fy1 = 0.0);
+  car_tb_vtx_t corner[4];
+  int          cx0, cy0, cx1, cy1;
+  int          px0, py0, px1, py1;
+  int          expected_samples;
+  int          errors;
+  longint      k;
+
+  drain();
+  probe_clip(regs, cx0, cy0, cx1, cy1);
+  if (bin) begin
+    if (bx0 > cx0) cx0 = bx0;
+    if (by0 > cy0) cy0 = by0;
+    if (bx1 - 1 < cx1) cx1 = bx1 - 1;
+    if (by1 - 1 < cy1) cy1 = by1 - 1;
+  end
+  mesh_check.start(rx0, ry0, rx1, ry1, four, regs);
+  corner[0] = vtx_sub(rx0, ry0);
+  corner[1] = vtx_sub(rx1, ry0);
+  corner[2] = vtx_sub(rx1, ry1);
+  corner[3] = vtx_sub(rx0, ry1);
+
+  // Corners in pixels as given, for snapping cases; the rectangle above is their snapped image
+  if (use_fp) begin
+    corner[0].x = fx0;
+    corner[0].y = fy0;
+    corner[1].x = fx1;
+    corner[1].y = fy0;
+    corner[2].x = fx1;
+    corner[2].y = fy1;
+    corner[3].x = fx0;
+    corner[3].y = fy1;
+  end
+  if (rng.chance(50)) begin
+    front.tri_shuffled(corner[0], corner[1], corner[2]);
+    front.tri_shuffled(corner[0], corner[2], corner[3]);
+  end else begin
+    front.tri_shuffled(corner[0], corner[1], corner[3]);
+    front.tri_shuffled(corner[1], corner[2], corner[3]);
+  end
+  drain();
+
+  // Expected samples, pixel by pixel over the rectangle within the clip
+  px0 = (rx0 >>> 8) > cx0 ? (rx0 >>> 8) : cx0;
+  py0 = (ry0 >>> 8) > cy0 ? (ry0 >>> 8) : cy0;
+  px1 = (rx1 >>> 8) < cx1 ? (rx1 >>> 8) : cx1;
+  py1 = (ry1 >>> 8) < cy1 ? (ry1 >>> 8) : cy1;
+  for (int py = py0; py <= py1; py++) begin
+    for (int px = px0; px <= px1; px++) begin
+      for (int s = 0; s < (four ? 4 : 1); s++) begin
+        int sample_x = 256 * px + mesh_check.sx[s];
+        int sample_y = 256 * py + mesh_check.sy[s];
+        bit in_rect = sample_x >= rx0 && sample_x < rx1 && sample_y >= ry0 && sample_y < ry1;
+        longint key = car_mesh_check::key(px, py, s);
+        int seen = mesh_check.count.exists(key) ? mesh_check.count[key] : 0;
+        expected_samples += in_rect;
+        probe_checks++;
+        if (seen != int'(in_rect)) begin
+          if (errors < 6) begin
+            tb_fail($sformatf("%s: sample %0d of pixel (%0d,%0d) at (%0d,%0d) covered %0d times, expected %0d",
+                              name, s, px, py, sample_x, sample_y, seen, in_rect));
+          end
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Nothing outside the rectangle's pixels within the clip
+  if (mesh_check.count.first(k)) begin
+    do begin
+      int px = int'((k / 4) % 65536);
+      int py = int'((k / 4) / 65536);
+      probe_checks++;
+      if (px < px0 || px > px1 || py < py0 || py > py1) begin
+        if (errors < 6) tb_fail($sformatf("%s: pixel (%0d,%0d) covered outside the rectangle and clip", name, px, py));
+        errors++;
+      end
+    end while (mesh_check.count.next(k));
+  end
+  mesh_check.active = 1'b0;
+  $display("TB-RECT %s: [%0d, %0d) by [%0d, %0d) clip [%0d, %0d] by [%0d, %0d] %s, %0d samples, %0d quads, %0d errors",
+           name, rx0, rx1, ry0, ry1, cx0, cx1, cy0, cy1, four ? "4x" : "1x", expected_samples, mesh_check.quads, errors);
+endtask
+
+// Subpixel coordinate on a sample line of pixel p, moved by at most one subpixel
+function automatic int sample_line(int p, int offset, bit jitter);
+  return 256 * p + offset + (jitter ? rng.range(-1, 1) : 0);
+endfunction
+
+// Rectangle corners on sample lines around pixel (bx, by), width and height in pixels
+task automatic rect_on_samples(string name, int bx, int by, int w, int h, bit four, bit jitter);
+  int rx0 = sample_line(bx, mesh_check.sx[rng.range(0, four ? 3 : 0)], jitter);
+  int ry0 = sample_line(by, mesh_check.sy[rng.range(0, four ? 3 : 0)], jitter);
+  int rx1 = sample_line(bx + w, mesh_check.sx[rng.range(0, four ? 3 : 0)], jitter);
+  int ry1 = sample_line(by + h, mesh_check.sy[rng.range(0, four ? 3 : 0)], jitter);
+  if (rx1 <= rx0) rx1 = rx0 + 1;
+  if (ry1 <= ry0) ry1 = ry0 + 1;
+  if (rx1 > (1 << 23) - 1) rx1 = (1 << 23) - 1;
+  if (ry1 > (1 << 23) - 1) ry1 = (1 << 23) - 1;
+  rect_case(name, rx0, ry0, rx1, ry1, four, committed_q);
+endtask
+
+task automatic rect_on_samples_bin(string name, int bx, int by, int w, int h, bit four, int bx0, int by0, int bx1,
+                                   int by1);
+  int rx0 = sample_line(bx, mesh_check.sx[rng.range(0, four ? 3 : 0)], 1'b1);
+  int ry0 = sample_line(by, mesh_check.sy[rng.range(0, four ? 3 : 0)], 1'b1);
+  int rx1 = sample_line(bx + w, mesh_check.sx[rng.range(0, four ? 3 : 0)], 1'b1);
+  int ry1 = sample_line(by + h, mesh_check.sy[rng.range(0, four ? 3 : 0)], 1'b1);
+  if (rx1 > (1 << 23) - 1) rx1 = (1 << 23) - 1;
+  if (ry1 > (1 << 23) - 1) ry1 = (1 << 23) - 1;
+  rect_case(name, rx0, ry0, rx1, ry1, four, committed_q, 1'b1, bx0, by0, bx1, by1);
+endtask
+
+task automatic test_fill_rect();
+  int           band_max = (1 << 23) - 1;
+  int           band_min = -(1 << 23);
+  car_tb_draw_t draw = draw_default();
+  sink_mode = 1;
+  drv_mode  = 1;
+  for (int mode = 0; mode < 3; mode++) begin
+    bit four = mode != 0;
+    draw.msaa4x = four;
+    if (mode == 2) begin
+      int sx[4] = '{0, 255, 128, 1};
+      int sy[4] = '{255, 0, 128, 254};
+      set_pattern(sx, sy);
+    end
+
+    // Full surface, rectangles at tile and quad borders
+    probe_state(draw, 0, 0, 16384, 16384, 1'b0, 0, 0, 0, 0);
+    mesh_check.start(0, 0, 1, 1, four, committed_q);
+    for (int n = 0; n < scaled(24); n++) begin
+      int bx = 8 * rng.range(0, 2040) + rng.range(-1, 1);
+      int by = 8 * rng.range(0, 2040) + rng.range(-1, 1);
+      if (bx < 0) bx = 0;
+      if (by < 0) by = 0;
+      rect_on_samples($sformatf("m%0d tile %0d", mode, n), bx, by, rng.range(0, 17), rng.range(0, 17), four,
+                      n % 2 == 1);
+    end
+
+    // Rectangles one subpixel wide or high on a sample line
+    for (int n = 0; n < scaled(8); n++) begin
+      int bx = 8 * rng.range(1, 500);
+      int by = 8 * rng.range(1, 500);
+      int rx = sample_line(bx, mesh_check.sx[rng.range(0, four ? 3 : 0)], 1'b0);
+      int ry = sample_line(by, mesh_check.sy[rng.range(0, four ? 3 : 0)], 1'b0);
+      if (n % 2 == 0) rect_case($sformatf("m%0d column %0d", mode, n), rx, ry - 700, rx + 1, ry + 2000, four, committed_q);
+      else rect_case($sformatf("m%0d row %0d", mode, n), rx - 700, ry, rx + 2000, ry + 1, four, committed_q);
+    end
+
+    // Viewports one pixel wide or high, the last at the far edge
+    for (int n = 0; n < 6; n++) begin
+      int vx = n < 5 ? rng.range(0, 16000) : 16383;
+      int vy = n < 5 ? rng.range(0, 16000) : 16383;
+      int vw = n % 3 == 1 ? 5 : 1;
+      int vh = n % 3 == 2 ? 5 : 1;
+      probe_state(draw, vx, vy, vw, vh, 1'b0, 0, 0, 0, 0);
+      mesh_check.start(0, 0, 1, 1, four, committed_q);
+      rect_on_samples($sformatf("m%0d viewport %0dx%0d at (%0d,%0d)", mode, vw, vh, vx, vy), vx - 2, vy - 2, 5, 5,
+                      four, 1'b1);
+      rect_on_samples($sformatf("m%0d viewport inner %0d", mode, n), vx, vy, 0, 0, four, 1'b0);
+    end
+
+    // Largest viewport at the far corner, scissors of one pixel at its far edge
+    probe_state(draw, 16383, 16383, 16384, 16384, 1'b1, 32766, 32766, 32767, 32767);
+    rect_case($sformatf("m%0d far corner, band-wide", mode), band_min, band_min, band_max, band_max, four, committed_q);
+    rect_on_samples($sformatf("m%0d far corner, on samples", mode), 32765, 32765, 2, 2, four, 1'b1);
+    probe_state(draw, 16383, 16383, 16384, 16384, 1'b1, 32700, 32766, 32767, 32767);
+    rect_on_samples($sformatf("m%0d far row", mode), 32690, 32765, 30, 1, four, 1'b1);
+    rect_case($sformatf("m%0d far row, band-wide", mode), band_min, band_min, band_max, band_max, four, committed_q);
+    probe_state(draw, 16383, 16383, 16384, 16384, 1'b1, 32766, 32700, 32767, 32767);
+    rect_on_samples($sformatf("m%0d far column", mode), 32765, 32690, 1, 30, four, 1'b1);
+
+    // Bin clips at the far edge and one pixel wide, band-sized and on-sample rectangles
+    probe_state(draw, 16383, 16383, 16384, 16384, 1'b0, 0, 0, 0, 0);
+    set_bin_en(1'b1);
+    for (int n = 0; n < 4; n++) begin
+      int bx0 = n < 2 ? 32760 + n : rng.range(16383, 32700);
+      int by0 = n < 2 ? 32761 - n : rng.range(16383, 32700);
+      int bx1 = n == 0 ? 32767 : bx0 + 1 + n;
+      int by1 = n == 1 ? 32767 : by0 + 1 + n % 2;
+      front.bin_token(bx0, by0, bx1, by1, n % 2 == 1);
+      rect_case($sformatf("m%0d bin %0d, band-wide", mode, n), band_min, band_min, band_max, band_max, four, committed_q,
+                1'b1, bx0, by0, bx1, by1);
+      rect_on_samples_bin($sformatf("m%0d bin %0d, on samples", mode, n), bx0 - 1, by0 - 1, bx1 - bx0 + 1,
+                          by1 - by0 + 1, four, bx0, by0, bx1, by1);
+    end
+    set_bin_en(1'b0);
+
+    // Band-sized triangles whose near edges cross a small scissor on sample lines
+    for (int n = 0; n < scaled(10); n++) begin
+      int sx0 = rng.range(0, 32700);
+      int sy0 = rng.range(0, 32700);
+      int sw = rng.range(1, 12);
+      int sh = rng.range(1, 12);
+      int vx = sx0 > 16383 ? 16383 : sx0;
+      int vy = sy0 > 16383 ? 16383 : sy0;
+      int rx = sample_line(sx0 + rng.range(0, sw - 1), mesh_check.sx[rng.range(0, four ? 3 : 0)], n % 2 == 1);
+      int ry = sample_line(sy0 + rng.range(0, sh - 1), mesh_check.sy[rng.range(0, four ? 3 : 0)], n % 2 == 1);
+      probe_state(draw, vx, vy, 16384, 16384, 1'b1, sx0, sy0, sx0 + sw, sy0 + sh);
+      case (n % 4)
+        0: rect_case($sformatf("m%0d band %0d left top", mode, n), band_min, band_min, rx, ry, four, committed_q);
+        1: rect_case($sformatf("m%0d band %0d right bottom", mode, n), rx, ry, band_max, band_max, four, committed_q);
+        2: rect_case($sformatf("m%0d band %0d right top", mode, n), rx, band_min, band_max, ry, four, committed_q);
+        default: rect_case($sformatf("m%0d band %0d left bottom", mode, n), band_min, ry, rx, band_max, four, committed_q);
+      endcase
+    end
+  end
+  sink_mode = 0;
+  drv_mode  = 0;
+  $display("TB-CHECKS fill_rect %0d", probe_checks);
+endtask
+
+// W AND DEPTH AT THE ENDS OF THE FP32 RANGE
+// The bounds hold for any common scale of w, so the three w share one exponent k and differ by at
+// most 2^16. Products of two w leave the FP32 range at both ends of the k list.
+
+task automatic w_scale_triangle(int k, real spread, real z_scale);
+  car_tb_vtx_t vertex[3];
+  real         x = rng.uniform(20.0, 2000.0);
+  real         y = rng.uniform(20.0, 2000.0);
+  int          far = rng.range(0, 2);
+  vertex[0] = vtx_px(x, y);
+  vertex[1] = vtx_px(x + rng.uniform(8.0, 40.0), y + rng.uniform(-6.0, 6.0));
+  vertex[2] = vtx_px(x + rng.uniform(-6.0, 6.0), y + rng.uniform(8.0, 40.0));
+  foreach (vertex[i]) begin
+    vertex[i].w = (2.0 ** k) * (spread < 0.0 ? (i == far ? 65536.0 : 1.0) : 2.0 ** rng.uniform(0.0, spread));
+    vertex[i].z = z_scale * rng.uniform(-1.0, 1.0);
+  end
+  front.tri_shuffled(vertex[0], vertex[1], vertex[2]);
+endtask
+
+task automatic test_w_scale();
+  int exponents[12] = '{-126, -125, -120, -100, -64, -40, 40, 64, 100, 110, 111, 0};
+  real z_scales[4] = '{1.0, 1.0e30, 1.0e-30, 1.0e20};
+  sink_mode = 2;
+  drv_mode  = 1;
+  foreach (exponents[e]) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      car_tb_draw_t draw = draw_default();
+      int unsigned  errors = sb.errors;
+      int unsigned  bary_checked = sb.bary_checked;
+      draw.msaa4x     = variant[0];
+      draw.deriv_quad = variant[1];
+      draw.uv_sets    = 2'd2;
+      draw.log2_w0    = 4'(rng.range(0, 12));
+      draw.log2_h0    = 4'(rng.range(0, 12));
+      draw.log2_w1    = 4'(rng.range(0, 12));
+      draw.log2_h1    = 4'(rng.range(0, 12));
+      send_token(draw);
+      w_scale_triangle(exponents[e], 0.0, z_scales[variant]);
+      w_scale_triangle(exponents[e], 8.0, z_scales[variant]);
+      if (exponents[e] <= 111) w_scale_triangle(exponents[e], 16.0, z_scales[variant]);
+      if (exponents[e] <= 111) w_scale_triangle(exponents[e], -1.0, z_scales[variant]);
+      drain();
+      probe_check(sb.bary_checked > bary_checked, $sformatf("w_scale 2^%0d: no barycentric checked", exponents[e]));
+      $display("TB-WSCALE w 2^%0d %s %s z %g: %0d pixels checked, %0d scoreboard errors", exponents[e],
+               variant[0] ? "4x" : "1x", variant[1] ? "quad" : "analytic", z_scales[variant],
+               sb.bary_checked - bary_checked, sb.errors - errors);
+    end
+  end
+  sink_mode = 0;
+  drv_mode  = 0;
+  $display("TB-CHECKS w_scale %0d", probe_checks);
+endtask
+
+// DEPTH NEAR THE TOP OF THE FP32 RANGE
+// Depth is bounded relative to the largest |z| with no limit on z itself, so z near 2^128 must give
+// finite values even where z_1 - z_0 is beyond the FP32 range.
+
+task automatic depth_case(string name, real z0, real z1, real z2, bit four);
+  car_tb_draw_t draw = draw_default();
+  int unsigned  errors = sb.errors;
+  int unsigned  checked = sb.depth_checked;
+  int unsigned  missed = sb.depth_miss;
+  car_tb_vtx_t  vertex[3];
+  real          x = rng.uniform(20.0, 2000.0);
+  real          y = rng.uniform(20.0, 2000.0);
+  draw.msaa4x = four;
+  send_token(draw);
+  vertex[0] = vtx_px(x, y);
+  vertex[1] = vtx_px(x + rng.uniform(10.0, 30.0), y + rng.uniform(-4.0, 4.0));
+  vertex[2] = vtx_px(x + rng.uniform(-4.0, 4.0), y + rng.uniform(10.0, 30.0));
+  vertex[0].z = z0;
+  vertex[1].z = z1;
+  vertex[2].z = z2;
+  front.tri_shuffled(vertex[0], vertex[1], vertex[2]);
+  drain();
+  probe_check(sb.depth_checked > checked, $sformatf("depth_range %s: no depth checked", name));
+  $display("TB-DEPTH %s %s, (%0.3f, %0.3f, z %g) (%0.3f, %0.3f, z %g) (%0.3f, %0.3f, z %g): %0d depths checked, %0d outside the bound, %0d scoreboard errors",
+           name, four ? "4x" : "1x", vertex[0].x, vertex[0].y, z0, vertex[1].x, vertex[1].y, z1, vertex[2].x, vertex[2].y,
+           z2, sb.depth_checked - checked, sb.depth_miss - missed, sb.errors - errors);
+endtask
+
+task automatic test_depth_range();
+  real big = 3.0e38;
+  real top = 3.4e38;
+  sink_mode = 1;
+  for (int four = 0; four < 2; four++) begin
+    depth_case("control 1", 1.0, -1.0, 0.5, four[0]);
+    depth_case("large, differences finite", top, big, 0.5 * (top + big), four[0]);
+    depth_case("large, differences finite, negative", -top, -big, -big, four[0]);
+    depth_case("z_1 - z_0 beyond FP32", big, -big, 0.0, four[0]);
+    depth_case("z_2 - z_0 beyond FP32", -top, -top, top, four[0]);
+    depth_case("both differences beyond FP32", top, -top, -top, four[0]);
+    for (int n = 0; n < 4; n++) begin
+      depth_case($sformatf("random %0d", n), rng.uniform(-big, big), rng.uniform(-big, big), rng.uniform(-big, big),
+                 four[0]);
+    end
+  end
+  sink_mode = 0;
+  $display("TB-CHECKS depth_range %0d", probe_checks);
+endtask
+
+// DRAW STATE BEFORE THE FIRST TOKEN
+// A commit before the first token after a reset must not reach the draw, which runs with the
+// reset registers and every token field zero.
+
+task automatic pre_token_round(string name);
+  int sx[4] = '{16, 16, 16, 16};
+  int sy[4] = '{16, 16, 16, 16};
+  car_tb_draw_t draw = draw_default();
+  logic [31:0]  culled;
+  set_viewport(300, 300, 4, 4);
+  set_scissor(1'b1, 301, 301, 303, 303);
+  set_pattern(sx, sy);
+  apb_write(CarTbRegBinCtrl, 32'h1);
+  apb_commit();
+  wait_cycles(4);
+
+  // Reset registers, 1x, IDs from zero
+  rect_case({name, " before the token"}, 256 * 280 + 128, 256 * 280 + 100, 256 * 310 + 129, 256 * 312 + 128,
+            1'b0, CarStateRegsReset);
+  probe_check(last_prim == 1, $sformatf("%s: last ID %0d, expected 1", name, last_prim));
+  apb_read(CarRegCntCulled, culled);
+  front.triangle(vtx_px(10.0, 10.0), vtx_px(40.0, 12.0), vtx_px(12.0, 40.0));
+  drain();
+  probe_check(prim_rendered(2), $sformatf("%s: triangle outside the committed viewport not rendered", name));
+  check_reg(CarRegCntCulled, culled, "CNT_CULLED");
+
+  // The next token takes the committed set
+  draw.msaa4x    = 1'b1;
+  draw.prim_base = 32'd900;
+  plain_token(draw);
+  rect_case({name, " after the token"}, 256 * 280 + 128, 256 * 280 + 100, 256 * 310 + 129, 256 * 312 + 128,
+            1'b1, committed_q);
+  front.triangle(vtx_px(10.0, 10.0), vtx_px(40.0, 12.0), vtx_px(12.0, 40.0));
+  drain();
+  probe_check(!prim_rendered(902), $sformatf("%s: triangle outside the committed viewport rendered", name));
+endtask
+
+task automatic test_pre_token();
+  sink_mode = 1;
+  pre_token_round("first");
+  check_registers();
+  prim_quads.delete();
+  do_reset(3);
+  pre_token_round("after reset");
+  prim_quads.delete();
+
+  // Reset with the last committed set still staged: the commit after reset copies reset values
+  set_viewport(500, 500, 2, 2);
+  do_reset(5);
+  apb_commit();
+  rect_case("reset then commit", 256 * 495, 256 * 495, 256 * 510, 256 * 510, 1'b0, CarStateRegsReset);
+  sink_mode = 0;
+  $display("TB-CHECKS pre_token %0d", probe_checks);
+endtask
+
+// PRIMITIVE ID WRAP
+
+task automatic test_prim_wrap();
+  car_tb_draw_t draw = draw_default();
+  draw.prim_base = 32'hffff_fffe;
+  send_token(draw);
+  plain_tri(20, 20);
+  plain_tri(60, 20);
+  plain_tri(100, 20);
+  drain();
+  probe_check(prim_rendered(64'hffff_fffe) && prim_rendered(64'hffff_ffff) && prim_rendered(0),
+              "prim_wrap: IDs 0xfffffffe, 0xffffffff and 0 not all rendered");
+  probe_check(last_prim == 0, $sformatf("prim_wrap: last ID %0d, expected 0", last_prim));
+
+  // A damaged packet of six beats consumes two IDs across the wrap
+  draw.prim_base = 32'hffff_ffff;
+  send_token(draw);
+  repeat (5) vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(1, "damaged packet across the wrap");
+
+  // Token inside a packet at the wrap, then a bin token inside a packet
+  draw.prim_base = 32'hffff_ffff;
+  send_token(draw);
+  vbeat(1'b0);
+  vbeat(1'b0);
+  draw.prim_base = 32'hffff_fffe;
+  send_token(draw);
+  vbeat(1'b1);
+  malformed_good(32'hffff_ffff, "token inside a packet at the wrap");
+  set_bin_en(1'b1);
+  draw.prim_base = 32'hffff_ffff;
+  plain_token(draw);
+  vbeat(1'b0);
+  front.bin_token(0, 0, 16384, 16384);
+  vbeat(1'b0);
+  vbeat(1'b1);
+  malformed_good(1, "bin token inside a packet at the wrap");
+  set_bin_en(1'b0);
+  send_token(draw_default());
+  drain();
+  probe_checks += 3;
+  $display("TB-CHECKS prim_wrap %0d", probe_checks);
+endtask
+
+// OUTPUT BACK-PRESSURE PATTERNS
+// The sink is driven here: single-cycle ready pulses, long stalls, alternating ready and bursts,
+// with tokens, damaged packets and register traffic in between.
+
+task automatic test_sink_pulses();
+  bit          items_done;
+  int unsigned busy_reads;
+  sink_mode = 4;
+  m_axis_tready_i <= 1'b0;
+  drv_mode = 2;
+  fork
+    begin
+      for (int n = 0; n < scaled(150); n++) begin
+        int choice = rng.range(0, 99);
+        if (choice < 20) begin
+          car_tb_draw_t draw = draw_random();
+          draw.cull = 2'd0;
+          send_token(draw);
+          if (rng.chance(30)) send_token(draw_random());
+        end else if (choice < 80) begin
+          random_triangles(1, 60);
+        end else if (choice < 90) begin
+          random_triangles(1, 400);
+        end else begin
+          int beats = rng.range(1, 5);
+          if (rng.chance(50)) send_token(draw_random());
+          for (int b = 0; b < beats; b++) vbeat(b == beats - 1 ? rng.chance(70) : 1'b0);
+          send_token(draw_random());
+        end
+        while (front.beats.size() > 40) @(posedge clk_i);
+      end
+      items_done = 1'b1;
+    end
+    begin
+      while (!items_done || !front_idle() || sb.outstanding() > 0) begin
+        case (rng.range(0, 3))
+          0: begin
+            repeat (rng.range(5, 40)) begin
+              m_axis_tready_i <= 1'b1;
+              @(posedge clk_i);
+              m_axis_tready_i <= 1'b0;
+              repeat (rng.range(1, 8)) @(posedge clk_i);
+            end
+          end
+          1: begin
+            m_axis_tready_i <= 1'b0;
+            repeat (20) @(posedge clk_i);
+            if (m_axis_tvalid_o === 1'b1) begin
+              logic [31:0] status;
+              apb_read(CarRegStatus, status);
+              busy_reads++;
+              probe_check(status[0] === 1'b1, "sink_pulses: STATUS.busy low while an output beat is held");
+            end
+            repeat (rng.range(200, 1500)) @(posedge clk_i);
+          end
+          2: begin
+            repeat (rng.range(20, 200)) begin
+              m_axis_tready_i <= !m_axis_tready_i;
+              @(posedge clk_i);
+            end
+          end
+          default: begin
+            m_axis_tready_i <= 1'b1;
+            repeat (rng.range(1, 60)) @(posedge clk_i);
+          end
+        endcase
+      end
+    end
+    begin
+      while (!items_done) begin
+        case (rng.range(0, 5))
+          0, 1: random_staging_write();
+          2: apb_commit();
+          3: apb_write(CarRegIrqEn, 32'(rng.range(0, 7)));
+          default: apb_write(CarRegErr, 32'(rng.range(0, 7)), 4'(rng.range(0, 15)));
+        endcase
+        wait_cycles(rng.range(0, 150));
+      end
+    end
+  join
+  sink_mode = 0;
+  drain();
+  $display("TB: %0d busy reads under a held beat", busy_reads);
+  probe_check(busy_reads > 0, "sink_pulses: cover, no STATUS read under a held beat");
+  $display("TB-CHECKS sink_pulses %0d", probe_checks);
+endtask
+
+// FACING AND ZERO AREA UNDER EVERY CULL SETTING
+// Culling is predicted from our own 2A of the subpixel positions.
+
+typedef struct {
+  int x[3];
+  int y[3];
+} probe_tri_t;
+
+function automatic longint probe_area2(probe_tri_t t);
+  return longint'(t.x[1] - t.x[0]) * longint'(t.y[2] - t.y[0]) -
+         longint'(t.x[2] - t.x[0]) * longint'(t.y[1] - t.y[0]);
+endfunction
+
+task automatic test_cull_zero();
+  int prim = 3000;
+  for (int cull = 0; cull < 4; cull++) begin
+    for (int ccw = 0; ccw < 2; ccw++) begin
+      car_tb_draw_t draw = draw_default();
+      probe_tri_t   tris[$];
+      logic [31:0]  culled_before;
+      logic [31:0]  culled_after;
+      int           culled_expected = 0;
+      int           x = 256 * rng.range(20, 3000) + rng.range(0, 255);
+      int           y = 256 * rng.range(20, 3000) + rng.range(0, 255);
+      int           px = 256 * rng.range(20, 3000) + 3;
+      int           py = 256 * rng.range(20, 3000) + 5;
+      drain();
+      apb_read(CarRegCntCulled, culled_before);
+      draw.cull      = 2'(cull);
+      draw.front_ccw = ccw[0];
+      draw.msaa4x    = rng.chance(50);
+      draw.uv_sets   = 2'(rng.range(0, 2));
+      draw.prim_base = 32'(prim);
+      send_token(draw);
+      tris.push_back('{x: '{x, x + 3000, x + 400}, y: '{y, y + 500, y + 3500}});
+      tris.push_back('{x: '{x, x + 400, x + 3000}, y: '{y, y + 3500, y + 500}});
+      tris.push_back('{x: '{x, x + 1000, x + 2000}, y: '{y, y + 1000, y + 2000}});
+      tris.push_back('{x: '{x + 2000, x, x + 1000}, y: '{y + 2000, y, y + 1000}});
+      tris.push_back('{x: '{x, x, x + 900}, y: '{y, y, y + 300}});
+      tris.push_back('{x: '{x, x, x}, y: '{y, y, y}});
+      tris.push_back('{x: '{x, x + 1500, x}, y: '{y, y, y}});
+      tris.push_back('{x: '{px, px + 1, px + 1}, y: '{py, py, py + 1}});
+      tris.push_back('{x: '{px, px + 1, px + 1}, y: '{py, py + 1, py}});
+      tris.push_back('{x: '{x, x + 5000, x + 5001}, y: '{y, y + 1, y + 2}});
+      tris.push_back('{x: '{x, x + 5001, x + 5000}, y: '{y, y + 2, y + 1}});
+      foreach (tris[n]) begin
+        car_tb_vtx_t vertex[3];
+        foreach (vertex[i]) vertex[i] = vtx_sub(tris[n].x[i], tris[n].y[i]);
+        front.triangle(vertex[0], vertex[1], vertex[2]);
+      end
+
+      // Two vertices apart in FP32 that snap to the same subpixel
+      begin
+        car_tb_vtx_t vertex[3];
+        vertex[0] = vtx_px(50.0, 60.0);
+        vertex[1] = vtx_px(50.0, 60.0);
+        vertex[1].x = 50.0 + 1.0 / 1024.0;
+        vertex[2] = vtx_px(70.0, 90.0);
+        front.triangle(vertex[0], vertex[1], vertex[2]);
+        tris.push_back('{x: '{50 * 256, 50 * 256, 70 * 256}, y: '{60 * 256, 60 * 256, 90 * 256}});
+      end
+      drain();
+
+      foreach (tris[n]) begin
+        longint area2 = probe_area2(tris[n]);
+        bit     front_facing = ccw ? area2 < 0 : area2 > 0;
+        bit     culled = area2 == 0 || (cull == 1 && front_facing) || (cull == 2 && !front_facing);
+        string  name = $sformatf("cull %0d front_ccw %0d triangle %0d (2A %0d)", cull, ccw, n, area2);
+        culled_expected += culled;
+        if (n < 2) begin
+          probe_check(prim_rendered(prim + n) == !culled, $sformatf("%s: %s", name, culled ? "rendered" : "not rendered"));
+          if (!culled && prim_rendered(prim + n)) begin
+            probe_check(prim_front[prim + n] == front_facing, $sformatf("%s: front bit %b", name, prim_front[prim + n]));
+          end
+        end else if (culled) begin
+          probe_check(!prim_rendered(prim + n), $sformatf("%s: rendered, expected culled", name));
+        end
+      end
+      apb_read(CarRegCntCulled, culled_after);
+      probe_check(culled_after - culled_before == culled_expected,
+                  $sformatf("cull %0d front_ccw %0d: CNT_CULLED rose by %0d, expected %0d", cull, ccw,
+                            culled_after - culled_before, culled_expected));
+      prim += tris.size();
+    end
+  end
+  $display("TB-CHECKS cull_zero %0d", probe_checks);
+endtask
+
+// LOD CLAMPS
+// Set 0 spans 2^127 over a few pixels of a 2^15 texture, far above the top of the LOD range, and
+// inside the uv range in analytic mode. Set 1 is constant, so its exact derivatives are zero.
+
+int unsigned lod_top_seen;
+int unsigned lod_top_near;
+int unsigned lod_zero_seen;
+int unsigned lod_zero_exact;
+bit          lod_watch;
+logic [15:0] lod_watch_mask;
+
+always @(posedge clk_i) begin
+  if (rst_ni === 1'b1 && lod_watch && m_axis_tvalid_o === 1'b1 && m_axis_tready_i) begin
+    if (m_axis_tuser_o[1:0] == 2'd0) lod_watch_mask = m_axis_tuser_o[45:30];
+    if (m_axis_tuser_o[1:0] == 2'd1) begin
+      for (int p = 0; p < 4; p++) begin
+        automatic logic signed [15:0] lod = m_axis_tuser_o[3+16*p +: 16];
+        if (lod_watch_mask[4*p +: 4] == 0) continue;
+        if (m_axis_tuser_o[2] == 1'b0) begin
+          lod_top_seen++;
+          if (lod >= 16'sh7ff8) lod_top_near++;
+          else if (lod_top_seen - lod_top_near <= 4) $display("TB-LOD set 0 pixel %0d: LOD 0x%04h", p, lod);
+        end else begin
+          lod_zero_seen++;
+          if (lod == 16'sh8000) lod_zero_exact++;
+          else if (lod_zero_seen - lod_zero_exact <= 4) $display("TB-LOD constant set pixel %0d: LOD 0x%04h", p, lod);
+        end
+      end
+    end
+  end
+end
+
+task automatic test_lod_clamp();
+  for (int variant = 0; variant < 4; variant++) begin
+    car_tb_draw_t draw = draw_default();
+    draw.msaa4x     = variant[0];
+    draw.deriv_quad = variant[1];
+    draw.uv_sets    = 2'd2;
+    draw.log2_w0    = 4'd15;
+    draw.log2_h0    = 4'd15;
+    draw.log2_w1    = 4'd15;
+    draw.log2_h1    = 4'd15;
+    drain();
+    lod_watch = !variant[1];
+    send_token(draw);
+    for (int n = 0; n < 6; n++) begin
+      car_tb_vtx_t vertex[3];
+      real         x = rng.uniform(40.0, 900.0);
+      real         y = rng.uniform(40.0, 600.0);
+      real         c = rng.uniform(-3.0, 3.0);
+      vertex[0] = vtx_px(x, y);
+      vertex[1] = vtx_px(x + rng.uniform(6.0, 12.0), y + rng.uniform(-2.0, 2.0));
+      vertex[2] = vtx_px(x + rng.uniform(-2.0, 2.0), y + rng.uniform(6.0, 12.0));
+      foreach (vertex[i]) begin
+        vertex[i].w  = n < 3 ? 1.0 : rng.uniform(1.0, 4.0);
+        vertex[i].u0 = i == 1 ? 2.0 ** 127 : 0.0;
+        vertex[i].v0 = i == 2 ? -(2.0 ** 127) : 0.0;
+        vertex[i].u1 = c;
+        vertex[i].v1 = -c;
+      end
+      front.tri_shuffled(vertex[0], vertex[1], vertex[2]);
+    end
+    drain();
+    lod_watch = 1'b0;
+  end
+
+  // The reference of the top clamp is 127 + 255/256 at every pixel, so 99% must be within 1/32
+  $display("TB-LOD analytic: %0d covered pixels of the spanning set, %0d within 1/32 of the top clamp; %0d of the constant set, %0d at 0x8000",
+           lod_top_seen, lod_top_near, lod_zero_seen, lod_zero_exact);
+  probe_checks += lod_top_seen;
+  if (lod_top_seen == 0) tb_fail("lod_clamp: no covered pixel watched");
+  if (100 * lod_top_near < 99 * lod_top_seen) begin
+    tb_fail($sformatf("lod_clamp: %0d of %0d pixels within 1/32 of the top clamp, below 99%%", lod_top_near, lod_top_seen));
+  end
+  $display("TB-CHECKS lod_clamp %0d", probe_checks);
+endtask
+
+// OWN COVERAGE COUNT
+// Quads with a covered sample for one triangle of subpixel positions, from the edge functions and
+// the top-left rule, inside an inclusive pixel clip. Culled triangles give zero.
+function automatic int own_quads(probe_tri_t t, bit four, car_state_regs_t regs, int cx0, int cy0, int cx1, int cy1);
+  longint alpha[3], beta[3], gamma[3];
+  longint area2;
+  bit     top_left[3];
+  int     sx[4], sy[4];
+  int     x0, y0, x1, y1;
+  int     quads = 0;
+  for (int i = 0; i < 3; i++) begin
+    int j = (i + 1) % 3;
+    int k = (i + 2) % 3;
+    alpha[i] = longint'(t.y[j]) - longint'(t.y[k]);
+    beta[i]  = longint'(t.x[k]) - longint'(t.x[j]);
+    gamma[i] = longint'(t.x[j]) * longint'(t.y[k]) - longint'(t.x[k]) * longint'(t.y[j]);
+  end
+  area2 = gamma[0] + gamma[1] + gamma[2];
+  if (area2 == 0) return 0;
+  for (int i = 0; i < 3; i++) begin
+    if (area2 < 0) begin
+      alpha[i] = -alpha[i];
+      beta[i]  = -beta[i];
+      gamma[i] = -gamma[i];
+    end
+    top_left[i] = alpha[i] > 0 || (alpha[i] == 0 && beta[i] > 0);
+  end
+  for (int s = 0; s < 4; s++) begin
+    sx[s] = four ? int'(regs.pattern[s].x) : 128;
+    sy[s] = four ? int'(regs.pattern[s].y) : 128;
+  end
+  x0 = (t.x[0] < t.x[1] ? (t.x[0] < t.x[2] ? t.x[0] : t.x[2]) : (t.x[1] < t.x[2] ? t.x[1] : t.x[2])) >>> 8;
+  x1 = (t.x[0] > t.x[1] ? (t.x[0] > t.x[2] ? t.x[0] : t.x[2]) : (t.x[1] > t.x[2] ? t.x[1] : t.x[2])) >>> 8;
+  y0 = (t.y[0] < t.y[1] ? (t.y[0] < t.y[2] ? t.y[0] : t.y[2]) : (t.y[1] < t.y[2] ? t.y[1] : t.y[2])) >>> 8;
+  y1 = (t.y[0] > t.y[1] ? (t.y[0] > t.y[2] ? t.y[0] : t.y[2]) : (t.y[1] > t.y[2] ? t.y[1] : t.y[2])) >>> 8;
+  if (cx0 > x0) x0 = cx0;
+  if (cy0 > y0) y0 = cy0;
+  if (cx1 < x1) x1 = cx1;
+  if (cy1 < y1) y1 = cy1;
+  for (int qy = y0 >>> 1; qy <= y1 >>> 1; qy++) begin
+    for (int qx = x0 >>> 1; qx <= x1 >>> 1; qx++) begin
+      bit hit = 1'b0;
+      for (int p = 0; p < 4 && !hit; p++) begin
+        int px = 2 * qx + p % 2;
+        int py = 2 * qy + p / 2;
+        if (px < x0 || px > x1 || py < y0 || py > y1) continue;
+        for (int s = 0; s < (four ? 4 : 1); s++) begin
+          longint sample_x = 256 * longint'(px) + sx[s];
+          longint sample_y = 256 * longint'(py) + sy[s];
+          bit covered = 1'b1;
+          for (int i = 0; i < 3; i++) begin
+            longint e = alpha[i] * sample_x + beta[i] * sample_y + gamma[i];
+            if (!(e > 0 || (e == 0 && top_left[i]))) covered = 1'b0;
+          end
+          if (covered) hit = 1'b1;
+        end
+      end
+      quads += hit;
+    end
+  end
+  return quads;
+endfunction
+
+// REGISTER COMMITS WHILE THE OUTPUT IS HELD
+// With the sink stalled, each round sends a draw, commits a new set, sends the same triangle with
+// and without a new token, and stages a further set without committing it. Quad counts per
+// triangle come from our own coverage count under the set that its token took.
+
+task automatic test_commit_stall();
+  int prim = 5000;
+  for (int round = 0; round < scaled(12); round++) begin
+    car_tb_draw_t    draw = draw_default();
+    car_state_regs_t before_regs;
+    car_state_regs_t after_regs;
+    probe_tri_t      t;
+    int              x = 256 * rng.range(40, 3000) + rng.range(0, 255);
+    int              y = 256 * rng.range(40, 3000) + rng.range(0, 255);
+    int              cx0, cy0, cx1, cy1;
+    int              expected[4];
+    int              sx[4];
+    int              sy[4];
+    bit              four = rng.chance(50);
+
+    t = '{x: '{x, x + rng.range(2000, 8000), x + rng.range(-1000, 1000)},
+          y: '{y, y + rng.range(-1000, 1000), y + rng.range(2000, 8000)}};
+    drain();
+    sink_mode = 3;
+    draw.msaa4x    = four;
+    draw.uv_sets   = 2'(rng.range(0, 2));
+    draw.prim_base = 32'(prim);
+    before_regs    = committed_q;
+    send_token(draw);
+    front.triangle(vtx_sub(t.x[0], t.y[0]), vtx_sub(t.x[1], t.y[1]), vtx_sub(t.x[2], t.y[2]));
+    wait_cycles(rng.range(1, 40));
+
+    // New set committed while the first draw waits at the output
+    set_viewport((x >>> 8) + rng.range(0, 6), (y >>> 8) + rng.range(0, 6), rng.range(1, 12), rng.range(1, 12));
+    set_scissor(rng.chance(50), (x >>> 8) + rng.range(0, 10), (y >>> 8) + rng.range(0, 10), (x >>> 8) + rng.range(4, 30),
+                (y >>> 8) + rng.range(4, 30));
+    for (int s = 0; s < 4; s++) begin
+      sx[s] = rng.range(0, 255);
+      sy[s] = rng.range(0, 255);
+    end
+    set_pattern(sx, sy);
+    apb_commit();
+    after_regs = committed_q;
+    front.triangle(vtx_sub(t.x[0], t.y[0]), vtx_sub(t.x[1], t.y[1]), vtx_sub(t.x[2], t.y[2]));
+    draw.prim_base = 32'(prim + 10);
+    send_token(draw);
+    front.triangle(vtx_sub(t.x[0], t.y[0]), vtx_sub(t.x[1], t.y[1]), vtx_sub(t.x[2], t.y[2]));
+
+    // Staged only: no effect on the next token
+    set_viewport(0, 0, 1, 1);
+    draw.prim_base = 32'(prim + 20);
+    send_token(draw);
+    front.triangle(vtx_sub(t.x[0], t.y[0]), vtx_sub(t.x[1], t.y[1]), vtx_sub(t.x[2], t.y[2]));
+    wait_cycles(rng.range(1, 300));
+    sink_mode = rng.chance(50) ? 0 : 1;
+    drain();
+
+    probe_clip(before_regs, cx0, cy0, cx1, cy1);
+    expected[0] = own_quads(t, four, before_regs, cx0, cy0, cx1, cy1);
+    expected[1] = expected[0];
+    probe_clip(after_regs, cx0, cy0, cx1, cy1);
+    expected[2] = own_quads(t, four, after_regs, cx0, cy0, cx1, cy1);
+    expected[3] = expected[2];
+    begin
+      longint ids[4] = '{prim, prim + 1, prim + 10, prim + 20};
+      for (int n = 0; n < 4; n++) begin
+        int seen = prim_quads.exists(ids[n]) ? int'(prim_quads[ids[n]]) : 0;
+        probe_check(seen == expected[n], $sformatf("commit_stall round %0d: primitive %0d sent %0d quads, expected %0d",
+                                                   round, ids[n], seen, expected[n]));
+      end
+    end
+    $display("TB-STALL round %0d %s: quads %0d before the commit, %0d after", round, four ? "4x" : "1x", expected[0],
+             expected[2]);
+    prim += 100;
+
+    // Back to the full surface for the next round
+    set_viewport(0, 0, 16384, 16384);
+    set_scissor(1'b0, 0, 0, 0, 0);
+    apb_commit();
+  end
+  sink_mode = 0;
+  $display("TB-CHECKS commit_stall %0d", probe_checks);
+endtask
+
+// PACKET FRAMING AROUND TOKENS
+// Dense random framing: vertex beats with random tlast, ordinary and bin tokens (tlast random) at
+// any position, good triangles in between, under random input gaps and output stalls. The model
+// follows the damaged-packet rules, and the scoreboard checks every ID and count.
+
+task automatic test_framing_fuzz();
+  int unsigned good = 0;
+  int unsigned tokens = 0;
+  sink_mode = 1;
+  drv_mode  = 1;
+  for (int n = 0; n < scaled(600); n++) begin
+    int choice = rng.range(0, 99);
+    if (n % 150 == 0) set_bin_en(n % 300 != 0);
+    if (choice < 30) begin
+      plain_tri(rng.range(4, 600), rng.range(4, 400));
+      good++;
+    end else if (choice < 45) begin
+      car_tb_draw_t draw = draw_random();
+      draw.cull = 2'd0;
+      draw.uv_sets = 2'(rng.range(0, 1));
+      if (rng.chance(50)) plain_token(draw);
+      else send_token(draw, rng.chance(50));
+      tokens++;
+    end else if (choice < 55) begin
+      front.bin_token(rng.range(0, 300), rng.range(0, 300), rng.range(200, 700), rng.range(200, 500), rng.chance(50));
+      tokens++;
+    end else begin
+      int beats = rng.range(1, 4);
+      for (int b = 0; b < beats; b++) vbeat(rng.chance(35));
+    end
+    if (rng.chance(5)) sink_mode = rng.range(0, 2);
+    while (front.beats.size() > 40) @(posedge clk_i);
+  end
+  plain_token(draw_default());
+  set_bin_en(1'b0);
+  send_token(draw_default());
+  plain_tri(30, 30);
+  sink_mode = 0;
+  drv_mode  = 0;
+  drain();
+  probe_check(model.cnt_malformed > 0, "framing_fuzz: cover, no damaged packet");
+  probe_check(model.bin_tokens > 0, "framing_fuzz: cover, no bin token");
+  $display("TB: %0d good triangles, %0d tokens, %0d damaged packets, %0d bin tokens queued", good, tokens,
+           model.cnt_malformed, model.bin_tokens);
+  $display("TB-CHECKS framing_fuzz %0d", probe_checks);
+endtask
+
+// INTERPOLATION FAR FROM THE ORIGIN
+// Triangles near the far corner of the largest viewport and band-sized triangles seen through
+// small scissors, so the edge values are near their largest, with perspective and two uv sets.
+
+function automatic car_tb_vtx_t far_vertex(int x, int y);
+  car_tb_vtx_t vertex = vtx_sub(x, y, 16);
+  vertex.u0 = rng.uniform(-64.0, 64.0);
+  vertex.v0 = rng.uniform(-64.0, 64.0);
+  return vertex;
+endfunction
+
+task automatic test_far_interp();
+  int band_max = (1 << 23) - 1;
+  int band_min = -(1 << 23);
+  int unsigned bary_checked = sb.bary_checked;
+  int unsigned lod_checked = sb.lod_checked;
+  sink_mode = 1;
+  for (int n = 0; n < scaled(24); n++) begin
+    car_tb_draw_t draw = draw_default();
+    draw.msaa4x     = rng.chance(50);
+    draw.deriv_quad = rng.chance(50);
+    draw.uv_sets    = 2'd2;
+    draw.log2_w0    = 4'(rng.range(0, 12));
+    draw.log2_h0    = 4'(rng.range(0, 12));
+    if (n % 2 == 0) begin
+      int x = 256 * rng.range(16383, 32700);
+      int y = 256 * rng.range(16383, 32700);
+      probe_state(draw, 16383, 16383, 16384, 16384, 1'b0, 0, 0, 0, 0);
+      for (int k = 0; k < 4; k++) begin
+        front.tri_shuffled(far_vertex(x + rng.range(0, 255), y + rng.range(0, 255)),
+                           far_vertex(x + rng.range(4000, 16000), y + rng.range(-2000, 2000)),
+                           far_vertex(x + rng.range(-2000, 2000), y + rng.range(4000, 16000)));
+      end
+    end else begin
+      int sx0 = rng.range(0, 32700);
+      int sy0 = rng.range(0, 32700);
+      probe_state(draw, sx0 > 16383 ? 16383 : sx0, sy0 > 16383 ? 16383 : sy0, 16384, 16384, 1'b1, sx0, sy0,
+                  sx0 + rng.range(4, 24), sy0 + rng.range(4, 24));
+      for (int k = 0; k < 4; k++) begin
+        // A triangle with one edge through the scissor and its far vertices near the band's ends
+        int ex = 256 * sx0 + rng.range(0, 4000);
+        int ey = 256 * sy0 + rng.range(0, 4000);
+        case (k)
+          0: front.tri_shuffled(far_vertex(band_min, band_min), far_vertex(band_max, ey), far_vertex(ex, band_max));
+          1: front.tri_shuffled(far_vertex(band_max, band_max), far_vertex(band_min, ey), far_vertex(ex, band_min));
+          2: front.tri_shuffled(far_vertex(band_min, band_max), far_vertex(ex, ey), far_vertex(band_max, band_min));
+          default: front.tri_shuffled(far_vertex(band_min, band_min), far_vertex(band_max, band_min),
+                                      far_vertex(ex, ey + 256 * 30));
+        endcase
+      end
+    end
+  end
+  sink_mode = 0;
+  drain();
+  probe_check(sb.bary_checked > bary_checked, "far_interp: no barycentric checked");
+  probe_check(sb.lod_checked > lod_checked, "far_interp: no LOD checked");
+  $display("TB-FAR %0d pixels and %0d LOD values checked", sb.bary_checked - bary_checked, sb.lod_checked - lod_checked);
+  $display("TB-CHECKS far_interp %0d", probe_checks);
+endtask
+
+// SNAPPING TIES
+// Rectangle edges a quarter, a half or three quarters of a subpixel from a sample line. Our own
+// round-to-nearest-even decides on which side of the sample each edge lands, and the coverage
+// check above then tells a tie rounded up or away from zero from one rounded to even.
+
+function automatic int snap_even(real subpixels);
+  real base = $floor(subpixels);
+  real frac = subpixels - base;
+  int  result = int'(base);
+  if (frac > 0.5 || (frac == 0.5 && result % 2 != 0)) result++;
+  return result;
+endfunction
+
+task automatic test_snap_ties();
+  real fracs[6] = '{0.5, -0.5, 0.25, -0.25, 0.75, -0.75};
+  car_tb_draw_t draw = draw_default();
+  sink_mode = 1;
+  for (int mode = 0; mode < 2; mode++) begin
+    bit four = mode[0];
+    draw.msaa4x = four;
+    for (int far = 0; far < 2; far++) begin
+      if (far) probe_state(draw, 16383, 16383, 16384, 16384, 1'b0, 0, 0, 0, 0);
+      else probe_state(draw, 0, 0, 16384, 16384, 1'b0, 0, 0, 0, 0);
+      mesh_check.start(0, 0, 1, 1, four, committed_q);
+      for (int n = 0; n < scaled(16); n++) begin
+        int  bx = far ? rng.range(16384, 32700) : rng.range(0, 16300);
+        int  by = far ? rng.range(16384, 32700) : rng.range(0, 16300);
+        int  lines[4];
+        real edges[4];
+        int  snapped[4];
+        lines[0] = sample_line(bx, mesh_check.sx[rng.range(0, four ? 3 : 0)], 1'b0);
+        lines[1] = sample_line(by, mesh_check.sy[rng.range(0, four ? 3 : 0)], 1'b0);
+        lines[2] = sample_line(bx + rng.range(1, 6), mesh_check.sx[rng.range(0, four ? 3 : 0)], 1'b0);
+        lines[3] = sample_line(by + rng.range(1, 6), mesh_check.sy[rng.range(0, four ? 3 : 0)], 1'b0);
+        foreach (edges[e]) begin
+          // Beyond 16384 pixels FP32 holds half subpixels only
+          real frac = fracs[rng.range(0, far ? 1 : 5)];
+          edges[e] = real'(lines[e]) + frac;
+          snapped[e] = snap_even(edges[e]);
+        end
+        rect_case($sformatf("%s %s tie %0d", four ? "4x" : "1x", far ? "far" : "near", n), snapped[0], snapped[1],
+                  snapped[2], snapped[3], four, committed_q, 1'b0, 0, 0, 0, 0, 1'b1, edges[0] / 256.0,
+                  edges[1] / 256.0, edges[2] / 256.0, edges[3] / 256.0);
+      end
+    end
+  end
+  sink_mode = 0;
+  $display("TB-CHECKS snap_ties %0d", probe_checks);
+endtask
+
+// RESET INSIDE AN INPUT PACKET
+// One or two vertex beats are accepted, then reset. The beats after it start afresh: the rest of
+// the old packet is a damaged packet of its own, and a whole triangle is good with ID 0.
+
+task automatic test_reset_packet();
+  for (int round = 0; round < 4; round++) begin
+    int          open = 1 + round % 2;
+    bit          finish_old = round < 2;
+    logic [31:0] malformed;
+    car_tb_draw_t draw = draw_default();
+    draw.prim_base = 32'd700;
+    sink_mode = round % 2 == 0 ? 0 : 3;
+    send_token(draw);
+    plain_tri(30, 30);
+    repeat (open) vbeat(1'b0);
+    while (!front_idle() || model.open_beats() != open) @(posedge clk_i);
+    wait_cycles(rng.range(0, 20));
+    do_reset(rng.range(2, 6));
+    sink_mode = 1;
+
+    if (finish_old) begin
+      // Rest of the old packet: damaged, one ID
+      for (int b = open; b < 3; b++) vbeat(b == 2);
+      plain_tri(60, 30);
+      drain();
+      probe_check(last_prim == 1, $sformatf("reset_packet round %0d: next good triangle has ID %0d, expected 1", round,
+                                            last_prim));
+      apb_read(CarRegCntMalform, malformed);
+      probe_check(malformed == 1, $sformatf("reset_packet round %0d: CNT_MALFORMED %0d, expected 1", round, malformed));
+    end else begin
+      plain_tri(60, 30);
+      drain();
+      probe_check(last_prim == 0, $sformatf("reset_packet round %0d: first triangle has ID %0d, expected 0", round,
+                                            last_prim));
+      apb_read(CarRegCntMalform, malformed);
+      probe_check(malformed == 0, $sformatf("reset_packet round %0d: CNT_MALFORMED %0d, expected 0", round, malformed));
+    end
+    check_registers();
+  end
+  $display("TB-CHECKS reset_packet %0d", probe_checks);
+endtask
+
+// ONE-CYCLE RESETS
+// Reset held low over exactly one rising edge, from idle, inside a packet and with the output
+// held, each followed by traffic and the common register checks.
+
+task automatic test_reset_short();
+  reset_cycle_check = 1'b1;
+  for (int round = 0; round < 6; round++) begin
+    car_tb_draw_t draw = draw_random();
+    draw.cull = 2'd0;
+    sink_mode = round % 3 == 2 ? 3 : 1;
+    if (round % 3 != 0) begin
+      send_token(draw);
+      random_triangles(20, 200);
+      if (round % 3 == 1) vbeat(1'b0);
+      while (!front_idle()) @(posedge clk_i);
+      wait_cycles(rng.range(0, 30));
+    end
+    do_reset(1);
+    sink_mode = 1;
+    send_token(draw);
+    random_triangles(scaled(20), 200);
+    drain();
+    check_registers();
+  end
+  probe_check(reset_cycle_checked == 6, $sformatf("reset_short: first cycles checked after %0d of 6 resets",
+                                                  reset_cycle_checked));
+  $display("TB-CHECKS reset_short %0d", probe_checks);
+endtask

@@ -289,6 +289,98 @@ simulator, but tests with parallel threads can interleave differently.
      - 1000 tokens back to back, sink always ready.
      - Prints ``PERF tokens``; fails below one token a cycle at the input.
 
+Edge cases
+----------
+
+These tests aim at corners that the tests above reach rarely or not at all. Where they check
+coverage or quad counts directly, the expected value is our own count from the edge functions and
+the top-left rule, independent of the model, and the scoreboard checks the same beats against the
+model as well. Each prints a ``TB-CHECKS`` line with its count of direct checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - test
+     - stimulus
+     - direct checks beyond the common ones
+   * - ``fill_rect``
+     - Rectangles as two triangles (random diagonal, first vertex and winding) with every edge on
+       a sample line or one subpixel off it, in 1x, 4x with the default pattern and 4x with
+       offsets 0, 1, 128, 254 and 255: at tile and quad borders over the full surface, one
+       subpixel wide or high, across viewports one or five pixels wide or high (the last at
+       origin 16383), under one-pixel scissors at the far edge of the largest viewport, under bin
+       clips at the far edge, and band-sized rectangles reaching a small scissor.
+     - Every sample of the rectangle's pixels within the clip is covered exactly once when it
+       lies in the half-open rectangle and never otherwise; nothing is covered elsewhere.
+   * - ``w_scale``
+     - Two uv sets, 1x and 4x, both derivative modes: triangles whose w share a scale 2^k, for k
+       from -126 to 111, with ratios of 1, up to 2^8, up to 2^16 and exactly 2^16, and z of
+       magnitude 1, 10^30, 10^-30 and 10^20.
+     - Scoreboard bounds; a ``TB-WSCALE`` line per scale and mode.
+   * - ``depth_range``
+     - 1x and 4x triangles with z near the top of the FP32 range: all three of one sign with
+       finite differences, z_1 - z_0 or z_2 - z_0 beyond the FP32 range, and random z in
+       [-3e38, 3e38].
+     - Scoreboard depth bound and finite values at every pixel; a ``TB-DEPTH`` line per case.
+   * - ``pre_token``
+     - After a reset, a committed 4 by 4 viewport, scissor, sample pattern and ``BIN_CTRL``
+       before any token, then triangles, then a token; the same after a second reset; a reset
+       with a viewport staged and a commit after it.
+     - The triangles before the token use the reset registers, 1x and IDs from 0; the token's
+       draw uses the committed set; ``CNT_CULLED`` unchanged.
+   * - ``prim_wrap``
+     - Tokens with bases 0xfffffffe and 0xffffffff, a damaged packet of six beats, a token
+       inside a packet and a bin token inside a packet, all across the ID wrap.
+     - IDs of the rendered triangles and of the next good triangle after each damaged packet.
+   * - ``cull_zero``
+     - Every cull mode with both ``front_ccw`` values: clockwise and counterclockwise triangles,
+       collinear, repeated and snapped-equal vertices, 2A of +1 and -1, and long slivers.
+     - Culled or rendered and the front bit from our own 2A; ``CNT_CULLED`` step equal to our
+       own count.
+   * - ``lod_clamp``
+     - Two uv sets on 2^15 textures, 1x and 4x, both derivative modes: set 0 spans 2^127 over 6
+       to 12 pixels, set 1 is constant.
+     - Scoreboard bounds; in analytic mode at least 99 % of covered pixels of set 0 within 1/32
+       of the top clamp 0x7fff.
+   * - ``sink_pulses``
+     - 150 items of tokens (some back to back), triangles and damaged packets with tokens on
+       either side, under a sink that alternates single-cycle ready pulses, stalls of 200 to
+       1,500 cycles, ready toggling every cycle and ready bursts, with staging writes, commits,
+       ``IRQ_EN`` and ``ERR`` writes in parallel.
+     - ``STATUS.busy`` reads 1 while a beat is held for 20 cycles or more.
+   * - ``commit_stall``
+     - With the sink stalled: a token and a triangle, then a commit of a small viewport, scissor
+       and random pattern, the same triangle without and with a new token, and a staged but
+       uncommitted viewport before a further token.
+     - Quad count of each triangle equal to our own count under the set its token took.
+   * - ``framing_fuzz``
+     - 600 items: good triangles, ordinary tokens with ``tlast`` random, bin tokens and runs of
+       one to four vertex beats with random ``tlast``, with ``BIN_CTRL`` switched on and off,
+       random input gaps and random backpressure.
+     - Scoreboard; cover of damaged packets and bin tokens.
+   * - ``far_interp``
+     - Two uv sets, both derivative modes, w ratios up to 2^16: triangles near the far corner of
+       the largest viewport and band-sized triangles seen through scissors of 4 to 24 pixels.
+     - Scoreboard bounds.
+   * - ``snap_ties``
+     - Rectangles in 1x and 4x whose edges lie a quarter, a half or three quarters of a subpixel
+       from a sample line, below 16384 pixels, and a half subpixel from it beyond, where FP32
+       holds no finer step.
+     - The coverage check of ``fill_rect``, with the rectangle snapped by our own
+       round-to-nearest-even, so a tie rounded up or away from zero is caught.
+   * - ``reset_packet``
+     - One or two vertex beats of a packet accepted, with the sink ready or stalled, then a reset
+       of 2 to 6 cycles; after it either the rest of the old packet and a triangle, or a whole
+       triangle.
+     - The rest of the old packet is one damaged packet (``CNT_MALFORMED`` 1, next good ID 1),
+       otherwise the triangle gets ID 0 and ``CNT_MALFORMED`` stays 0.
+   * - ``reset_short``
+     - Six resets held low over exactly one rising edge: from idle, after a partial packet, and
+       with the output held, each followed by a token and 20 triangles.
+     - The first-cycle checks of ``reset_mid`` after each of them and the common register
+       checks; the simulation must end without an error, the design's own assertions included.
+
 Bin tokens
 ----------
 
@@ -415,6 +507,10 @@ Where the specification leaves a choice, we test this reading:
 - A flag's event cycle is the cycle at whose end ``ERR`` would be set, two cycles before
   ``irq_o`` is first high with the flag enabled.
 - ``irq_o`` changes at the edge after the one at which ``ERR`` or ``IRQ_EN`` changes.
+- A u or v equal at all three vertices is that value at every pixel, because the barycentrics sum
+  to one. The model uses the value itself, so the exact derivatives are zero and the LOD of a
+  set with constant u and v is -128. Evaluating the weighted sum in double precision instead
+  gives derivatives of rounding size and a LOD near -40 to -90.
 
 Not covered
 -----------
@@ -434,6 +530,15 @@ Not covered
 Known issues
 ------------
 
+- ``reset_short`` fails. Every reset that holds ``rst_ni`` low over a single rising edge makes the
+  design's assertion ``ready_is_skid_free_a`` in ``car_setup_front`` fail at that edge, so the
+  simulation ends with an error. The ports behave as specified through these resets and the
+  traffic after them is correct. ``reset_idle`` uses resets of 2 to 6 cycles and does not see it.
+- ``depth_range`` fails. With z near 3e38, where z_1 - z_0 or z_2 - z_0 is beyond the FP32
+  range, the design sends a depth of +inf or -inf at covered pixels whose exact depth is finite,
+  and with all three z of one sign near 3.4e38 it sends an infinite depth at helper pixels. The
+  specification bounds depth relative to the largest |z| with no limit on z, and requires every
+  value to be finite.
 - ``reset_mid`` and ``reset_idle`` fail on a design that accepts an input beat or completes an
   APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
   flops that are low in cycle 1.

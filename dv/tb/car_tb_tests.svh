@@ -2757,7 +2757,8 @@ task automatic test_sink_pulses();
         end else if (choice < 90) begin
           random_triangles(1, 400);
         end else begin
-          int beats = rng.range(1, 5);
+          // Never three beats, which could end as a large good triangle
+          int beats = rng.chance(50) ? rng.range(1, 2) : rng.range(4, 5);
           if (rng.chance(50)) send_token(draw_random());
           for (int b = 0; b < beats; b++) vbeat(b == beats - 1 ? rng.chance(70) : 1'b0);
           send_token(draw_random());
@@ -3140,11 +3141,13 @@ endtask
 task automatic test_framing_fuzz();
   int unsigned good = 0;
   int unsigned tokens = 0;
+  int          items = scaled(600);
+  int          quarter = items / 4 < 1 ? 1 : items / 4;
   sink_mode = 1;
   drv_mode  = 1;
-  for (int n = 0; n < scaled(600); n++) begin
+  for (int n = 0; n < items; n++) begin
     int choice = rng.range(0, 99);
-    if (n % 150 == 0) set_bin_en(n % 300 != 0);
+    if (n % quarter == 0) set_bin_en((n / quarter) % 2 == 1);
     if (choice < 30) begin
       plain_tri(rng.range(4, 600), rng.range(4, 400));
       good++;

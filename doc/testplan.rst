@@ -380,6 +380,11 @@ model as well. Each prints a ``TB-CHECKS`` line with its count of direct checks.
        with the output held, each followed by a token and 20 triangles.
      - The first-cycle checks of ``reset_mid`` after each of them and the common register
        checks; the simulation must end without an error, the design's own assertions included.
+   * - ``status_lag``
+     - 40 trials, sink always ready: a token, a triangle, or a token and a one-quad triangle with
+       two uv sets; then a token held at a stalled output.
+     - ``STATUS`` reads 0 in a read that completes 9 to 18 cycles after the last output beat of
+       an idle block, and 1 while the token is held.
 
 Bin tokens
 ----------
@@ -523,8 +528,9 @@ Not covered
 - In ``err_clear_race`` the trials with the flag already set cannot see the event on
   ``irq_o``, so they rely on the event latency measured by the sweep, which must be the same
   in every trial of that flag.
-- The 64-cycle bound on flag and counter visibility and the 8-cycle bound on ``STATUS.busy``
-  are checked only at idle points, not cycle by cycle.
+- The 64-cycle bound on flag and counter visibility is checked only at idle points, not cycle
+  by cycle. The 8-cycle bound on ``STATUS.busy`` is checked by ``status_lag`` after output beats
+  only, since the cycle in which a culled, rejected or damaged input is discarded is not visible.
 - Counter wrap at 2^32.
 
 Known issues

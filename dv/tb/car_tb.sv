@@ -782,6 +782,7 @@ module car_tb;
       "snap_ties":         test_snap_ties();
       "reset_packet":      test_reset_packet();
       "reset_short":       test_reset_short();
+      "status_lag":        test_status_lag();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -3362,3 +3362,61 @@ task automatic test_reset_short();
                                                   reset_cycle_checked));
   $display("TB-CHECKS reset_short %0d", probe_checks);
 endtask
+
+// STATUS.BUSY AFTER THE LAST OUTPUT BEAT
+// The bit may lag by up to 8 cycles, so a read completing 9 or more cycles after the last
+// output beat of an idle block must return 0, and one completing while a beat is held must
+// return 1.
+
+task automatic test_status_lag();
+  int unsigned late_reads = 0;
+  for (int trial = 0; trial < scaled(40); trial++) begin
+    logic [31:0] status;
+    longint      leave;
+    int          delay = rng.range(6, 14);
+    sink_mode = 0;
+    drv_mode  = 0;
+    case (trial % 3)
+      0: begin
+        car_tb_draw_t draw = draw_random();
+        draw.cull = 2'd0;
+        send_token(draw);
+      end
+      1: plain_tri(rng.range(4, 600), rng.range(4, 400));
+      default: begin
+        car_tb_draw_t draw = draw_default();
+        draw.uv_sets = 2'd2;
+        send_token(draw);
+        front.triangle(vtx_px(20.0, 20.0), vtx_px(21.5, 20.0), vtx_px(20.0, 21.5));
+      end
+    endcase
+    while (!front_idle() || sb.outstanding() > 0) @(posedge clk_i);
+    leave = last_out_cycle;
+    while (cycle < leave + delay) @(posedge clk_i);
+    apb_read(CarRegStatus, status);
+
+    // Only where the item left as output after its last input beat, since a discard is not seen
+    if (leave > last_in_cycle && cycle - leave >= 9) begin
+      late_reads++;
+      probe_check(status[0] === 1'b0, $sformatf("status_lag trial %0d: STATUS.busy 1 in a read %0d cycles after the last output beat",
+                                                trial, cycle - leave));
+    end
+
+    // A token held at the output keeps the bit set
+    sink_mode = 3;
+    begin
+      car_tb_draw_t draw = draw_random();
+      draw.cull = 2'd0;
+      send_token(draw);
+    end
+    while (!front_idle()) @(posedge clk_i);
+    wait_cycles(rng.range(9, 20));
+    apb_read(CarRegStatus, status);
+    probe_check(status[0] === 1'b1, $sformatf("status_lag trial %0d: STATUS.busy 0 with a token held at the output", trial));
+    sink_mode = 0;
+    drain();
+  end
+  probe_check(late_reads > 0, "status_lag: cover, no read 9 cycles or more after the last beat");
+  $display("TB: %0d reads 9 or more cycles after the last output beat", late_reads);
+  $display("TB-CHECKS status_lag %0d", probe_checks);
+endtask

@@ -540,6 +540,7 @@ Known issues
   design's assertion ``ready_is_skid_free_a`` in ``car_setup_front`` fail at that edge, so the
   simulation ends with an error. The ports behave as specified through these resets and the
   traffic after them is correct. ``reset_idle`` uses resets of 2 to 6 cycles and does not see it.
+  Under Verilator (``make vtop``) the assertion does not fire and the test passes.
 - ``depth_range`` fails. With z near 3e38, where z_1 - z_0 or z_2 - z_0 is beyond the FP32
   range, the design sends a depth of +inf or -inf at covered pixels whose exact depth is finite,
   and with all three z of one sign near 3.4e38 it sends an infinite depth at helper pixels. The

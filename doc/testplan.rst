@@ -536,26 +536,19 @@ Not covered
 Known issues
 ------------
 
-- ``reset_short`` fails. Every reset that holds ``rst_ni`` low over a single rising edge makes the
-  design's assertion ``ready_is_skid_free_a`` in ``car_setup_front`` fail at that edge, so the
-  simulation ends with an error. The ports behave as specified through these resets and the
-  traffic after them is correct. ``reset_idle`` uses resets of 2 to 6 cycles and does not see it.
-  Under Verilator (``make vtop``) the assertion does not fire and the test passes.
 - ``depth_range`` fails. With z near 3e38, where z_1 - z_0 or z_2 - z_0 is beyond the FP32
   range, the design sends a depth of +inf or -inf at covered pixels whose exact depth is finite,
   and with all three z of one sign near 3.4e38 it sends an infinite depth at helper pixels. The
   specification bounds depth relative to the largest |z| with no limit on z, and requires every
   value to be finite.
-- ``reset_mid`` and ``reset_idle`` fail on a design that accepts an input beat or completes an
-  APB access in cycle 1 after reset. Both pass once the input ready and ``pready_o`` come from
-  flops that are low in cycle 1.
-- ``lod_range`` fails on a design whose analytic LOD saturates for large u or v.
 - Under Verilator (``make vtop``), whose flops start from random values, ``SIM_SEED=7``, 8 and 11
   stop ``smoke`` at time 0, before the first reset, on a unique-case assertion with multiple
   matches in ``car_setup_edge``. Seeds 1 to 6, 9, 10 and 12 pass. The simulator's runs are not
   affected.
-- ``perf_tokens`` fails: ``make top TEST=perf_tokens`` gave 0.30 tokens a cycle at the input
-  against the requirement of one a cycle. The test stays in as a known failure.
+
+``reset_short`` found that the skid assertion of ``car_setup_front`` fired on a reset held low
+over a single rising edge. The assertion now also requires the reset to be high at the sampled
+edge, as the binner's copies of it already did, and the test passes.
 
 Testbench cover points
 ----------------------

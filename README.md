@@ -223,10 +223,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   depth is finite, and with three z of one sign near 3.4e38 helper pixels get an infinite depth.
   The interface specification bounds depth by the largest |z| and allows no infinity
   (`depth_range`, a known failure).
-- A reset that is low over a single rising edge makes the design's own assertion
-  `ready_is_skid_free_a` in `car_setup_front` fail under the simulator (not under Verilator).
-  The ports behave as the interface specification requires through such a reset (`reset_short`,
-  a known failure).
 - For the triangle-in, malformed, rejected and culled counters the cycle in which a count lands
   cannot be seen at the ports, so the counter-read collision test sweeps every offset from 0 to 64
   cycles after the input beat and checks the outcome, not the cycle.

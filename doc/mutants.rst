@@ -150,7 +150,7 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_bin_list``, ``car_bin_list_lines``, ``car_bin_list_out``
      - ``unit:bin_list``
      - bin_list
-     - M60
+     - M75
      - M72
    * - ``car_bin_replay``, ``car_bin_replay_pkg``, ``car_bin_replay_decode``,
        ``car_bin_replay_emit``, ``car_bin_replay_out``
@@ -273,6 +273,9 @@ Draws
    * - M73, M74
      - ``draw.py --units regs --control 1 --data 1 --seed 53 --prefix A``
      - in place of M53 and M29, whose lines moved to ``car_apb_access.sv``; drawn as A1 and A2 while other draws were open, and numbered on when the table was merged
+   * - M75
+     - ``draw.py --units bin_list --control 1 --data 0 --seed 53 --prefix L``
+     - in place of M60, whose line went with the held triangle entry of the list; drawn as L1 and numbered on when the table was merged
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -316,6 +319,9 @@ Retired rows
    * - M29, M53
      - ``car_regs.sv``
      - line gone, the APB access decode moved to ``car_apb_access.sv``
+   * - M60
+     - ``car_bin_list.sv``
+     - line gone after the held triangle entry of the list
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -376,6 +382,8 @@ fourteen live rows were run again on the final RTL and all were killed. When the
 decode of both register files moved to ``car_apb_access``, M29 and M53 lost their lines and were
 retired, and M73 and M74 were drawn in their place. The four rows in the register files (M73, M74,
 M69 and M71) were then run with ``dv/mutants/run.sh M73 M74 M69 M71`` (under their draw ids), and all four were killed.
+The held triangle entry of the list took M60's line, so M60 was retired and M75 drawn in its
+place; M75 and M72 were run with ``run.sh`` and both were killed.
 So 60 live rows stand: 55
 killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
@@ -680,12 +688,12 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - downward step with carry-in
      - ``unit:bin_walk``
      - killed
-   * - M60
+   * - M75
      - bin_list
      - control
-     - line fill count falls
+     - fill count of a ref with a state entry falls
      - ``unit:bin_list``
-     - killed (assertion)
+     - killed
    * - M72
      - bin_list
      - data

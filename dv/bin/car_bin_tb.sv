@@ -2,6 +2,7 @@
 
 module car_bin_tb;
 
+  import car_tb_common_pkg::*;
   import car_tb_pkg::*;
   import car_bin_mem_pkg::*;
   import car_bin_ref_pkg::*;
@@ -232,12 +233,6 @@ module car_bin_tb;
     return stage.exists(addr) ? stage[addr] : 32'h0;
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] value = old;
-    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b +: 8] = data[8*b +: 8];
-    return value;
-  endfunction
-
   function automatic car_bin_cfg stage_cfg();
     car_bin_cfg cfg = new();
     cfg.x0      = int'(stage_value(RegGridOrigin) & 32'h3fff);
@@ -301,42 +296,26 @@ module car_bin_tb;
   // GEOMETRY DRIVER
   int drv_mode;        // 0 back to back, 1 random gaps, 2 bursts
   int drv_gap_pct = 30;
-  int drv_run;
-  bit drv_idle_run;
 
+  car_tb_axis_driver #(.UserW(2)) in_drv (
+    .rst_ni   (rst_ni),
+    .tready_i (s_axis_tready_o),
+    .tvalid   (s_axis_tvalid_i),
+    .tdata    (s_axis_tdata_i),
+    .tuser    (s_axis_tuser_i),
+    .tlast    (s_axis_tlast_i)
+  );
+
+  // A reset drops the beat on offer
   always @(posedge clk_i) begin
-    bit take;
-    bit present;
-    take    = s_axis_tvalid_i && s_axis_tready_o === 1'b1 && rst_ni;
-    present = 1'b0;
-    if (rst_ni !== 1'b1) begin
-      s_axis_tvalid_i <= 1'b0;
-    end else if (!(s_axis_tvalid_i && !take)) begin
-      case (drv_mode)
-        1: present = !rng.chance(drv_gap_pct);
-        2: begin
-          if (drv_run <= 0) begin
-            drv_idle_run = !drv_idle_run;
-            drv_run = drv_idle_run ? rng.range(1, 40) : rng.range(1, 120);
-          end
-          drv_run--;
-          present = !drv_idle_run;
-        end
-        default: present = 1'b1;
-      endcase
-      if (present && front.beats.size() > 0) begin
-        car_bin_in_beat_t beat;
-        beat = front.beats.pop_front();
-        s_axis_tvalid_i <= 1'b1;
-        s_axis_tdata_i  <= beat.data;
-        s_axis_tuser_i  <= beat.user;
-        s_axis_tlast_i  <= beat.last;
-      end else begin
-        s_axis_tvalid_i <= 1'b0;
-        s_axis_tdata_i  <= rng.bits256();
-        s_axis_tuser_i  <= 2'(rng.range(0, 3));
-        s_axis_tlast_i  <= 1'(rng.range(0, 1));
-      end
+    car_bin_in_beat_t beat;
+    bit               send_now;
+    send_now = 1'b0;
+    if (rst_ni !== 1'b1) s_axis_tvalid_i <= 1'b0;
+    else in_drv.poll(drv_mode, drv_gap_pct, front.beats.size() > 0, send_now);
+    if (send_now) begin
+      beat = front.beats.pop_front();
+      in_drv.send(beat.data, beat.user, beat.last);
     end
   end
 
@@ -345,72 +324,21 @@ module car_bin_tb;
   endfunction
 
   // OUTPUT SINK
-  int sink_mode;       // 0 always ready, 1 random, 2 bursty, 3 long stalls
-  int sink_ready_pct = 60;
-  int sink_run;
-  bit sink_stall_run;
+  int          sink_mode;       // 0 always ready, 1 random, 2 bursty, 3 long stalls
+  int          sink_ready_pct = 60;
+  car_tb_pacer sink_pacer = new();
 
   always @(posedge clk_i) begin
     case (sink_mode)
       1: m_axis_tready_i <= rng.chance(sink_ready_pct);
-      2: begin
-        if (sink_run <= 0) begin
-          sink_stall_run = !sink_stall_run;
-          sink_run = rng.range(20, 300);
-        end
-        sink_run--;
-        m_axis_tready_i <= !sink_stall_run;
-      end
-      3: begin
-        if (sink_run <= 0) begin
-          sink_stall_run = !sink_stall_run;
-          sink_run = sink_stall_run ? rng.range(1000, 8000) : rng.range(10, 400);
-        end
-        sink_run--;
-        m_axis_tready_i <= !sink_stall_run;
-      end
+      2: m_axis_tready_i <= sink_pacer.burst(20, 300, 20, 300);
+      3: m_axis_tready_i <= sink_pacer.burst(1000, 8000, 10, 400);
       default: m_axis_tready_i <= 1'b1;
     endcase
   end
 
-  // APB HOST
-  bit apb_busy;
-
-  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output bit error);
-    while (apb_busy) @(posedge clk_i);
-    apb_busy = 1'b1;
-    @(posedge clk_i);
-    psel_i    <= 1'b1;
-    penable_i <= 1'b0;
-    pwrite_i  <= write;
-    paddr_i   <= addr | 12'(rng.range(0, 3));
-    pwdata_i  <= write ? wdata : rng.u32();
-    pstrb_i   <= write ? strb : 4'b0000;
-    pprot_i   <= 3'(rng.range(0, 7));
-    @(posedge clk_i);
-    penable_i <= 1'b1;
-    do @(negedge clk_i); while (pready_o !== 1'b1 || rst_ni !== 1'b1);
-    rdata = prdata_o;
-    error = pslverr_o;
-    @(posedge clk_i);
-    psel_i    <= 1'b0;
-    penable_i <= 1'b0;
-    pwrite_i  <= 1'b0;
-    #0.1;
-    apb_busy = 1'b0;
-  endtask
-
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hf);
-    logic [31:0] rdata;
-    bit          error;
-    apb_access(1'b1, addr, data, strb, rdata, error);
-  endtask
-
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
-    bit error;
-    apb_access(1'b0, addr, '0, 4'h0, data, error);
-  endtask
+  localparam bit ApbRandomLowAddr = 1'b1;   // any byte offset in paddr[1:0]
+  `include "car_tb_apb.svh"
 
   // Every staged register of a configuration, then the commit
   task automatic write_cfg(car_bin_cfg cfg, bit commit = 1'b1);
@@ -536,11 +464,7 @@ module car_bin_tb;
 
   // MONITORS
   longint reset_rise_cycle = -100;
-  bit     prev_valid;
-  bit     prev_ready;
-  logic [255:0] prev_data;
-  logic [0:0]   prev_user;
-  logic         prev_last;
+  car_tb_stream_hold #(256, 1) out_hold = new();
   longint last_activity;
   longint first_accept_cycle = -1;   // first input beat after the last reset
 
@@ -567,6 +491,7 @@ module car_bin_tb;
   endfunction
 
   always @(posedge clk_i) begin
+    string hold_message;
     if (rst_ni === 1'b1) begin
       cycle++;
 
@@ -593,17 +518,8 @@ module car_bin_tb;
       if (m_axis_tvalid_o === 1'b1 && $isunknown({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})) begin
         bin_fail("output beat with unknown bits");
       end
-      if (prev_valid && !prev_ready) begin
-        if (m_axis_tvalid_o !== 1'b1) bin_fail("m_axis_tvalid_o dropped before the beat was taken");
-        else if (m_axis_tdata_o !== prev_data || m_axis_tuser_o !== prev_user || m_axis_tlast_o !== prev_last) begin
-          bin_fail("output beat changed while stalled");
-        end
-      end
-      prev_valid = m_axis_tvalid_o === 1'b1;
-      prev_ready = m_axis_tready_i;
-      prev_data  = m_axis_tdata_o;
-      prev_user  = m_axis_tuser_o;
-      prev_last  = m_axis_tlast_o;
+      hold_message = out_hold.step(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o);
+      if (hold_message != "") bin_fail(hold_message);
 
       if (m_axis_tvalid_o === 1'b1 && m_axis_tready_i) begin
         output_beat();
@@ -613,7 +529,7 @@ module car_bin_tb;
         last_activity = cycle;
       end
     end else if (rst_ni === 1'b0) begin
-      prev_valid = 1'b0;
+      out_hold.clear();
       if (s_axis_tready_o !== 1'b0 || m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0 || irq_o !== 1'b0 ||
           awvalid !== 1'b0 || wvalid !== 1'b0 || arvalid !== 1'b0 || bready !== 1'b0 || rready !== 1'b0) begin
         bin_fail("an output that must be low in reset is not");
@@ -625,7 +541,7 @@ module car_bin_tb;
   always @(negedge rst_ni) begin
     model.reset();
     stage_reset();
-    prev_valid = 1'b0;
+    out_hold.clear();
     pass_by_index.delete();
     ordered_passes.delete();
     expected.delete();
@@ -766,8 +682,7 @@ module car_bin_tb;
   endtask
 
   function automatic int scaled(int count);
-    int value = count * int'(scale_pct) / 100;
-    return value < 1 ? 1 : value;
+    return scale_count(count, scale_pct);
   endfunction
 
   `include "car_bin_tb_tests.svh"
@@ -777,10 +692,7 @@ module car_bin_tb;
   initial begin
     int unsigned seed;
     bit          extra_test;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
-    void'($value$plusargs("SCALE=%d", scale_pct));
-    rng = new(64'(seed));
+    read_test_args("smoke", test_name, seed, scale_pct);
     mem.set_mode(1, 64'(seed) + 64'd77);
     if ($test$plusargs("AW_WAITS_W")) mem.aw_waits_w = 1'b1;
     if ($test$plusargs("W_WAITS_AW")) mem.w_waits_aw = 1'b1;

@@ -1,4 +1,5 @@
 package car_bin_tb_pkg;
+  import car_tb_common_pkg::*;
   import car_tb_pkg::*;
   import car_bin_ref_pkg::*;
 

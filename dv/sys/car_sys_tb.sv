@@ -5,6 +5,7 @@ module car_sys_tb;
   import car_pkg::*;
   import car_bin_pkg::*;
   import car_ref_pkg::*;
+  import car_tb_common_pkg::*;
   import car_tb_pkg::*;
 
   localparam int Ports     = 3;
@@ -289,44 +290,47 @@ module car_sys_tb;
   int unsigned   id_next = 0;        // next primitive ID of the generated stream
   int unsigned   frames_sent = 0;
 
+  car_tb_axis_driver #(.UserW(CarBinInUserW)) bin_drv (
+    .rst_ni   (rst_ni),
+    .tready_i (bin_s_tready),
+    .tvalid   (bin_s_tvalid),
+    .tdata    (bin_s_tdata),
+    .tuser    (bin_s_tuser),
+    .tlast    (bin_s_tlast)
+  );
+
+  car_tb_axis_driver #(.UserW(CarInUserW)) im_drv (
+    .rst_ni   (rst_ni),
+    .tready_i (im_s_tready),
+    .tvalid   (im_s_tvalid),
+    .tdata    (im_s_tdata),
+    .tuser    (im_s_tuser),
+    .tlast    (im_s_tlast)
+  );
+
+  // A gap is drawn only while a beat waits
   always @(posedge clk_i) begin
-    bit take;
     car_sys_beat_t beat;
-    take = bin_s_tvalid && bin_s_tready === 1'b1 && rst_ni === 1'b1;
-    if (!(bin_s_tvalid && !take)) begin
-      if (bin_q.size() > 0 && !bin_q[0].hold && !rng.chance(bin_gap_pct)) begin
+    if (bin_drv.free()) begin
+      if (bin_q.size() > 0 && !bin_q[0].hold && bin_drv.pace(1, bin_gap_pct)) begin
         beat = bin_q.pop_front();
-        bin_s_tvalid <= 1'b1;
-        bin_s_tdata  <= beat.data;
-        bin_s_tuser  <= {beat.frame_end, beat.token};
-        bin_s_tlast  <= beat.last;
-        bin_s_frame  <= beat.frame;
+        bin_drv.send(beat.data, {beat.frame_end, beat.token}, beat.last);
+        bin_s_frame <= beat.frame;
       end else begin
-        bin_s_tvalid <= 1'b0;
-        bin_s_tdata  <= rng.bits256();
-        bin_s_tuser  <= 2'(rng.range(0, 3));
-        bin_s_tlast  <= 1'(rng.range(0, 1));
+        bin_drv.idle();
       end
     end
   end
 
   always @(posedge clk_i) begin
-    bit take;
     car_sys_beat_t beat;
-    take = im_s_tvalid && im_s_tready === 1'b1 && rst_ni === 1'b1;
-    if (!(im_s_tvalid && !take)) begin
-      if (imm_q.size() > 0 && !imm_q[0].hold && !rng.chance(imm_gap_pct)) begin
+    if (im_drv.free()) begin
+      if (imm_q.size() > 0 && !imm_q[0].hold && im_drv.pace(1, imm_gap_pct)) begin
         beat = imm_q.pop_front();
-        im_s_tvalid <= 1'b1;
-        im_s_tdata  <= beat.data;
-        im_s_tuser  <= beat.token;
-        im_s_tlast  <= beat.last;
-        im_s_frame  <= beat.frame;
+        im_drv.send(beat.data, beat.token, beat.last);
+        im_s_frame <= beat.frame;
       end else begin
-        im_s_tvalid <= 1'b0;
-        im_s_tdata  <= rng.bits256();
-        im_s_tuser  <= 1'(rng.range(0, 1));
-        im_s_tlast  <= 1'(rng.range(0, 1));
+        im_drv.idle();
       end
     end
   end
@@ -351,29 +355,34 @@ module car_sys_tb;
   // APB HOSTS
   bit apb_busy[Ports];
 
+  for (genvar p = 0; p < Ports; p++) begin : hosts
+    car_tb_apb_host apb (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .psel      (psel[p]),
+      .penable   (penable[p]),
+      .pwrite    (pwrite[p]),
+      .paddr     (paddr[p]),
+      .pwdata    (pwdata[p]),
+      .pstrb     (pstrb[p]),
+      .pprot     (pprot[p]),
+      .prdata_i  (prdata[p]),
+      .pready_i  (pready[p]),
+      .pslverr_i (pslverr[p]),
+      .busy      (apb_busy[p])
+    );
+  end
+
+  // Every access must complete without pslverr
   task automatic apb_access(int port, bit write, logic [11:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata);
-    while (apb_busy[port]) @(posedge clk_i);
-    apb_busy[port] = 1'b1;
-    @(posedge clk_i);
-    psel[port]    <= 1'b1;
-    penable[port] <= 1'b0;
-    pwrite[port]  <= write;
-    paddr[port]   <= addr;
-    pwdata[port]  <= write ? wdata : rng.u32();
-    pstrb[port]   <= write ? 4'hf : 4'h0;
-    pprot[port]   <= 3'(rng.range(0, 7));
-    @(posedge clk_i);
-    penable[port] <= 1'b1;
-    do @(negedge clk_i); while (pready[port] !== 1'b1 || rst_ni !== 1'b1);
-    rdata = prdata[port];
-    if (pslverr[port] !== 1'b0) tb_fail($sformatf("APB port %0d %s 0x%03h: pslverr", port, write ? "write" : "read", addr));
-    @(posedge clk_i);
-    psel[port]    <= 1'b0;
-    penable[port] <= 1'b0;
-    pwrite[port]  <= 1'b0;
-    #0.1;
-    apb_busy[port] = 1'b0;
+    logic error;
+    case (port)
+      PortBin:   hosts[PortBin].apb.access(write, addr, wdata, 4'hf, rdata, error);
+      PortTiled: hosts[PortTiled].apb.access(write, addr, wdata, 4'hf, rdata, error);
+      default:   hosts[PortImm].apb.access(write, addr, wdata, 4'hf, rdata, error);
+    endcase
+    if (error !== 1'b0) tb_fail($sformatf("APB port %0d %s 0x%03h: pslverr", port, write ? "write" : "read", addr));
   endtask
 
   task automatic apb_write(int port, logic [11:0] addr, logic [31:0] data);
@@ -1091,8 +1100,7 @@ module car_sys_tb;
   endtask
 
   function automatic int scaled(int count);
-    int value = count * int'(scale_pct) / 100;
-    return value < 1 ? 1 : value;
+    return scale_count(count, scale_pct);
   endfunction
 
   `include "car_sys_tests.svh"
@@ -1102,10 +1110,7 @@ module car_sys_tb;
 
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "sys_smoke";
-    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
-    void'($value$plusargs("SCALE=%d", scale_pct));
-    rng = new(64'(seed));
+    read_test_args("sys_smoke", test_name, seed, scale_pct);
     if (!$value$plusargs("MEM=%d", mem_mode)) mem_mode = 1;
     memory.set_mode(mem_mode, 64'(seed) + 64'd77);
 

@@ -18,6 +18,7 @@
 ../../rtl/car_bin_top.sv
 -F ../ref/files.f
 +incdir+../tb
+-F ../common/files.f
 ../tb/car_tb_pkg.sv
 ../bin/car_bin_mem_model.sv
 +incdir+.

@@ -4,6 +4,7 @@ module car_tb;
 
   import car_pkg::*;
   import car_ref_pkg::*;
+  import car_tb_common_pkg::*;
   import car_tb_pkg::*;
 
   // DUT SIGNALS
@@ -121,12 +122,6 @@ module car_tb;
     return regs;
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
-    logic [31:0] value = old;
-    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b +: 8] = data[8*b +: 8];
-    return value;
-  endfunction
-
   // The saturation applies to the field after the byte lanes are merged
   function automatic logic [31:0] saturate_size(logic [31:0] value);
     logic [31:0] result = value & 32'h7fff_7fff;
@@ -220,45 +215,27 @@ module car_tb;
   endfunction
 
   // GEOMETRY FRONT END DRIVER
-  bit          drv_enable = 1'b1;
-  int          drv_mode;             // 0 back to back, 1 random gaps, 2 bursts
-  int          drv_gap_pct = 30;
-  int          drv_run;
-  bit          drv_idle_run;
+  bit drv_enable = 1'b1;
+  int drv_mode;             // 0 back to back, 1 random gaps, 2 bursts
+  int drv_gap_pct = 30;
+
+  car_tb_axis_driver #(.UserW(CarInUserW)) in_drv (
+    .rst_ni   (rst_ni),
+    .tready_i (s_axis_tready_o),
+    .tvalid   (s_axis_tvalid_i),
+    .tdata    (s_axis_tdata_i),
+    .tuser    (s_axis_tuser_i),
+    .tlast    (s_axis_tlast_i)
+  );
 
   always @(posedge clk_i) begin
-    if (drv_enable) begin
-      bit take;
-      bit present;
-      take    = s_axis_tvalid_i && s_axis_tready_o && rst_ni;
-      present = 1'b0;
-      if (!(s_axis_tvalid_i && !take)) begin
-        case (drv_mode)
-          1: present = !rng.chance(drv_gap_pct);
-          2: begin
-            if (drv_run <= 0) begin
-              drv_idle_run = !drv_idle_run;
-              drv_run = drv_idle_run ? rng.range(1, 40) : rng.range(1, 120);
-            end
-            drv_run--;
-            present = !drv_idle_run;
-          end
-          default: present = 1'b1;
-        endcase
-        if (present && front.beats.size() > 0) begin
-          car_tb_beat_t beat;
-          beat = front.beats.pop_front();
-          s_axis_tvalid_i <= 1'b1;
-          s_axis_tdata_i  <= beat.data;
-          s_axis_tuser_i  <= beat.token;
-          s_axis_tlast_i  <= beat.last;
-        end else begin
-          s_axis_tvalid_i <= 1'b0;
-          s_axis_tdata_i  <= rng.bits256();
-          s_axis_tuser_i  <= 1'(rng.range(0, 1));
-          s_axis_tlast_i  <= 1'(rng.range(0, 1));
-        end
-      end
+    car_tb_beat_t beat;
+    bit           send_now;
+    send_now = 1'b0;
+    if (drv_enable) in_drv.poll(drv_mode, drv_gap_pct, front.beats.size() > 0, send_now);
+    if (send_now) begin
+      beat = front.beats.pop_front();
+      in_drv.send(beat.data, beat.token, beat.last);
     end
   end
 
@@ -267,68 +244,22 @@ module car_tb;
   endfunction
 
   // SHADER ARRAY SINK
-  int sink_mode;        // 0 always ready, 1 random, 2 bursty, 3 stalled, 4 driven by the test
-  int sink_ready_pct = 60;
-  int sink_run;
-  bit sink_stall_run;
+  int          sink_mode;        // 0 always ready, 1 random, 2 bursty, 3 stalled, 4 driven by the test
+  int          sink_ready_pct = 60;
+  car_tb_pacer sink_pacer = new();
 
   always @(posedge clk_i) begin
     case (sink_mode)
       0: m_axis_tready_i <= 1'b1;
       1: m_axis_tready_i <= rng.chance(sink_ready_pct);
-      2: begin
-        if (sink_run <= 0) begin
-          sink_stall_run = !sink_stall_run;
-          sink_run = sink_stall_run ? rng.range(20, 400) : rng.range(20, 400);
-        end
-        sink_run--;
-        m_axis_tready_i <= !sink_stall_run;
-      end
+      2: m_axis_tready_i <= sink_pacer.burst(20, 400, 20, 400);
       4: ;
       default: m_axis_tready_i <= 1'b0;
     endcase
   end
 
-  // APB HOST
-  bit apb_busy;   // one access at a time across test threads
-
-  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output bit error);
-    while (apb_busy) @(posedge clk_i);
-    apb_busy = 1'b1;
-    @(posedge clk_i);
-    psel_i    <= 1'b1;
-    penable_i <= 1'b0;
-    pwrite_i  <= write;
-    paddr_i   <= addr;
-    pwdata_i  <= write ? wdata : rng.u32();
-    pstrb_i   <= write ? strb : 4'b0000;
-    pprot_i   <= 3'(rng.range(0, 7));
-    @(posedge clk_i);
-    penable_i <= 1'b1;
-    do @(negedge clk_i); while (pready_o !== 1'b1 || rst_ni !== 1'b1);
-    rdata = prdata_o;
-    error = pslverr_o;
-    @(posedge clk_i);
-    psel_i    <= 1'b0;
-    penable_i <= 1'b0;
-    pwrite_i  <= 1'b0;
-
-    // Return after the monitor has seen the completing edge
-    #0.1;
-    apb_busy = 1'b0;
-  endtask
-
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hf);
-    logic [31:0] rdata;
-    bit          error;
-    apb_access(1'b1, addr, data, strb, rdata, error);
-  endtask
-
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
-    bit error;
-    apb_access(1'b0, addr, '0, 4'h0, data, error);
-  endtask
+  localparam bit ApbRandomLowAddr = 1'b0;
+  `include "car_tb_apb.svh"
 
   task automatic apb_commit();
     apb_write(CarRegCommit, 32'h1);
@@ -360,11 +291,7 @@ module car_tb;
   int          clip_x1;
   int          clip_y1;
   int unsigned clip_outside;
-  bit          prev_valid;
-  bit          prev_ready;
-  logic [CarAxisDataW-1:0] prev_data;
-  logic [CarOutUserW-1:0]  prev_user;
-  logic                    prev_last;
+  car_tb_stream_hold #(CarAxisDataW, CarOutUserW) out_hold = new();
   int unsigned uv_pending;
 
   // Bin clip seen from the output: one entry per accepted token, taken when its packet leaves
@@ -485,6 +412,7 @@ module car_tb;
   endfunction
 
   always @(posedge clk_i) begin
+    string hold_message;
     if (rst_ni === 1'b1) begin
       cycle++;
 
@@ -531,24 +459,15 @@ module car_tb;
       if (m_axis_tvalid_o === 1'b1 && $isunknown({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})) begin
         tb_fail("output beat with unknown bits");
       end
-      if (prev_valid && !prev_ready) begin
-        if (m_axis_tvalid_o !== 1'b1) tb_fail("m_axis_tvalid_o dropped before the beat was taken");
-        else if (m_axis_tdata_o !== prev_data || m_axis_tuser_o !== prev_user || m_axis_tlast_o !== prev_last) begin
-          tb_fail("output beat changed while stalled");
-        end
-      end
-      prev_valid = m_axis_tvalid_o === 1'b1;
-      prev_ready = m_axis_tready_i;
-      prev_data  = m_axis_tdata_o;
-      prev_user  = m_axis_tuser_o;
-      prev_last  = m_axis_tlast_o;
+      hold_message = out_hold.step(m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o);
+      if (hold_message != "") tb_fail(hold_message);
 
       if (m_axis_tvalid_o === 1'b1 && m_axis_tready_i) begin
         sb.out_beat(m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o);
         output_beat();
       end
     end else if (rst_ni === 1'b0) begin
-      prev_valid = 1'b0;
+      out_hold.clear();
       if (s_axis_tready_o !== 1'b0) tb_fail("s_axis_tready_o high in reset");
       if (m_axis_tvalid_o !== 1'b0) tb_fail("m_axis_tvalid_o high in reset");
       if (pready_o !== 1'b0) tb_fail("pready_o high in reset");
@@ -562,7 +481,7 @@ module car_tb;
     sb.flush_reset();
     stage_reset();
     uv_pending = 0;
-    prev_valid = 1'b0;
+    out_hold.clear();
     token_clip_q.delete();
     out_clip_on = 1'b0;
     #0.2;
@@ -707,8 +626,7 @@ module car_tb;
   endtask
 
   function automatic int scaled(int count);
-    int value = count * int'(scale_pct) / 100;
-    return value < 1 ? 1 : value;
+    return scale_count(count, scale_pct);
   endfunction
 
   `include "car_tb_tests.svh"
@@ -716,10 +634,7 @@ module car_tb;
   // TEST SELECTION
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
-    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
-    void'($value$plusargs("SCALE=%d", scale_pct));
-    rng = new(64'(seed));
+    read_test_args("smoke", test_name, seed, scale_pct);
     case (test_name)
       "random", "perf_single", "perf_large": watchdog_limit = 100_000 + 10_000 * longint'(scale_pct);
       default:                               watchdog_limit = 100_000 + 2_000 * longint'(scale_pct);

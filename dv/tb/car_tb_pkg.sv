@@ -1,65 +1,10 @@
 package car_tb_pkg;
 
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   // BIN_CTRL, [0] bin_en, staged
   localparam logic [CarApbAddrW-1:0] CarTbRegBinCtrl = 12'h02c;
-
-  // ERROR COUNT
-  int unsigned tb_errors;
-
-  function automatic void tb_fail(string message);
-    tb_errors++;
-    $error("TB: %s", message);
-  endfunction
-
-  // RANDOM NUMBERS
-  // The generator is our own so that a seed gives the same stimulus under every simulator.
-  class car_rng;
-    bit [63:0] state;
-
-    function new(bit [63:0] seed);
-      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
-      if (state == 0) state = 64'd1;
-      repeat (8) void'(next());
-    endfunction
-
-    function bit [63:0] next();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_f491_4f6c_dd1d;
-    endfunction
-
-    function bit [31:0] u32();
-      bit [63:0] value = next();
-      return value[63:32];
-    endfunction
-
-    // Inclusive range
-    function int range(int low, int high);
-      bit [63:0] span;
-      if (high <= low) return low;
-      span = 64'(high - low) + 1;
-      return low + int'(64'(u32()) % span);
-    endfunction
-
-    function bit chance(int percent);
-      return range(0, 99) < percent;
-    endfunction
-
-    function real uniform(real low, real high);
-      return low + (high - low) * (real'(u32()) / 4294967296.0);
-    endfunction
-
-    function logic [255:0] bits256();
-      logic [255:0] value;
-      for (int i = 0; i < 8; i++) value[32*i +: 32] = u32();
-      return value;
-    endfunction
-  endclass
-
-  car_rng rng = new(64'd1);
 
   // FP32 CONVERSION
   // Round to nearest even, flush results below the normal range to zero.

@@ -3,5 +3,6 @@
 -F ../ref/files.f
 -F ../models/files.f
 +incdir+.
+-F ../common/files.f
 car_tb_pkg.sv
 car_tb.sv

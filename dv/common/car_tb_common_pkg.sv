@@ -1,0 +1,129 @@
+package car_tb_common_pkg;
+
+  // ERROR COUNT
+  int unsigned tb_errors;
+
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $error("TB: %s", message);
+  endfunction
+
+  // RANDOM NUMBERS
+  // The generator is our own so that a seed gives the same stimulus under every simulator.
+  class car_rng;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 64'd1;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    function bit [31:0] u32();
+      bit [63:0] value = next();
+      return value[63:32];
+    endfunction
+
+    // Inclusive range
+    function int range(int low, int high);
+      bit [63:0] span;
+      if (high <= low) return low;
+      span = 64'(high - low) + 1;
+      return low + int'(64'(u32()) % span);
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+
+    function real uniform(real low, real high);
+      return low + (high - low) * (real'(u32()) / 4294967296.0);
+    endfunction
+
+    function logic [255:0] bits256();
+      logic [255:0] value;
+      for (int i = 0; i < 8; i++) value[32*i +: 32] = u32();
+      return value;
+    endfunction
+  endclass
+
+  car_rng rng = new(64'd1);
+
+  // HANDSHAKE PACING
+  // Alternating runs of on and off cycles for a valid or a ready, each run of random length
+  class car_tb_pacer;
+    int run;
+    bit off;
+
+    function bit burst(int off_min, int off_max, int on_min, int on_max);
+      if (run <= 0) begin
+        off = !off;
+        run = off ? rng.range(off_min, off_max) : rng.range(on_min, on_max);
+      end
+      run--;
+      return !off;
+    endfunction
+  endclass
+
+  // STREAM HOLD RULE
+  // A beat offered and not taken must still be offered, unchanged, at the next edge. step takes the
+  // output at every rising edge out of reset and returns the rule broken, or an empty string.
+  class car_tb_stream_hold #(int DataW = 256, int UserW = 1);
+    bit               valid;
+    bit               ready;
+    logic [DataW-1:0] data;
+    logic [UserW-1:0] user;
+    logic             last;
+
+    function string step(logic valid_now, bit ready_now, logic [DataW-1:0] data_now, logic [UserW-1:0] user_now,
+                         logic last_now);
+      string message = "";
+      if (valid && !ready) begin
+        if (valid_now !== 1'b1) message = "m_axis_tvalid_o dropped before the beat was taken";
+        else if (data_now !== data || user_now !== user || last_now !== last) message = "output beat changed while stalled";
+      end
+      valid = valid_now === 1'b1;
+      ready = ready_now;
+      data  = data_now;
+      user  = user_now;
+      last  = last_now;
+      return message;
+    endfunction
+
+    function void clear();
+      valid = 1'b0;
+    endfunction
+  endclass
+
+  // TEST SETUP
+  // Test name, seed and scale from the plusargs; the seed restarts the generator
+  function automatic void read_test_args(string default_test, output string test_name, output int unsigned seed,
+                                         inout int unsigned scale_pct);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = default_test;
+    if (!$value$plusargs("SEED=%d", seed)) seed = $urandom();
+    void'($value$plusargs("SCALE=%d", scale_pct));
+    rng = new(64'(seed));
+  endfunction
+
+  // Item count scaled by a percentage, at least one
+  function automatic int scale_count(int count, int unsigned scale_pct);
+    int value = count * int'(scale_pct) / 100;
+    return value < 1 ? 1 : value;
+  endfunction
+
+  // REGISTER HELPERS
+  // Write data merged into a register value under the byte strobes
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b +: 8] = data[8*b +: 8];
+    return value;
+  endfunction
+
+endpackage

@@ -153,13 +153,14 @@ writes and no read of it has been issued.
 Registers and protocol
 ----------------------
 
-A staging tracker rebuilds the staged registers and ``IRQ_EN`` from the testbench's own
-completed writes, with byte strobes and unused bits. Every APB completion is checked for
-``pslverr_o`` and, where the value is known, ``prdata_o``. After the final drain the testbench
-polls ``STATUS`` until busy falls, then reads every counter, ``ERR``, ``STATUS`` and ``ID`` and
-compares them with the model. ``CNT_WR_ERR`` and the write flag are taken from the number of
-non-OKAY write responses that the memory model sent. ``irq_o`` must equal any ``ERR`` bit with
-its ``IRQ_EN`` bit.
+The APB requester and the input stream driver are the shared ones in ``dv/common/`` (see
+"Reference model and scoreboard", section "Shared testbench code"). A staging tracker rebuilds
+the staged registers and ``IRQ_EN`` from the testbench's own completed writes, with byte strobes
+and unused bits. Every APB completion is checked for ``pslverr_o`` and, where the value is
+known, ``prdata_o``. After the final drain the testbench polls ``STATUS`` until busy falls, then
+reads every counter, ``ERR``, ``STATUS`` and ``ID`` and compares them with the model.
+``CNT_WR_ERR`` and the write flag are taken from the number of non-OKAY write responses that the
+memory model sent. ``irq_o`` must equal any ``ERR`` bit with its ``IRQ_EN`` bit.
 
 While traffic runs, some tests poll ``STATUS`` and the counters. ``STATUS`` may hold only bank
 codes 0 to 5, busy and the configuration bit. A counter must never go back, and a counter of

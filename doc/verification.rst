@@ -182,6 +182,22 @@ Every mismatch prints one line starting with ``SB-ERROR`` and increments ``error
 when the LOD percentage is below 99.00 with at least one pixel checked, or when anything is
 outstanding. It must be called once, at the end of the test.
 
+Shared testbench code
+---------------------
+
+The top-level testbenches of the rasterizer (``dv/tb``), the binner (``dv/bin``) and the system
+(``dv/sys``) take their common parts from ``dv/common/``:
+
+- ``car_tb_common_pkg`` holds the random number generator, the error count, the handshake pacer,
+  the stream hold check and the plusargs every test reads,
+- ``car_tb_apb_host`` is the APB requester, with ``car_tb_apb.svh`` adding it and the
+  ``apb_access``, ``apb_write`` and ``apb_read`` tasks to a single-block testbench,
+- ``car_tb_axis_driver`` offers the input stream, back to back, with random gaps or in bursts.
+
+Both modules take the testbench's own wires by reference, so a test can still drive the bus or
+the stream by hand. The driver has no process of its own. The testbench calls it from its
+always block, which keeps the order of the random draws and so the stimulus of every seed.
+
 Self-test
 ---------
 

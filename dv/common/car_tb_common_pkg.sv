@@ -118,6 +118,31 @@ package car_tb_common_pkg;
     return value < 1 ? 1 : value;
   endfunction
 
+  // UNIT TESTBENCH ENDINGS
+  // A unit testbench stops at once when nothing has moved for stall_limit cycles or the cycle
+  // limit is passed
+  function automatic void unit_watchdog(longint cycle, longint last_progress, longint stall_limit,
+                                        longint max_cycles);
+    string message;
+    if (cycle - last_progress > stall_limit) message = $sformatf("no progress for %0d cycles at cycle %0d", stall_limit, cycle);
+    else if (cycle > max_cycles) message = $sformatf("watchdog at cycle %0d", cycle);
+    else return;
+    $display("ERROR: %s", message);
+    $display("TEST FAILED");
+    $fatal(1, "test failed");
+  endfunction
+
+  function automatic void unit_finish(int errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("errors: %0d", errors);
+      $display("TEST FAILED");
+      $fatal(1, "test failed");
+    end
+    $finish;
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -3,6 +3,7 @@ module car_bin_front_tb;
 
   import car_pkg::*;
   import car_bin_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam longint MaxCycles  = 4_000_000;
   localparam int     StallLimit = 20_000;
@@ -806,16 +807,7 @@ module car_bin_front_tb;
       if (events.pass_end) d_passes++;
       if (events.overflow) d_overflows++;
       if (events.frame_end) d_frames++;
-      if (cycle - last_progress > StallLimit) begin
-        $display("ERROR: no progress for %0d cycles at cycle %0d", StallLimit, cycle);
-        $display("TEST FAILED");
-        $fatal(1, "test failed");
-      end
-      if (cycle > MaxCycles) begin
-        $display("ERROR: watchdog at cycle %0d", cycle);
-        $display("TEST FAILED");
-        $fatal(1, "test failed");
-      end
+      unit_watchdog(cycle, last_progress, StallLimit, MaxCycles);
     end
   end
 
@@ -1008,14 +1000,7 @@ module car_bin_front_tb;
       $display("ERROR: the stimulus missed a case");
       errors++;
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("errors: %0d", errors);
-      $display("TEST FAILED");
-      $fatal(1, "test failed");
-    end
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

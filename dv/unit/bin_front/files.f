@@ -8,4 +8,5 @@
 ../../../rtl/car_setup_edge.sv
 ../../../rtl/car_bin_front_pass.sv
 ../../../rtl/car_bin_front.sv
+../../common/car_tb_common_pkg.sv
 car_bin_front_tb.sv

@@ -3,6 +3,7 @@ module car_bin_walk_tb;
 
   import car_pkg::*;
   import car_bin_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam longint MaxCycles  = 20_000_000;
   localparam int     StallLimit = 20_000;  // cycles without progress while items are due
@@ -444,16 +445,7 @@ module car_bin_walk_tb;
           tris_checked++;
         end
       end
-      if (cycle - last_progress > StallLimit) begin
-        $display("ERROR: no progress for %0d cycles at cycle %0d", StallLimit, cycle);
-        $display("TEST FAILED");
-        $fatal(1, "test failed");
-      end
-      if (cycle > MaxCycles) begin
-        $display("ERROR: watchdog at cycle %0d", cycle);
-        $display("TEST FAILED");
-        $fatal(1, "test failed");
-      end
+      unit_watchdog(cycle, last_progress, StallLimit, MaxCycles);
     end
   end
 
@@ -609,14 +601,7 @@ module car_bin_walk_tb;
       $display("ERROR: only %0d triangles checked", tris_checked);
       errors++;
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("errors: %0d", errors);
-      $display("TEST FAILED");
-      $fatal(1, "test failed");
-    end
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

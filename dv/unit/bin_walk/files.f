@@ -4,4 +4,5 @@
 ../../../rtl/car_ram_1r1w.sv
 ../../../rtl/car_fifo.sv
 ../../../rtl/car_bin_walk.sv
+../../common/car_tb_common_pkg.sv
 car_bin_walk_tb.sv

@@ -189,7 +189,8 @@ The top-level testbenches of the rasterizer (``dv/tb``), the binner (``dv/bin``)
 (``dv/sys``) take their common parts from ``dv/common/``:
 
 - ``car_tb_common_pkg`` holds the random number generator, the error count, the handshake pacer,
-  the stream hold check and the plusargs every test reads,
+  the stream hold check, the plusargs every test reads, and the watchdog and verdict of the
+  binner's front-end and walk unit testbenches,
 - ``car_tb_apb_host`` is the APB requester, with ``car_tb_apb.svh`` adding it and the
   ``apb_access``, ``apb_write`` and ``apb_read`` tasks to a single-block testbench,
 - ``car_tb_axis_driver`` offers the input stream, back to back, with random gaps or in bursts.

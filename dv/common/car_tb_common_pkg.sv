@@ -103,7 +103,7 @@ package car_tb_common_pkg;
   endclass
 
   // TEST SETUP
-  // Test name, seed and scale from the plusargs; the seed restarts the generator
+  // Test name, seed and scale from the plusargs. The seed restarts the generator.
   function automatic void read_test_args(string default_test, output string test_name, output int unsigned seed,
                                          inout int unsigned scale_pct);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = default_test;

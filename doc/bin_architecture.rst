@@ -103,7 +103,7 @@ Memories
      - words x bits
    * - per-bin state
      - ``car_bin_list``
-     - 4,096 x 50
+     - 4,096 x 107
    * - tail table, one per bank
      - ``car_bin_list``
      - 4,096 x 28, twice

@@ -25,7 +25,9 @@ macros, which it otherwise leaves to layout. ``tools/README.rst`` names the tool
 Results
 -------
 
-Both runs are of the RTL of this commit, on a machine loaded with other jobs.
+Both runs are of the RTL of this commit, on a machine loaded with other jobs. The per-unit tables
+further down are from the same targets on the RTL before the list's held triangle entry and the
+walk's single next-set select, so their list and walk rows are slightly off.
 
 .. list-table::
    :header-rows: 1
@@ -39,17 +41,24 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
    * - ``make synth SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 123.0
-     - 28,865.9
-     - 183,739
+     - 190.6
+     - 30,293.9
+     - 190,454
    * - ``make synth-macros SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 64.5
-     - 58,759.9
-     - 184,595
+     - 53.7
+     - 68,294.1
+     - 188,852
 
-The worst endpoint of the first run is the front's stage-8 edge value (``u_front.s8_e_q``),
+In this commit the worst endpoint of the first run is the front's pass control
+(``u_front.u_pass.pend_old_q``), and in the macro mode the count of the read port's chunk buffer
+(``u_axi_rd.u_chunk_buf.ram_count_q``, from the replay's decode slot). The list's state RAM is
+4,096 x 107 since the held triangle entry, 64 macros of 128x64 in place of 32, which brings the
+binner to 159 macros.
+
+In the runs before those changes the worst endpoints had +123.0 ps and +64.5 ps of slack. The
+worst endpoint of the first run was the front's stage-8 edge value (``u_front.s8_e_q``),
 from the edge setup's last stage, and the next is the chunk slack of the front's pass control
 (126.3 ps). In the macro mode it is a flag of the list's flush walk (``u_list.walk_stored_q``,
 from ``u_list.bank_q``). The walk's worst endpoint has 316.8 ps in the first run and 301.9 ps in
@@ -122,9 +131,9 @@ and a RAM of several tile rows registers the row of a read to select its data.
      - 6
    * - ``u_list.u_state_ram``
      - ``car_bin_list``
-     - 4,096 x 50
+     - 4,096 x 50 (107 in this commit)
      - 128x64
-     - 32
+     - 32 (64 in this commit)
    * - ``u_list.g_tail[0].u_tail_ram``
      - ``car_bin_list``
      - 4,096 x 28

@@ -194,8 +194,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +175.9 ps, 30,224.0 um2, 189,264 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +24.8 ps, 159 macros, 67,571.7 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
 

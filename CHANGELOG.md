@@ -1,0 +1,52 @@
+# Changelog
+
+## 1.0
+
+First release of the rasterizer, `car_top`. The measured figures, each with the make target that
+measured it, are in `README.md`; the layout and its checks are in `doc/layout.rst`.
+
+### Features
+
+- Triangles as three FP32 vertex beats (screen x, y, z, w and up to two uv sets) and in-band
+  draw-state tokens on a 256-bit AXI4-Stream input. Snapping to signed 16.8 with round to nearest
+  even, and a guard band of [-32768, +32768) pixels checked after rounding.
+- Exact fixed-point edge functions with the top-left fill rule, face culling by winding,
+  zero-area and empty-box culling, viewport and scissor clipping.
+- An 8x8 tile walk with sixteen coverage tests a cycle. 1x or 4x MSAA with a programmable sample
+  pattern.
+- Perspective-correct FP32 barycentrics from exact weighted areas, depth, uv, analytic or
+  quad-difference derivatives and LOD with 8 fractional bits.
+- One interpolated 2x2 quad a cycle on a 256-bit AXI4-Stream output, in strict primitive and token
+  order under backpressure. Malformed-stream recovery with defined primitive IDs.
+- APB4 registers staged behind a single commit, sticky errors with an interrupt, counters and the
+  C header `sw/car_regs.h`.
+- Bin tokens for tiled use behind `BIN_CTRL`, off after reset: each bin's triangles are clipped to
+  the bin, so a frame replayed bin by bin covers every sample exactly once.
+- RAMs above 4,096 bits on the ASAP7 register-file macros for layout.
+
+### Sign-off
+
+- Simulation, coverage, proofs and the mutation run of `make lint test elab coverage formal
+  mutants` (the CI command) pass.
+- Synthesis of the whole design meets 400 MHz at the slow corner in both modes (`make synth`,
+  `make netlist-sim`), and the netlist with the macros passes smoke from X.
+- Every unit is laid out at 400 MHz with every net routed, no router violation and positive setup
+  and hold slack at both corners (`make pnr`). Six of seven units are proved equal to their RTL.
+
+### Known issues
+
+- With one or two uv sets the output reaches 0.50 and 0.33 quads a cycle against 0.9, bounded by
+  the 256-bit output port.
+- Depth overflows to an infinity where z_1 - z_0 or z_2 - z_0 lies beyond the FP32 range, and at
+  helper pixels when all three z are near 3.4e38 (`depth_range`).
+- The routed `car_setup` is not proved equal to its RTL: the equivalence check gave no answer in
+  its two attempts.
+- KLayout DRC with the platform's deck is complete only for some units, and the violations it
+  finds are in library cells, via definitions and M4/M5 wires under rules the router's
+  technology view lacks (`doc/layout.rst`). LVS is not run.
+- The whole block is not laid out as one.
+- Under Verilator with a random start state a `unique case` check in `car_setup_edge` can stop a
+  run at time 0, before the first reset.
+
+The tile binner, `car_bin_top`, is in the same repository with its own top, specification and
+tests. It is not part of this release, because it has not been laid out.

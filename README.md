@@ -8,6 +8,11 @@ perspective-correct, following "Barycentric Coordinates as Interpolants" (Russ B
 integer weighted areas, one reciprocal and three multiplies per pixel. An APB4 port holds the
 viewport, scissor, sample pattern, error flags and counters.
 
+This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its features and known
+issues, and the figures below were measured at this commit or at the RTL named beside them. The
+tile binner in the same repository (`car_bin_top`, below) is not part of the release, because it
+has not been laid out.
+
 ```
             +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
  s_axis --> | car_setup |-->| car_coarse |-->| car_fine |-->| issue |-->| car_bary |-->| car_lod |
@@ -237,8 +242,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   the netlist before the bin-token merge the same job ran out of 1,800 s with no answer
   (`doc/layout.rst`). These were the two attempts that the sign-off allows, so the miss stands. Synthesis merges
   copies of its unreset data registers and removes unread and constant ones, which leaves 8,792
-  reference registers without a partner. Because of this open sign-off check the block is not
-  yet tagged as release 1.0.
+  reference registers without a partner. Release 1.0 goes ahead with this miss listed.
 - The layout runs of this commit shared the machine with other jobs and took up to eight times as
   long as before; the first equivalence check of `car_bary` ran out of its 1,800 s and a second
   run proved it (`doc/layout.rst`).

@@ -37,6 +37,8 @@ self-test as kind ``binref``.
      - length of the reset in ``reset_mid``, by default 1 to 20 cycles
    * - ``+WATCHDOG=<cycles>``
      - cycle limit, by default 400,000 plus 20,000 per percent of scale
+   * - ``+CUT=<way>``
+     - ``err_read_cut`` ends its lists one way only: ``token``, ``end`` or ``check``
 
 Testbench
 ---------
@@ -212,16 +214,27 @@ list all passed except two, which were marked known:
   single clock edge made two of the design's own assertions fail at the release edge. The
   assertions were corrected in the design, and the line now passes and is no longer marked.
 - ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
-  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
-  chunk read in ``CNT_RD_ERR``; the design does not, so the counter is one lower. Output and
-  memory match. The interface specification now says that an error beat counts only when the
-  list reaches it, which the design follows, so the model's count is the one to change. The line
-  stays marked known; at the final RTL its random faults fall elsewhere and it passes.
+  read in slot 0, and its chunk read also has a faulted beat further on. The model counted that
+  chunk read in ``CNT_RD_ERR`` and the design did not. The interface specification counts an
+  error beat only when the list reaches it, so the model now counts a chunk read when the list
+  gets to one of its faulted beats, and the line is no longer marked. ``err_read_cut`` places
+  this case on purpose, and the same case after an end entry and after an entry of unknown
+  kind.
 
 Under Verilator with random start values (``make vbin``, which adds
 ``+verilator+rand+reset+2``), 42 of the 43 lines other than the self-test and ``frames_wrap``
 passed. ``binner_read_faults_2`` stopped on a testbench error in the read order check, since
 fixed, and was not run again under Verilator.
+
+With the corrected model, ``binner_read_faults``, ``binner_read_faults_2``,
+``binner_err_read``, ``binner_err_read_bursty`` and ``binner_corrupt`` passed under the
+simulator at their list seeds and at seeds 1001 to 1005 each, as did ``binner_err_read_cut`` at
+its seed 415 and at 1001 to 1005, and ``binner_read_faults_bursty``, ``binner_corrupt_bursty``
+and the model's self-test at their list seeds. Under Verilator (the coverage build, without
+random start values) the same five lines and ``binner_err_read_cut`` passed at their list seeds
+and at seed 1001, and ``binner_read_faults``, ``binner_read_faults_2`` and
+``binner_err_read_cut`` also at 1002. With the old model, ``err_read_cut`` failed in each of its
+three ways at the one seed tried, the model's ``CNT_RD_ERR`` two above the design's.
 
 Error, configuration, reset and performance tests
 -------------------------------------------------
@@ -272,6 +285,13 @@ write, because its lists can then end early and the replay may have read ahead.
        beats of a continuation chunk read; one beat of one record and two beats of another; a
        token that a state entry uses, sometimes token 0 too. Then a frame without faults.
      - read flag, ``CNT_RD_ERR`` counted once per read, the list ended or the triangle dropped
+   * - ``err_read_cut``
+     - The lists of ``err_read``, two frames per way of ending a list before a faulted beat of
+       the same chunk read: the token of a state entry answers its read with an error, or the
+       entry is replaced by an end entry or by an entry of unknown kind, and a later beat of that
+       entry's chunk read answers with an error. Then a frame without faults.
+     - read flag and one count for the token read but none for the chunk beat, no read error
+       after the end entry, the list flag after the unknown kind
    * - ``err_corrupt``
      - The same lists, longer, two frames per kind, one entry per pass planted once the memory
        holds every byte of the pass and before its first read: a link beyond the

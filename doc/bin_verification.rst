@@ -76,11 +76,13 @@ pass numbers, an all-zero current token at the start of each bin, state entries 
 token read back (bit 7 cleared) current and pending, a token with the triangle's primitive ID
 whenever a token is pending or the ID is not one more than the last sent, and the three record
 beats. The list checks and read errors end a list exactly as specified and count in
-``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A read with any faulted beat counts once, whether it reads
-a record, a token or a chunk. A chunk read is taken to be 16 beats, or ceil(F / 4) for the
-list's tail chunk, and counts when the list reaches it even where the list ends before its
-faulted beat. Reads that the replay issues ahead of a list's early end are not counted, and the
-memory model accepts them as long as they stay inside the pass's bounds.
+``CNT_LIST_ERR`` and ``CNT_RD_ERR``. A record or token read with any faulted beat counts once
+when the list gets to its entry. A chunk read counts once when the list gets to the first entry
+of one of its faulted beats, which also ends the list there. A faulted beat that lies past the
+point where its list has already ended (at a faulted token read, an end entry or a list check)
+is not counted, as the specification's section "List checks and read errors" says. Reads that the
+replay issues ahead of a list's early end are not counted either, and the memory model accepts
+them as long as they stay inside the pass's bounds.
 
 Self-test
 ~~~~~~~~~
@@ -91,7 +93,8 @@ whose hypotenuse passes through a bin corner or one subpixel inside it, grid cul
 triangle listed in no bin, facing, zero area and rejection, the passes of a frame under record
 and token overflow with their tokens and entries, a list over two chunks and a pool overflow,
 damaged packets and a frame end inside a packet, and the replay of a written image with each
-kind of corruption and read fault. It also compares the listed bins of 300 random triangles on a
+kind of corruption and read fault, including a faulted chunk beat after an early end entry and
+after an entry of unknown kind, neither of which counts. It also compares the listed bins of 300 random triangles on a
 cut grid with each edge's maximum over the bin and with a scan of points inside each bin.
 
 Memory model
@@ -189,7 +192,3 @@ Ambiguities in the specification
 --------------------------------
 
 - A two-beat entry burst with one beat of no strobes is allowed by the model.
-- A chunk read whose faulted beat lies beyond the point where its list has already ended (for
-  example at a faulted token read) counts in ``CNT_RD_ERR`` in the model, as a read that the
-  replay acted on with an error beat. The design counts it only when the list reaches the
-  faulted beat (regression line ``binner_read_faults_2``, marked known).

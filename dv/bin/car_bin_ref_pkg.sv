@@ -584,17 +584,6 @@ package car_bin_ref_pkg;
       replayed = 1'b1;
     endfunction
 
-    // A chunk read that the list reaches counts once when any of its beats is faulted, wherever
-    // the list then ends
-    function void chunk_read(car_bin_mem_store store, int chunk, int beats);
-      for (int k = 0; k < beats; k++) begin
-        if (store.read_resp(entry_addr(chunk, 4 * k)) != 2'b00) begin
-          rd_err++;
-          return;
-        end
-      end
-    endfunction
-
     function void replay_list(car_bin_mem_store store, int bin, ref car_bin_beat_t out[$]);
       car_bin_list  list = lists[bin];
       int           n = cfg.bin_count();
@@ -606,14 +595,17 @@ package car_bin_ref_pkg;
       bit           pending = 1'b0;
       bit           have_prev = 1'b0;
       int unsigned  prev_id = 0;
-      chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
       forever begin
         longint      addr = entry_addr(chunk, slot);
         logic [63:0] entry;
         bit          is_tail = chunk == tail;
 
-        // A faulted chunk beat ends the list before its first entry
-        if (store.read_resp(addr & ~64'sd31) != 2'b00) return;
+        // A faulted chunk beat counts only once the list gets to it, and it ends the list there. A
+        // faulted beat past an earlier end of the list is read ahead and not counted.
+        if (store.read_resp(addr & ~64'sd31) != 2'b00) begin
+          rd_err++;
+          return;
+        end
         entry = store.read_entry(addr);
         if (is_tail && slot == list.fill - 1 && entry[63:60] != CarBinKindEnd) begin
           list_err++;
@@ -667,7 +659,6 @@ package car_bin_ref_pkg;
             end
             chunk = target;
             slot  = -1;
-            chunk_read(store, chunk, chunk == tail ? (list.fill + 3) / 4 : 16);
           end
           default: begin
             list_err++;

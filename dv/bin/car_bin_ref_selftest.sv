@@ -495,8 +495,8 @@ module car_bin_ref_selftest_tb;
     replay_fault("chunk beat fault", -1, '0, pass.entry_addr(0, 0), "B", 1, 0);
     replay_fault("second chunk beat fault", -1, '0, pass.entry_addr(0, 4), "BT5VVVVVVT9VVV", 1, 0);
     replay_fault("token fault", -1, '0, pass.tok_addr(1), "B", 1, 0);
-    replay_fault("fault after an early end", 2, CarBinEndEntry, pass.entry_addr(0, 4), "BT5VVV", 1, 0);
-    replay_fault("fault after a list error", 1, 64'h0, pass.entry_addr(0, 4), "B", 1, 1);
+    replay_fault("fault after an early end", 2, CarBinEndEntry, pass.entry_addr(0, 4), "BT5VVV", 0, 0);
+    replay_fault("fault after a list error", 1, 64'h0, pass.entry_addr(0, 4), "B", 0, 1);
     replay_fault("two faulted record beats", -1, '0, pass.rec_addr(1), "BT5VVVT9VVV", 1, 0);
   endtask
 

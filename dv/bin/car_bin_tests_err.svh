@@ -407,6 +407,10 @@ function automatic void read_fault_hook(car_bin_pass pass);
         hook_missed++;
       end
     end
+    "token cut", "end cut", "check cut": begin
+      if (cut_after_entry(pass)) hook_done++;
+      else hook_missed++;
+    end
     default: begin
       if (pass.tokens_used() >= 2) begin
         fault_beat(pass.tok_addr(rng.range(1, pass.tokens_used() - 1)));
@@ -417,6 +421,49 @@ function automatic void read_fault_hook(car_bin_pass pass);
       end
     end
   endcase
+endfunction
+
+// A list ends at one of its entries and a later beat of the same chunk read answers with an error:
+// the entry's token read fails, or the entry becomes an end entry or one of unknown kind. Entry k
+// of a list lies in its chunk k / 63 at slot k % 63.
+function automatic bit cut_after_entry(car_bin_pass pass);
+  int          bin_of[$];
+  int          entry_of[$];
+  int          choice;
+  int          bin;
+  int          k;
+  int          ci;
+  int          slot;
+  int          beats;
+  car_bin_list list;
+  logic [63:0] entry;
+  foreach (pass.lists[b]) begin
+    foreach (pass.lists[b].entries[e]) begin
+      int entry_beats = chunk_read_beats(pass.lists[b], e / CarBinLinkSlot);
+      if ((e % CarBinLinkSlot) / 4 >= entry_beats - 1) continue;
+      if (hook_kind == "token cut" && pass.lists[b].entries[e][63:60] != CarBinKindState) continue;
+      bin_of.push_back(b);
+      entry_of.push_back(e);
+    end
+  end
+  if (bin_of.size() == 0) return 1'b0;
+  choice = rng.range(0, bin_of.size() - 1);
+  bin    = bin_of[choice];
+  k      = entry_of[choice];
+  list   = pass.lists[bin];
+  entry  = list.entries[k];
+  ci     = k / CarBinLinkSlot;
+  slot   = k % CarBinLinkSlot;
+  beats  = chunk_read_beats(list, ci);
+  case (hook_kind)
+    "token cut": fault_beat(pass.tok_addr(int'(entry[23:0])));
+    "end cut":   plant_entry(pass, list.chain[ci], slot, CarBinEndEntry);
+    default:     plant_entry(pass, list.chain[ci], slot, {rng.chance(30) ? 4'd0 : 4'(rng.range(5, 15)), 60'(rng.next())});
+  endcase
+  fault_beat(pass.entry_addr(list.chain[ci], 4 * rng.range(slot / 4 + 1, beats - 1)));
+  $display("TB: pass %0d bin %0d: %s at entry %0d (chunk %0d slot %0d), faulted beat later in its %0d-beat read",
+           pass.index, bin, hook_kind, k, list.chain[ci], slot, beats);
+  return 1'b1;
 endfunction
 
 // One planted corruption of the kind named by hook_kind into a list that can hold it
@@ -538,6 +585,28 @@ task automatic test_err_read();
     for (int f = 0; f < 2; f++) list_frame(scaled(160));
     checkpoint({"read errors on ", kinds[i]}, CarBinErrRead);
     goal(model.cnt_rd_err > count_before, {"read errors on ", kinds[i]});
+    mem.store.faults.delete();
+  end
+  hook_read = 1'b0;
+  list_frame(scaled(100));
+endtask
+
+// A faulted chunk beat past the point where its list already ended is read ahead and not counted.
+// +CUT=token, end or check runs one of the three ways to end the list.
+task automatic test_err_read_cut();
+  string kinds[3] = '{"token", "end", "check"};
+  int    flags[3] = '{CarBinErrRead, -1, CarBinErrList};
+  string only = "";
+  void'($value$plusargs("CUT=%s", only));
+  configure(whole_grid(rng.range(2, 8), rng.range(1, 6), rng.range(0, 2), rng.range(0, 2)));
+  hook_read = 1'b1;
+  foreach (kinds[i]) begin
+    int unsigned done_before = hook_done;
+    if (only != "" && only != kinds[i]) continue;
+    hook_kind = {kinds[i], " cut"};
+    for (int f = 0; f < 2; f++) list_frame(scaled(160));
+    checkpoint({"a list cut short at ", kinds[i], " before a faulted beat"}, flags[i]);
+    goal(hook_done >= done_before + 2, {"two passes with a list cut short at ", kinds[i]});
     mem.store.faults.delete();
   end
   hook_read = 1'b0;
@@ -1092,8 +1161,9 @@ end
 
 // SELECTION AND RESULTS
 task automatic run_test_extra(string name, output bit known);
-  string names[12] = '{"err_input", "err_write", "err_read", "err_corrupt", "err_config", "reset_states",
-                       "cfg_change", "perf_bin_mesh", "perf_bin_wide", "perf_replay", "perf_flush", "perf_overlap"};
+  string names[13] = '{"err_input", "err_write", "err_read", "err_read_cut", "err_corrupt", "err_config",
+                       "reset_states", "cfg_change", "perf_bin_mesh", "perf_bin_wide", "perf_replay", "perf_flush",
+                       "perf_overlap"};
   known = 1'b0;
   foreach (names[i]) if (names[i] == name) known = 1'b1;
   if (!known) return;
@@ -1102,6 +1172,7 @@ task automatic run_test_extra(string name, output bit known);
     "err_input":     test_err_input();
     "err_write":     test_err_write();
     "err_read":      test_err_read();
+    "err_read_cut":  test_err_read_cut();
     "err_corrupt":   test_err_corrupt();
     "err_config":    test_err_config();
     "reset_states":  test_reset_states();
@@ -1127,7 +1198,7 @@ function automatic void finish_extra(string name);
       end
     end
   end
-  if ((name == "err_read" || name == "err_corrupt") && hook_missed != 0) begin
+  if ((name == "err_read" || name == "err_read_cut" || name == "err_corrupt") && hook_missed != 0) begin
     bin_fail($sformatf("%s: %0d passes had no list that could take their fault", name, hook_missed));
   end
 endfunction

@@ -262,10 +262,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   (`dv/coverage/exclusions.txt`), because no test reaches them: the front end's record ring full
   (`ring_full_c`) and a commit during the three-cycle configuration check
   (`commit_while_checking_c`).
-- Binner: the model of `binner_read_faults_2` counts a faulted chunk read whose faulted beat lies
-  past the end of a list that already ended at a token read error. The specification counts only
-  error beats that the list reaches, which the design follows. The line is a known failure; it
-  passes at this commit only because its random faults now fall elsewhere.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or

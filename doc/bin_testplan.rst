@@ -39,6 +39,9 @@ self-test as kind ``binref``.
      - cycle limit, by default 400,000 plus 20,000 per percent of scale
    * - ``+CUT=<way>``
      - ``err_read_cut`` ends its lists one way only: ``token``, ``end`` or ``check``
+   * - ``+FLUSH_TRACE``
+     - ``perf_flush`` prints every cycle of the flush without a W beat, and counts the cycles in
+       which the memory held AW or W or kept back a due write response
 
 Testbench
 ---------
@@ -406,9 +409,18 @@ every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triang
 further seeds, the performance tests with one, at the same figures. ``perf_flush`` failed at
 1.004 cycles a bin against a limit of 1.0. The list unit now writes each bin's open line together
 with its end entry as the flush walk reaches the bin, and the test passes at 1.000 at its
-regression seed. Under Verilator, whose run of the coverage target starts the memory model from
-another random state, the flush took 4,097 cycles for 4,096 bins (1.0002), so the line stays
-marked known.
+regression seed. The 4,097 cycles (1.0002) later seen in the coverage run under Verilator came
+from the testbench. The frame end and the flush's first W beat were taken in an always block of
+their own, which read the edge counter of the port record before or after that edge's count,
+as the simulator ordered the two blocks, while the last W beat was taken in the port record's
+block. With the testbench of that time at seed 413, the coverage build took the frame end at
+edge 16,477 and the first W beat at 16,506, one edge before the simulator did (16,478 and
+16,507), and both took the last W beat at 20,602. Both edges are now taken in the port record's
+block, and the flush takes 4,096 cycles under both: at seeds 413 and 1001 under Verilator (the
+coverage build) with edges 16,507 to 20,602, 4,096 W beats and, by ``+FLUSH_TRACE``, no cycle
+with AW or W waiting for the memory and no write response held back. Under the simulator, which
+orders the blocks the other way, seed 413 gave the same edges, as did seeds 1 to 16 with the
+earlier block. The line is no longer marked known.
 
 Under Verilator (``make vbin``), with the first RTL of the binner and the testbench of that
 time, ``err_config``, ``err_corrupt`` and ``perf_replay`` (0.977 beats a cycle) passed with their

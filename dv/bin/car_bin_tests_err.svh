@@ -16,6 +16,9 @@ bit           accept_lasts[$];
 longint       output_edges[$];
 bit           output_frame_ends[$];
 int           output_frames[$];
+bit           flush_watch;          // first W beat after the frame end, for perf_flush
+longint       flush_end_edge = -1;
+longint       first_w_after = -1;
 
 always @(posedge clk_i) begin
   edge_count++;
@@ -42,6 +45,12 @@ always @(posedge clk_i) begin
     end
     if (bvalid && bready === 1'b1) last_b_edge = edge_count;
     if (rvalid && rready === 1'b1 && !rlast) r_middle_edge = edge_count;
+    if (flush_watch) begin
+      if (flush_end_edge >= 0 && first_w_after < 0 && wvalid === 1'b1 && wready) first_w_after = edge_count;
+      if (flush_end_edge < 0 && s_axis_tvalid_i && s_axis_tready_o === 1'b1 && s_axis_tuser_i[1]) begin
+        flush_end_edge = edge_count;
+      end
+    end
   end
 end
 
@@ -1070,19 +1079,64 @@ task automatic test_perf_replay();
   perf_result("replay_beats_per_cycle", real'(output_edges.size()) / real'(last_edge - first_edge + 1), 1'b0, 0.9);
 endtask
 
-// Flush of 4,096 listed bins, from the pass's first write after the frame end to its last W beat
-bit     flush_watch;
-longint first_w_after = -1;
-longint flush_end_edge = -1;
+// Flush of 4,096 listed bins, from the pass's first write after the frame end to its last W beat.
+// Both edges are taken in the port record's block, where the edges are counted.
 
-always @(posedge clk_i) begin
-  if (rst_ni === 1'b1 && flush_watch) begin
-    if (flush_end_edge >= 0 && first_w_after < 0 && wvalid === 1'b1 && wready) first_w_after = edge_count;
-    if (flush_end_edge < 0 && s_axis_tvalid_i && s_axis_tready_o === 1'b1 && s_axis_tuser_i[1]) begin
-      flush_end_edge = edge_count;
+// With +FLUSH_TRACE every cycle of the flush without a W beat is printed with the write channels
+// as the memory saw them, and every cycle in which a write response was due but not sent.
+typedef struct {
+  longint edge_at;
+  bit     w_valid;
+  bit     w_ready;
+  bit     aw_valid;
+  bit     aw_ready;
+  bit     b_valid;
+  int     b_due;
+  int     b_queued;
+} flush_cycle_t;
+
+flush_cycle_t flush_cycles[$];
+
+always @(negedge clk_i) begin
+  if (rst_ni === 1'b1 && flush_watch && flush_end_edge >= 0 && flush_cycles.size() < 20_000) begin
+    flush_cycle_t entry;
+    entry.edge_at  = edge_count + 1;
+    entry.w_valid  = wvalid === 1'b1;
+    entry.w_ready  = wready === 1'b1;
+    entry.aw_valid = awvalid === 1'b1;
+    entry.aw_ready = awready === 1'b1;
+    entry.b_valid  = bvalid === 1'b1;
+    entry.b_due    = 0;
+    entry.b_queued = mem.b_q[0].size() + mem.b_q[1].size();
+    for (int id = 0; id < 2; id++) begin
+      if (mem.b_q[id].size() > 0 && mem.b_q[id][0].due <= mem.cycle && !(bvalid === 1'b1 && bid == 1'(id))) begin
+        entry.b_due++;
+      end
     end
+    flush_cycles.push_back(entry);
   end
 end
+
+function automatic void flush_trace(longint first, longint last);
+  int w_stalls = 0;
+  int aw_stalls = 0;
+  int b_late = 0;
+  int w_beats = 0;
+  foreach (flush_cycles[i]) begin
+    flush_cycle_t entry = flush_cycles[i];
+    if (entry.edge_at < first || entry.edge_at > last) continue;
+    if (entry.w_valid && !entry.w_ready) w_stalls++;
+    if (entry.aw_valid && !entry.aw_ready) aw_stalls++;
+    if (entry.b_due > 0) b_late++;
+    if (entry.w_valid && entry.w_ready) w_beats++;
+    if (!(entry.w_valid && entry.w_ready)) begin
+      $display("TB: flush edge %0d without a W beat: wvalid %b wready %b awvalid %b awready %b bvalid %b, %0d responses queued",
+               entry.edge_at, entry.w_valid, entry.w_ready, entry.aw_valid, entry.aw_ready, entry.b_valid, entry.b_queued);
+    end
+  end
+  $display("TB: flush edges %0d to %0d: %0d W beats, %0d edges with W waiting for wready, %0d with AW waiting for awready, %0d with a due response not sent",
+           first, last, w_beats, w_stalls, aw_stalls, b_late);
+endfunction
 
 task automatic test_perf_flush();
   longint end_edge = -1;
@@ -1100,6 +1154,7 @@ task automatic test_perf_flush();
   if (end_edge >= 0 && first_w_after > end_edge && last_w_edge >= first_w_after) begin
     $display("TB: frame end taken at edge %0d, flush writes from edge %0d to %0d", end_edge, first_w_after, last_w_edge);
     perf_result("flush_cycles_per_bin", real'(last_w_edge - first_w_after + 1) / 4096.0, 1'b1, 1.0);
+    if ($test$plusargs("FLUSH_TRACE")) flush_trace(first_w_after, last_w_edge);
   end else begin
     bin_fail("flush performance: no write after the frame end");
   end

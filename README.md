@@ -192,7 +192,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
 | the same, with a token change before every third triangle (list unit alone) | 0.749 listed bins a cycle (known issue) | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
-| flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
+| flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) under the simulator and under Verilator | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +123.0 ps, 28,866 um2, 183,739 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +64.5 ps, 127 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
@@ -250,10 +250,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   cycle against 0.9, because each listed bin then costs a write beat of its own and the write
   port takes one beat a cycle (`bin_list_rate_tokens`, a known failure). With few token changes
   the rate is 0.997 in the list unit and 1.908 at the top level.
-- Binner: the flush of a full 4,096-bin grid writes its last beat 4,096 or 4,097 cycles after its
-  first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
-  the simulator's regression seed and missed by one cycle in the coverage run under Verilator.
-  `binner_perf_flush` is marked known.
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) passes under the
   simulator but reaches its testbench's limit of 1,000,000 cycles under Verilator in the coverage
   run, after 43,871 frames checked without a mismatch, because the memory model's random timing

@@ -239,6 +239,22 @@ and at seed 1001, and ``binner_read_faults``, ``binner_read_faults_2`` and
 ``binner_err_read_cut`` also at 1002. With the old model, ``err_read_cut`` failed in each of its
 three ways at the one seed tried, the model's ``CNT_RD_ERR`` two above the design's.
 
+``commit_checking`` reaches the cover point ``commit_while_checking_c`` (a commit during the
+three-cycle configuration check) with commits two edges apart, as the coverage run of that line
+alone shows, so its exclusion is removed. ``ring_full`` does not reach ``ring_full_c`` (the front
+end's record and token ring full). In every round the input stopped after at most 32 accepted
+beats, 35 when only AW was held and W beats could drain into the memory, also when they were ten
+records and two tokens in a row and when overflows opened passes, and the coverage run of the
+line leaves the point unhit. We read this as the input being held by a count of the ring's space
+taken at the input, ahead of the beats still in the front end, which cannot be seen at the
+ports. The specification says only that the input stalls once the front end's pipeline is full,
+so it neither requires nor rules out a full ring, and the point stays excluded.
+
+``commit_checking`` passed under the simulator at its seed 416, at 1001 to 1005 and with bursty
+memory, and under Verilator (the coverage build) at 416, 1001 and 1002. ``ring_full`` passed
+under the simulator at 417, at 1001 to 1005 and with bursty memory, and under Verilator at 417
+and 1001.
+
 Error, configuration, reset and performance tests
 -------------------------------------------------
 
@@ -313,6 +329,16 @@ write, because its lists can then end early and the replay may have read ahead.
        an inconsistent commit in the middle of a frame.
      - configuration flag, ``STATUS`` = 0x2 while held, no beat taken while held, the first beat
        taken within 8 cycles after the consistent commit, the frame in flight ends under its copy
+   * - ``commit_checking``
+     - Six rounds. An inconsistent set is committed two to four times in a row with 0, 1 or 2
+       idle cycles between the accesses, the next frame waits 20 to 200 cycles, the flag is
+       cleared, and a consistent set is committed in the same way while the frame's first beat
+       waits. In the last round a single commit is followed at once by a write of an empty grid
+       to the staging set. The test drives these accesses itself, because the APB host leaves a
+       cycle between accesses.
+     - configuration flag and ``STATUS`` = 0x2 after the inconsistent run, no beat taken while
+       held, the first beat taken after the run's first commit and at most 8 cycles after its
+       last, the frame under the committed set
    * - ``reset_states``
      - Eight resets of 1 to 20 cycles, each in its own traffic: with a bank free and the other
        busy, binning (slow input), flushing (a triangle over 4,096 bins), draining (800-cycle
@@ -323,6 +349,15 @@ write, because its lists can then end early and the replay may have read ahead.
      - an ``ID`` read whose access phase is in cycle 1 (one wait state) or in cycle 2 completes
        in cycle 2 exactly, ``STATUS`` = 0x2, no beat taken before a commit, the first beat within
        8 cycles after it, then a correct frame
+   * - ``ring_full``
+     - Twelve frames. In each, the memory holds ``awready`` and ``wready`` low (in two of them
+       only one of the two) while 30 to 60 items wait at the input: triangles of one bin each,
+       kept triangles listed in no bin, ten such triangles then tokens, two tokens then such
+       triangles, a random mix, or tokens alone. The last four frames have passes of four
+       records and two tokens, so that overflows open passes while the port is held. The hold
+       ends when the input has stalled for 500 cycles.
+     - the input stalled while the port was held, then every beat taken; image, output and
+       registers as in every test
    * - ``cfg_change``
      - A frame with a record capacity of 6 under random input gaps; a new grid and new regions
        are committed once two passes have overflowed, while its input continues, then a frame

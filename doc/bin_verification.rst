@@ -122,6 +122,9 @@ a class (``car_bin_mem_store``) that the testbench and the model read directly.
    * - 3
      - read latency 100 cycles, write latency 2, nothing ever stalls
 
+A test can also hold ``awready`` or ``wready`` low for as long as it likes (``aw_hold`` and
+``w_hold``), which ``ring_full`` uses to back the writes up into the front end.
+
 Two further knobs make legal but strict slaves: ``aw_waits_w`` takes an AW only once all its W
 beats are in, and ``w_waits_aw`` takes W beats only for an accepted AW. The binner promises to
 raise W without waiting for AW and the other way round, so it must not deadlock under either.
@@ -178,8 +181,9 @@ Not checked
 -----------
 
 - Timing promises: busy lag, the collision rules of ``ERR`` and counter reads, and the
-  performance table. The 8-cycle commit check is measured in ``smoke`` only, and the one-cycle
-  response of ``irq_o`` to ``IRQ_EN`` and ``ERR`` writes in ``regs`` only.
+  performance table. The 8-cycle release of the input after a commit is measured in ``smoke``,
+  ``err_config``, ``reset_states`` and ``commit_checking``, and the one-cycle response of
+  ``irq_o`` to ``IRQ_EN`` and ``ERR`` writes in ``regs`` only.
 - ``STATUS`` bank states while the block is busy (only the idle value is compared).
 - The block's state right after a reset in the middle of traffic beyond the output low and the
   cycle 1 checks: ``reset_mid`` only checks that everything after the reset is right.

@@ -313,6 +313,8 @@ module car_bin_mem_model
   bit     aw_waits_w;              // AW taken only once all its W beats are in
   bit     w_waits_aw;              // W taken only for a burst whose AW is in
   bit     check_enable = 1'b1;
+  bit     aw_hold;                 // AW and W ready held low by the test
+  bit     w_hold;
   longint cycle;
 
   bit [63:0] rng_state = 64'h2545_f491_4f6c_dd1d;
@@ -795,8 +797,8 @@ module car_bin_mem_model
         end
       end
 
-      m_axi_awready_o <= open_now(0, ready_pct) && (!aw_waits_w || aw_data_in());
-      m_axi_wready_o  <= open_now(1, ready_pct) && (!w_waits_aw || w_claimed());
+      m_axi_awready_o <= open_now(0, ready_pct) && !aw_hold && (!aw_waits_w || aw_data_in());
+      m_axi_wready_o  <= open_now(1, ready_pct) && !w_hold && (!w_waits_aw || w_claimed());
       m_axi_arready_o <= open_now(2, ready_pct);
     end
   end

@@ -756,6 +756,129 @@ task automatic test_err_config();
   checkpoint("commit during a frame");
 endtask
 
+// COMMITS DURING THE CHECK
+// The APB host leaves an idle cycle between accesses, so runs of writes with fewer idle cycles
+// between them are driven here. The edges of the last commits are kept for the checks.
+longint commit_edges[$];
+longint commit_seen = -1;
+
+always @(negedge clk_i) begin
+  if (commit_edge != commit_seen) begin
+    commit_seen = commit_edge;
+    if (commit_edge >= 0) commit_edges.push_back(commit_edge);
+  end
+end
+
+task automatic apb_write_run(logic [11:0] addrs[$], logic [31:0] values[$], int gap);
+  while (apb_busy) @(posedge clk_i);
+  apb_busy = 1'b1;
+  @(posedge clk_i);
+  foreach (addrs[k]) begin
+    psel_i    <= 1'b1;
+    penable_i <= 1'b0;
+    pwrite_i  <= 1'b1;
+    paddr_i   <= addrs[k] | 12'(rng.range(0, 3));
+    pwdata_i  <= values[k];
+    pstrb_i   <= 4'hf;
+    pprot_i   <= 3'(rng.range(0, 7));
+    @(posedge clk_i);
+    penable_i <= 1'b1;
+    @(negedge clk_i);
+    if (pready_o !== 1'b1) bin_fail($sformatf("write run: wait state on access %0d", k));
+    @(posedge clk_i);
+    if (k == addrs.size() - 1 || gap > 0) begin
+      psel_i    <= 1'b0;
+      penable_i <= 1'b0;
+      pwrite_i  <= 1'b0;
+      if (k < addrs.size() - 1) repeat (gap) @(posedge clk_i);
+    end
+  end
+  #0.1;
+  apb_busy = 1'b0;
+  repeat (2) @(negedge clk_i);
+endtask
+
+task automatic commit_run(int count, int gap);
+  logic [11:0] addrs[$];
+  logic [31:0] values[$];
+  repeat (count) begin
+    addrs.push_back(RegCommit);
+    values.push_back(32'h1);
+  end
+  apb_write_run(addrs, values, gap);
+endtask
+
+// The beat that waits for the configuration is taken after the first commit of the run and at
+// most 8 cycles after the last
+task automatic released_after_run(string label);
+  longint first_accept = -1;
+  longint limit;
+  if (commit_edges.size() == 0) begin
+    bin_fail({label, ": no commit seen"});
+    return;
+  end
+  limit = commit_edges[$] + 8;
+  while (accept_edges.size() == 0 && edge_count <= commit_edges[$] + 50) @(posedge clk_i);
+  if (accept_edges.size() > 0) first_accept = accept_edges[0];
+  $display("TB: %s: commits at edges %0d to %0d, first beat taken at edge %0d", label, commit_edges[0],
+           commit_edges[$], first_accept);
+  if (first_accept <= commit_edges[0] || first_accept > limit) begin
+    bin_fail($sformatf("%s: commits at edges %0d to %0d, first beat taken at edge %0d", label, commit_edges[0],
+                       commit_edges[$], first_accept));
+  end
+endtask
+
+task automatic test_commit_checking();
+  string rules[11] = '{"overlap", "record base", "token base", "pool base", "bins", "pool", "zero grid", "bin size",
+                       "grid size", "capacity", "top"};
+  int    gaps[6] = '{0, 0, 0, 1, 2, 0};
+  int    counts[6] = '{2, 3, 4, 2, 2, 2};
+  drv_mode = 0;
+  configure(random_grid(200));
+  plain_frame(scaled(10));
+  checkpoint("first frame");
+  foreach (gaps[i]) begin
+    string      label = $sformatf("%0d commits %0d idle cycles apart", counts[i], gaps[i]);
+    car_bin_cfg good = random_grid(200);
+    car_bin_cfg bad = broken_cfg(rules[rng.range(0, 10)]);
+
+    // Inconsistent set: flag set, the next frame held
+    write_cfg(bad, 1'b0);
+    commit_edges.delete();
+    commit_run(counts[i], gaps[i]);
+    goal(commit_edges.size() == counts[i], {label, ", every commit seen"});
+    wait_cycles(10);
+    check_reg(RegErr, {25'd0, model.err}, {"ERR after ", label, " of an inconsistent set"});
+    goal(model.err[CarBinErrConfig], {"configuration flag from ", label});
+    check_reg(RegStatus, 32'h2, {"STATUS after ", label, " of an inconsistent set"});
+    apb_write(RegErr, 32'h40);
+    held_accepts = 0;
+    hold_watch   = 1'b1;
+    forget_ports();
+    cfg_now = good;
+    plain_frame(scaled(15));
+    wait_cycles(rng.range(20, 200));
+    if (held_accepts != 0) bin_fail($sformatf("%s: %0d beats taken under an inconsistent set", label, held_accepts));
+    hold_watch = 1'b0;
+
+    // Consistent set while the beat waits; a staged write after the commit stays staged
+    write_cfg(good, 1'b0);
+    commit_edges.delete();
+    if (i == $size(gaps) - 1) begin
+      logic [11:0] addrs[$] = '{RegCommit, RegGridSize};
+      logic [31:0] values[$] = '{32'h1, 32'h0};
+      label = "a commit and an empty grid staged in the next cycles";
+      apb_write_run(addrs, values, 0);
+    end else begin
+      commit_run(counts[i], gaps[i]);
+    end
+    released_after_run(label);
+    checkpoint(label);
+  end
+  write_cfg(random_grid(200));
+  plain_frame(scaled(10));
+endtask
+
 // RESET IN EVERY BANK STATE
 // The APB access that straddles the release completes in cycle 2 exactly, whether its access phase
 // is in cycle 1 (one wait state) or in cycle 2. The input is held until a consistent commit.
@@ -968,6 +1091,80 @@ task automatic test_cfg_change();
   sink_mode = 0;
   goal(model.all[model.pass_count - 1].cfg.rec_base[0] == third.rec_base[0],
        "the frame after the replay commit takes the new set");
+endtask
+
+// FRONT END RING
+// The write port is held while records or tokens wait at the input, so the front end's ring of
+// record and token beats fills and the input stalls. After the release every beat is taken, and
+// the frame is written and replayed intact. Each round is a frame of its own, so that it starts
+// with the ring empty.
+task automatic held_write_port(string kind, bit hold_aw, bit hold_w, int count);
+  string  label = $sformatf("%s, %s held", kind, hold_aw && hold_w ? "AW and W" : (hold_aw ? "AW" : "W"));
+  longint taken_before;
+  int     queued;
+  int     stalled = 0;
+  int     longest = 0;
+  front.token(draw_plain(rng.u32()));
+  wait_front_idle();
+  taken_before = accepted_total;
+  for (int k = 0; k < count; k++) begin
+    int pick;
+    case (kind)
+      "tokens":               pick = 1;
+      "unlisted":             pick = 2;
+      "unlisted then tokens": pick = k < 10 ? 2 : 1;
+      "tokens then unlisted": pick = k < 2 ? 1 : 2;
+      "mixed":                pick = rng.range(0, 2);
+      default:                pick = 0;
+    endcase
+    if (pick == 1) begin
+      front.token(draw_plain(rng.u32()));
+    end else if (pick == 2) begin
+      // Pixel box over the grid's top-left corner, the triangle outside the grid: a record, no entry
+      int d = rng.range(2, 40) * 256;
+      front.tri_sub(gx0() - d, gy0() - d, gx0() + d / 2, gy0() - d, gx0() - d, gy0() + d / 2);
+    end else begin
+      tri_in_bin(rng.range(0, cfg_now.nx() - 1), rng.range(0, cfg_now.ny() - 1), rng.range(2, 8));
+    end
+  end
+  queued = front.beats.size();
+  mem.aw_hold = hold_aw;
+  mem.w_hold  = hold_w;
+  for (int k = 0; k < 3000 && !front_idle() && stalled < 500; k++) begin
+    @(posedge clk_i);
+    if (s_axis_tvalid_i && s_axis_tready_o !== 1'b1) stalled++;
+    else stalled = 0;
+    if (stalled > longest) longest = stalled;
+  end
+  $display("TB: %s: %0d of %0d beats taken while the write port was held, then the input stalled for %0d cycles",
+           label, accepted_total - taken_before, queued, longest);
+  goal(longest >= 500, {"input stalled with ", label});
+  mem.aw_hold = 1'b0;
+  mem.w_hold  = 1'b0;
+  front.frame_end();
+  checkpoint(label);
+endtask
+
+task automatic test_ring_full();
+  drv_mode = 0;
+  configure(whole_grid(rng.range(2, 8), rng.range(2, 6), rng.range(0, 2), rng.range(0, 2), 4096, 512));
+  held_write_port("records", 1'b1, 1'b1, 40);
+  held_write_port("unlisted", 1'b1, 1'b1, 40);
+  held_write_port("unlisted then tokens", 1'b1, 1'b1, 30);
+  held_write_port("tokens then unlisted", 1'b1, 1'b1, 30);
+  held_write_port("mixed", 1'b1, 1'b1, 60);
+  held_write_port("tokens", 1'b1, 1'b1, 60);
+  held_write_port("records", 1'b0, 1'b1, 40);
+  held_write_port("records", 1'b1, 1'b0, 40);
+
+  // Passes of four records and two tokens: every overflow opens a pass, whose token 0 is written
+  // without an input beat of its own
+  configure(whole_grid(rng.range(2, 8), rng.range(2, 6), rng.range(0, 2), rng.range(0, 2), 4, 3));
+  held_write_port("unlisted", 1'b1, 1'b1, 40);
+  held_write_port("tokens", 1'b1, 1'b1, 30);
+  held_write_port("unlisted then tokens", 1'b1, 1'b1, 30);
+  held_write_port("mixed", 1'b1, 1'b1, 60);
+  plain_frame(scaled(20));
 endtask
 
 // PERFORMANCE
@@ -1216,9 +1413,9 @@ end
 
 // SELECTION AND RESULTS
 task automatic run_test_extra(string name, output bit known);
-  string names[13] = '{"err_input", "err_write", "err_read", "err_read_cut", "err_corrupt", "err_config",
-                       "reset_states", "cfg_change", "perf_bin_mesh", "perf_bin_wide", "perf_replay", "perf_flush",
-                       "perf_overlap"};
+  string names[15] = '{"err_input", "err_write", "err_read", "err_read_cut", "err_corrupt", "err_config",
+                       "commit_checking", "reset_states", "cfg_change", "ring_full", "perf_bin_mesh",
+                       "perf_bin_wide", "perf_replay", "perf_flush", "perf_overlap"};
   known = 1'b0;
   foreach (names[i]) if (names[i] == name) known = 1'b1;
   if (!known) return;
@@ -1230,6 +1427,8 @@ task automatic run_test_extra(string name, output bit known);
     "err_read_cut":  test_err_read_cut();
     "err_corrupt":   test_err_corrupt();
     "err_config":    test_err_config();
+    "commit_checking": test_commit_checking();
+    "ring_full":     test_ring_full();
     "reset_states":  test_reset_states();
     "cfg_change":    test_cfg_change();
     "perf_bin_mesh": test_perf_bin_mesh();

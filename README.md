@@ -254,10 +254,12 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   simulator but reaches its testbench's limit of 1,000,000 cycles under Verilator in the coverage
   run, after 43,871 frames checked without a mismatch, because the memory model's random timing
   differs there. It is marked known.
-- Binner: two cover points are excluded from `make coverage` with their reasons
-  (`dv/coverage/exclusions.txt`), because no test reaches them: the front end's record ring full
-  (`ring_full_c`) and a commit during the three-cycle configuration check
-  (`commit_while_checking_c`).
+- Binner: the cover point of the front end's record and token ring full (`ring_full_c`) is
+  excluded from `make coverage` with its reason (`dv/coverage/exclusions.txt`). With the write
+  port held and records and tokens waiting, `binner_ring_full` sees the input stop after at most
+  32 accepted beats, and the ring does not fill in its coverage run. A commit during the
+  three-cycle configuration check (`commit_while_checking_c`) is reached by
+  `binner_commit_checking` and no longer excluded.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or

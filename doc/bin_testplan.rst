@@ -36,7 +36,10 @@ self-test as kind ``binref``.
    * - ``+RESET_CYCLES=<n>``
      - length of the reset in ``reset_mid``, by default 1 to 20 cycles
    * - ``+WATCHDOG=<cycles>``
-     - cycle limit, by default 400,000 plus 20,000 per percent of scale
+     - cycle limit, by default 400,000 plus 20,000 per percent of scale (200 cycles a frame in
+       ``frames_wrap``)
+   * - ``+FRAME_BUDGET=<cycles>``
+     - ``frames_wrap`` fails after this many cycles without a frame-end token, by default 20,000
    * - ``+CUT=<way>``
      - ``err_read_cut`` ends its lists one way only: ``token``, ``end`` or ``check``
    * - ``+FLUSH_TRACE``
@@ -84,7 +87,8 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
        ``STATUS`` and a random counter every 20 to 300 cycles while traffic runs.
    * - watchdog
      - Fails after 50,000 cycles without a handshake on any stream or memory channel while
-       work is left, or at the cycle limit.
+       work is left, or at the cycle limit. ``frames_wrap`` also fails after 20,000 cycles
+       without a frame-end token.
 
 Each test commits a configuration with random interrupt enables, sends its frames, and ends with
 a drain: the input empty, every pass replayed, ``STATUS.busy`` low. The register checks follow.
@@ -170,8 +174,10 @@ Tests
      - One bin and one record a pass: 300 triangles make a frame of 300 passes.
      - more than 256 passes in a frame
    * - ``frames_wrap``
-     - 65,540 empty frames on a grid of one bin.
-     - the frame number wrapped
+     - 65,540 empty frames on a grid of one bin, about 1.49 million cycles whatever the scale.
+       The cycle limit becomes 200 cycles a frame, and the progress watchdog stops a run in
+       which no frame-end token leaves for 20,000 cycles.
+     - the frame number wrapped, 65,540 frame-end tokens out
    * - ``max_grid``
      - A 16,384-pixel square grid of 256-pixel bins at the origin under one triangle that
        covers it, then at origin (16383, 16383), where bin rectangles reach 32,767.
@@ -254,6 +260,18 @@ so it neither requires nor rules out a full ring, and the point stays excluded.
 memory, and under Verilator (the coverage build) at 416, 1001 and 1002. ``ring_full`` passed
 under the simulator at 417, at 1001 to 1005 and with bursty memory, and under Verilator at 417
 and 1001.
+
+``frames_wrap`` runs about 1.49 million cycles (1,493,204 under the simulator at seed 230)
+whatever ``+SCALE`` says, while the fixed cycle limit is 400,000 plus 20,000 per percent of
+scale. At the coverage target's scale of 30 that limit is 1,000,000 cycles, which the earlier
+coverage run reached after 43,871 frames, so the limit and not the memory timing stopped it. The
+test now sets its limit to 200 cycles a frame and fails when no frame-end token has left for
+20,000 cycles. With ``+FRAME_BUDGET=30`` that watchdog stopped a run at cycle 110, before the
+first frame-end token. The line passed under the simulator at seed 230. Under Verilator, the
+coverage build at seed 230 and scale 30 was cut by the coverage target's 2,400 s wall-clock limit
+on a machine shared with other jobs, before the test ended and without a watchdog or check
+failure, and ``make vbin`` was not run because its build had not finished. The line stays
+marked known until a Verilator run ends.
 
 Error, configuration, reset and performance tests
 -------------------------------------------------

@@ -524,10 +524,39 @@ task automatic test_passes_wrap();
   front.frame_end();
 endtask
 
-// 65,540 empty frames on one bin, so the frame number wraps
+// 65,540 empty frames on one bin, so the frame number wraps. The frame count does not follow the
+// scale, so the fixed cycle limit gives way to one on progress: the run stops when no frame-end
+// token has left for frame_budget cycles (+FRAME_BUDGET). A total limit of 200 cycles a frame
+// stays as a backstop.
+localparam int FrameWrapFrames = 65540;
+int          frame_budget = 20_000;
+bit          frame_progress_watch;
+longint      last_frame_out;
+int unsigned frames_out;
+
+always @(posedge clk_i) begin
+  if (rst_ni === 1'b1 && frame_progress_watch) begin
+    if (m_axis_tvalid_o === 1'b1 && m_axis_tready_i && m_axis_tuser_o[0] && m_axis_tdata_o[7] &&
+        m_axis_tdata_o[11]) begin
+      last_frame_out = cycle;
+      frames_out++;
+    end
+    if (cycle - last_frame_out > frame_budget) begin
+      bin_fail($sformatf("watchdog: no frame-end token for %0d cycles, %0d of %0d frames out", frame_budget,
+                         frames_out, FrameWrapFrames));
+      report();
+      $fatal(1, "TEST FAILED %s (no progress)", test_name);
+    end
+  end
+end
+
 task automatic test_frames_wrap();
   configure(grid(rng.range(0, 16000), rng.range(0, 16000), 1, 1, 0, 0, 1, 2, 0));
-  for (int k = 0; k < 65540; k++) front.frame_end();
+  void'($value$plusargs("FRAME_BUDGET=%d", frame_budget));
+  if (!$test$plusargs("WATCHDOG=")) watchdog_limit = cycle + 200 * longint'(FrameWrapFrames);
+  last_frame_out       = cycle;
+  frame_progress_watch = 1'b1;
+  for (int k = 0; k < FrameWrapFrames; k++) front.frame_end();
 endtask
 
 // The largest grid in 256-pixel bins: at the origin under one triangle that covers it, then at
@@ -704,7 +733,8 @@ function automatic void check_goal(string name);
     "bin_sizes":        goal(model.cnt_frames == 25, "25 frames");
     "passes_wrap":      goal(model.pass_count > 256, "more than 256 passes in a frame");
     "config_frames":    goal(model.cnt_frames == 10, "ten frames");
-    "frames_wrap":      goal(model.frame > 0 && model.cnt_frames > 65536, "the frame number wrapped");
+    "frames_wrap":      goal(model.frame > 0 && model.cnt_frames > 65536 && frames_out == FrameWrapFrames,
+                             "the frame number wrapped, every frame-end token out");
     "max_grid":         goal(model.max_listed == 4096, "a triangle over the whole largest grid");
     "frames":           goal(model.cnt_frames > 1, "several frames");
     "commit_mid_frame": goal(model.all[0].frame == 0 && model.all[model.pass_count - 1].frame == 1 &&

@@ -250,10 +250,11 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   cycle against 0.9, because each listed bin then costs a write beat of its own and the write
   port takes one beat a cycle (`bin_list_rate_tokens`, a known failure). With few token changes
   the rate is 0.997 in the list unit and 1.908 at the top level.
-- Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) passes under the
-  simulator but reaches its testbench's limit of 1,000,000 cycles under Verilator in the coverage
-  run, after 43,871 frames checked without a mismatch, because the memory model's random timing
-  differs there. It is marked known.
+- Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
+  1.49 million cycles at any scale, so the coverage target's reduced scale gave it a cycle limit
+  of 1,000,000. The test now has a limit of 200 cycles a frame and a watchdog on frame-end tokens,
+  and passes under the simulator. A Verilator run of it has not yet ended within the coverage
+  target's wall-clock limit on a shared machine, so the line stays marked known.
 - Binner: the cover point of the front end's record and token ring full (`ring_full_c`) is
   excluded from `make coverage` with its reason (`dv/coverage/exclusions.txt`). With the write
   port held and records and tokens waiting, `binner_ring_full` sees the input stop after at most

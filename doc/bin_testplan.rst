@@ -36,7 +36,15 @@ self-test as kind ``binref``.
    * - ``+RESET_CYCLES=<n>``
      - length of the reset in ``reset_mid``, by default 1 to 20 cycles
    * - ``+WATCHDOG=<cycles>``
-     - cycle limit, by default 400,000 plus 20,000 per percent of scale
+     - cycle limit, by default 400,000 plus 20,000 per percent of scale (200 cycles a frame in
+       ``frames_wrap``)
+   * - ``+FRAME_BUDGET=<cycles>``
+     - ``frames_wrap`` fails after this many cycles without a frame-end token, by default 20,000
+   * - ``+CUT=<way>``
+     - ``err_read_cut`` ends its lists one way only: ``token``, ``end`` or ``check``
+   * - ``+FLUSH_TRACE``
+     - ``perf_flush`` prints every cycle of the flush without a W beat, and counts the cycles in
+       which the memory held AW or W or kept back a due write response
 
 Testbench
 ---------
@@ -79,7 +87,8 @@ generators (``dv/tb/car_tb_pkg.sv``). All stimulus is generated in SystemVerilog
        ``STATUS`` and a random counter every 20 to 300 cycles while traffic runs.
    * - watchdog
      - Fails after 50,000 cycles without a handshake on any stream or memory channel while
-       work is left, or at the cycle limit.
+       work is left, or at the cycle limit. ``frames_wrap`` also fails after 20,000 cycles
+       without a frame-end token.
 
 Each test commits a configuration with random interrupt enables, sends its frames, and ends with
 a drain: the input empty, every pass replayed, ``STATUS.busy`` low. The register checks follow.
@@ -165,8 +174,10 @@ Tests
      - One bin and one record a pass: 300 triangles make a frame of 300 passes.
      - more than 256 passes in a frame
    * - ``frames_wrap``
-     - 65,540 empty frames on a grid of one bin.
-     - the frame number wrapped
+     - 65,540 empty frames on a grid of one bin, about 1.49 million cycles whatever the scale.
+       The cycle limit becomes 200 cycles a frame, and the progress watchdog stops a run in
+       which no frame-end token leaves for 20,000 cycles.
+     - the frame number wrapped, 65,540 frame-end tokens out
    * - ``max_grid``
      - A 16,384-pixel square grid of 256-pixel bins at the origin under one triangle that
        covers it, then at origin (16383, 16383), where bin rectangles reach 32,767.
@@ -212,16 +223,55 @@ list all passed except two, which were marked known:
   single clock edge made two of the design's own assertions fail at the release edge. The
   assertions were corrected in the design, and the line now passes and is no longer marked.
 - ``binner_read_faults_2`` (``read_faults``, seed 407624): a bin's list ends at a faulted token
-  read in slot 0, and its chunk read also has a faulted beat further on. The testbench counts the
-  chunk read in ``CNT_RD_ERR``; the design does not, so the counter is one lower. Output and
-  memory match. The interface specification now says that an error beat counts only when the
-  list reaches it, which the design follows, so the model's count is the one to change. The line
-  stays marked known; at the final RTL its random faults fall elsewhere and it passes.
+  read in slot 0, and its chunk read also has a faulted beat further on. The model counted that
+  chunk read in ``CNT_RD_ERR`` and the design did not. The interface specification counts an
+  error beat only when the list reaches it, so the model now counts a chunk read when the list
+  gets to one of its faulted beats, and the line is no longer marked. ``err_read_cut`` places
+  this case on purpose, and the same case after an end entry and after an entry of unknown
+  kind.
 
 Under Verilator with random start values (``make vbin``, which adds
 ``+verilator+rand+reset+2``), 42 of the 43 lines other than the self-test and ``frames_wrap``
 passed. ``binner_read_faults_2`` stopped on a testbench error in the read order check, since
 fixed, and was not run again under Verilator.
+
+With the corrected model, ``binner_read_faults``, ``binner_read_faults_2``,
+``binner_err_read``, ``binner_err_read_bursty`` and ``binner_corrupt`` passed under the
+simulator at their list seeds and at seeds 1001 to 1005 each, as did ``binner_err_read_cut`` at
+its seed 415 and at 1001 to 1005, and ``binner_read_faults_bursty``, ``binner_corrupt_bursty``
+and the model's self-test at their list seeds. Under Verilator (the coverage build, without
+random start values) the same five lines and ``binner_err_read_cut`` passed at their list seeds
+and at seed 1001, and ``binner_read_faults``, ``binner_read_faults_2`` and
+``binner_err_read_cut`` also at 1002. With the old model, ``err_read_cut`` failed in each of its
+three ways at the one seed tried, the model's ``CNT_RD_ERR`` two above the design's.
+
+``commit_checking`` reaches the cover point ``commit_while_checking_c`` (a commit during the
+three-cycle configuration check) with commits two edges apart, as the coverage run of that line
+alone shows, so its exclusion is removed. ``ring_full`` does not reach ``ring_full_c`` (the front
+end's record and token ring full). In every round the input stopped after at most 32 accepted
+beats, 35 when only AW was held and W beats could drain into the memory, also when they were ten
+records and two tokens in a row and when overflows opened passes, and the coverage run of the
+line leaves the point unhit. We read this as the input being held by a count of the ring's space
+taken at the input, ahead of the beats still in the front end, which cannot be seen at the
+ports. The specification says only that the input stalls once the front end's pipeline is full,
+so it neither requires nor rules out a full ring, and the point stays excluded.
+
+``commit_checking`` passed under the simulator at its seed 416, at 1001 to 1005 and with bursty
+memory, and under Verilator (the coverage build) at 416, 1001 and 1002. ``ring_full`` passed
+under the simulator at 417, at 1001 to 1005 and with bursty memory, and under Verilator at 417
+and 1001.
+
+``frames_wrap`` runs about 1.49 million cycles (1,493,204 under the simulator at seed 230)
+whatever ``+SCALE`` says, while the fixed cycle limit is 400,000 plus 20,000 per percent of
+scale. At the coverage target's scale of 30 that limit is 1,000,000 cycles, which the earlier
+coverage run reached after 43,871 frames, so the limit and not the memory timing stopped it. The
+test now sets its limit to 200 cycles a frame and fails when no frame-end token has left for
+20,000 cycles. With ``+FRAME_BUDGET=30`` that watchdog stopped a run at cycle 110, before the
+first frame-end token. The line passed under the simulator at seed 230. Under Verilator, the
+coverage build at seed 230 and scale 30 was cut by the coverage target's 2,400 s wall-clock limit
+on a machine shared with other jobs, before the test ended and without a watchdog or check
+failure, and ``make vbin`` was not run because its build had not finished. The line stays
+marked known until a Verilator run ends.
 
 Error, configuration, reset and performance tests
 -------------------------------------------------
@@ -272,6 +322,13 @@ write, because its lists can then end early and the replay may have read ahead.
        beats of a continuation chunk read; one beat of one record and two beats of another; a
        token that a state entry uses, sometimes token 0 too. Then a frame without faults.
      - read flag, ``CNT_RD_ERR`` counted once per read, the list ended or the triangle dropped
+   * - ``err_read_cut``
+     - The lists of ``err_read``, two frames per way of ending a list before a faulted beat of
+       the same chunk read: the token of a state entry answers its read with an error, or the
+       entry is replaced by an end entry or by an entry of unknown kind, and a later beat of that
+       entry's chunk read answers with an error. Then a frame without faults.
+     - read flag and one count for the token read but none for the chunk beat, no read error
+       after the end entry, the list flag after the unknown kind
    * - ``err_corrupt``
      - The same lists, longer, two frames per kind, one entry per pass planted once the memory
        holds every byte of the pass and before its first read: a link beyond the
@@ -290,6 +347,16 @@ write, because its lists can then end early and the replay may have read ahead.
        an inconsistent commit in the middle of a frame.
      - configuration flag, ``STATUS`` = 0x2 while held, no beat taken while held, the first beat
        taken within 8 cycles after the consistent commit, the frame in flight ends under its copy
+   * - ``commit_checking``
+     - Six rounds. An inconsistent set is committed two to four times in a row with 0, 1 or 2
+       idle cycles between the accesses, the next frame waits 20 to 200 cycles, the flag is
+       cleared, and a consistent set is committed in the same way while the frame's first beat
+       waits. In the last round a single commit is followed at once by a write of an empty grid
+       to the staging set. The test drives these accesses itself, because the APB host leaves a
+       cycle between accesses.
+     - configuration flag and ``STATUS`` = 0x2 after the inconsistent run, no beat taken while
+       held, the first beat taken after the run's first commit and at most 8 cycles after its
+       last, the frame under the committed set
    * - ``reset_states``
      - Eight resets of 1 to 20 cycles, each in its own traffic: with a bank free and the other
        busy, binning (slow input), flushing (a triangle over 4,096 bins), draining (800-cycle
@@ -300,6 +367,15 @@ write, because its lists can then end early and the replay may have read ahead.
      - an ``ID`` read whose access phase is in cycle 1 (one wait state) or in cycle 2 completes
        in cycle 2 exactly, ``STATUS`` = 0x2, no beat taken before a commit, the first beat within
        8 cycles after it, then a correct frame
+   * - ``ring_full``
+     - Twelve frames. In each, the memory holds ``awready`` and ``wready`` low (in two of them
+       only one of the two) while 30 to 60 items wait at the input: triangles of one bin each,
+       kept triangles listed in no bin, ten such triangles then tokens, two tokens then such
+       triangles, a random mix, or tokens alone. The last four frames have passes of four
+       records and two tokens, so that overflows open passes while the port is held. The hold
+       ends when the input has stalled for 500 cycles.
+     - the input stalled while the port was held, then every beat taken; image, output and
+       registers as in every test
    * - ``cfg_change``
      - A frame with a record capacity of 6 under random input gaps; a new grid and new regions
        are committed once two passes have overflowed, while its input continues, then a frame
@@ -386,9 +462,18 @@ every test but ``perf_flush`` passed, ``perf_bin_mesh`` at 3.364 cycles a triang
 further seeds, the performance tests with one, at the same figures. ``perf_flush`` failed at
 1.004 cycles a bin against a limit of 1.0. The list unit now writes each bin's open line together
 with its end entry as the flush walk reaches the bin, and the test passes at 1.000 at its
-regression seed. Under Verilator, whose run of the coverage target starts the memory model from
-another random state, the flush took 4,097 cycles for 4,096 bins (1.0002), so the line stays
-marked known.
+regression seed. The 4,097 cycles (1.0002) later seen in the coverage run under Verilator came
+from the testbench. The frame end and the flush's first W beat were taken in an always block of
+their own, which read the edge counter of the port record before or after that edge's count,
+as the simulator ordered the two blocks, while the last W beat was taken in the port record's
+block. With the testbench of that time at seed 413, the coverage build took the frame end at
+edge 16,477 and the first W beat at 16,506, one edge before the simulator did (16,478 and
+16,507), and both took the last W beat at 20,602. Both edges are now taken in the port record's
+block, and the flush takes 4,096 cycles under both: at seeds 413 and 1001 under Verilator (the
+coverage build) with edges 16,507 to 20,602, 4,096 W beats and, by ``+FLUSH_TRACE``, no cycle
+with AW or W waiting for the memory and no write response held back. Under the simulator, which
+orders the blocks the other way, seed 413 gave the same edges, as did seeds 1 to 16 with the
+earlier block. The line is no longer marked known.
 
 Under Verilator (``make vbin``), with the first RTL of the binner and the testbench of that
 time, ``err_config``, ``err_corrupt`` and ``perf_replay`` (0.977 beats a cycle) passed with their

@@ -16,6 +16,9 @@ bit           accept_lasts[$];
 longint       output_edges[$];
 bit           output_frame_ends[$];
 int           output_frames[$];
+bit           flush_watch;          // first W beat after the frame end, for perf_flush
+longint       flush_end_edge = -1;
+longint       first_w_after = -1;
 
 always @(posedge clk_i) begin
   edge_count++;
@@ -42,6 +45,12 @@ always @(posedge clk_i) begin
     end
     if (bvalid && bready === 1'b1) last_b_edge = edge_count;
     if (rvalid && rready === 1'b1 && !rlast) r_middle_edge = edge_count;
+    if (flush_watch) begin
+      if (flush_end_edge >= 0 && first_w_after < 0 && wvalid === 1'b1 && wready) first_w_after = edge_count;
+      if (flush_end_edge < 0 && s_axis_tvalid_i && s_axis_tready_o === 1'b1 && s_axis_tuser_i[1]) begin
+        flush_end_edge = edge_count;
+      end
+    end
   end
 end
 
@@ -407,6 +416,10 @@ function automatic void read_fault_hook(car_bin_pass pass);
         hook_missed++;
       end
     end
+    "token cut", "end cut", "check cut": begin
+      if (cut_after_entry(pass)) hook_done++;
+      else hook_missed++;
+    end
     default: begin
       if (pass.tokens_used() >= 2) begin
         fault_beat(pass.tok_addr(rng.range(1, pass.tokens_used() - 1)));
@@ -417,6 +430,49 @@ function automatic void read_fault_hook(car_bin_pass pass);
       end
     end
   endcase
+endfunction
+
+// A list ends at one of its entries and a later beat of the same chunk read answers with an error:
+// the entry's token read fails, or the entry becomes an end entry or one of unknown kind. Entry k
+// of a list lies in its chunk k / 63 at slot k % 63.
+function automatic bit cut_after_entry(car_bin_pass pass);
+  int          bin_of[$];
+  int          entry_of[$];
+  int          choice;
+  int          bin;
+  int          k;
+  int          ci;
+  int          slot;
+  int          beats;
+  car_bin_list list;
+  logic [63:0] entry;
+  foreach (pass.lists[b]) begin
+    foreach (pass.lists[b].entries[e]) begin
+      int entry_beats = chunk_read_beats(pass.lists[b], e / CarBinLinkSlot);
+      if ((e % CarBinLinkSlot) / 4 >= entry_beats - 1) continue;
+      if (hook_kind == "token cut" && pass.lists[b].entries[e][63:60] != CarBinKindState) continue;
+      bin_of.push_back(b);
+      entry_of.push_back(e);
+    end
+  end
+  if (bin_of.size() == 0) return 1'b0;
+  choice = rng.range(0, bin_of.size() - 1);
+  bin    = bin_of[choice];
+  k      = entry_of[choice];
+  list   = pass.lists[bin];
+  entry  = list.entries[k];
+  ci     = k / CarBinLinkSlot;
+  slot   = k % CarBinLinkSlot;
+  beats  = chunk_read_beats(list, ci);
+  case (hook_kind)
+    "token cut": fault_beat(pass.tok_addr(int'(entry[23:0])));
+    "end cut":   plant_entry(pass, list.chain[ci], slot, CarBinEndEntry);
+    default:     plant_entry(pass, list.chain[ci], slot, {rng.chance(30) ? 4'd0 : 4'(rng.range(5, 15)), 60'(rng.next())});
+  endcase
+  fault_beat(pass.entry_addr(list.chain[ci], 4 * rng.range(slot / 4 + 1, beats - 1)));
+  $display("TB: pass %0d bin %0d: %s at entry %0d (chunk %0d slot %0d), faulted beat later in its %0d-beat read",
+           pass.index, bin, hook_kind, k, list.chain[ci], slot, beats);
+  return 1'b1;
 endfunction
 
 // One planted corruption of the kind named by hook_kind into a list that can hold it
@@ -538,6 +594,28 @@ task automatic test_err_read();
     for (int f = 0; f < 2; f++) list_frame(scaled(160));
     checkpoint({"read errors on ", kinds[i]}, CarBinErrRead);
     goal(model.cnt_rd_err > count_before, {"read errors on ", kinds[i]});
+    mem.store.faults.delete();
+  end
+  hook_read = 1'b0;
+  list_frame(scaled(100));
+endtask
+
+// A faulted chunk beat past the point where its list already ended is read ahead and not counted.
+// +CUT=token, end or check runs one of the three ways to end the list.
+task automatic test_err_read_cut();
+  string kinds[3] = '{"token", "end", "check"};
+  int    flags[3] = '{CarBinErrRead, -1, CarBinErrList};
+  string only = "";
+  void'($value$plusargs("CUT=%s", only));
+  configure(whole_grid(rng.range(2, 8), rng.range(1, 6), rng.range(0, 2), rng.range(0, 2)));
+  hook_read = 1'b1;
+  foreach (kinds[i]) begin
+    int unsigned done_before = hook_done;
+    if (only != "" && only != kinds[i]) continue;
+    hook_kind = {kinds[i], " cut"};
+    for (int f = 0; f < 2; f++) list_frame(scaled(160));
+    checkpoint({"a list cut short at ", kinds[i], " before a faulted beat"}, flags[i]);
+    goal(hook_done >= done_before + 2, {"two passes with a list cut short at ", kinds[i]});
     mem.store.faults.delete();
   end
   hook_read = 1'b0;
@@ -676,6 +754,129 @@ task automatic test_err_config();
   plain_frame(scaled(15));
   held_then_released("commit during a frame", rng.range(50, 400), good);
   checkpoint("commit during a frame");
+endtask
+
+// COMMITS DURING THE CHECK
+// The APB host leaves an idle cycle between accesses, so runs of writes with fewer idle cycles
+// between them are driven here. The edges of the last commits are kept for the checks.
+longint commit_edges[$];
+longint commit_seen = -1;
+
+always @(negedge clk_i) begin
+  if (commit_edge != commit_seen) begin
+    commit_seen = commit_edge;
+    if (commit_edge >= 0) commit_edges.push_back(commit_edge);
+  end
+end
+
+task automatic apb_write_run(logic [11:0] addrs[$], logic [31:0] values[$], int gap);
+  while (apb_busy) @(posedge clk_i);
+  apb_busy = 1'b1;
+  @(posedge clk_i);
+  foreach (addrs[k]) begin
+    psel_i    <= 1'b1;
+    penable_i <= 1'b0;
+    pwrite_i  <= 1'b1;
+    paddr_i   <= addrs[k] | 12'(rng.range(0, 3));
+    pwdata_i  <= values[k];
+    pstrb_i   <= 4'hf;
+    pprot_i   <= 3'(rng.range(0, 7));
+    @(posedge clk_i);
+    penable_i <= 1'b1;
+    @(negedge clk_i);
+    if (pready_o !== 1'b1) bin_fail($sformatf("write run: wait state on access %0d", k));
+    @(posedge clk_i);
+    if (k == addrs.size() - 1 || gap > 0) begin
+      psel_i    <= 1'b0;
+      penable_i <= 1'b0;
+      pwrite_i  <= 1'b0;
+      if (k < addrs.size() - 1) repeat (gap) @(posedge clk_i);
+    end
+  end
+  #0.1;
+  apb_busy = 1'b0;
+  repeat (2) @(negedge clk_i);
+endtask
+
+task automatic commit_run(int count, int gap);
+  logic [11:0] addrs[$];
+  logic [31:0] values[$];
+  repeat (count) begin
+    addrs.push_back(RegCommit);
+    values.push_back(32'h1);
+  end
+  apb_write_run(addrs, values, gap);
+endtask
+
+// The beat that waits for the configuration is taken after the first commit of the run and at
+// most 8 cycles after the last
+task automatic released_after_run(string label);
+  longint first_accept = -1;
+  longint limit;
+  if (commit_edges.size() == 0) begin
+    bin_fail({label, ": no commit seen"});
+    return;
+  end
+  limit = commit_edges[$] + 8;
+  while (accept_edges.size() == 0 && edge_count <= commit_edges[$] + 50) @(posedge clk_i);
+  if (accept_edges.size() > 0) first_accept = accept_edges[0];
+  $display("TB: %s: commits at edges %0d to %0d, first beat taken at edge %0d", label, commit_edges[0],
+           commit_edges[$], first_accept);
+  if (first_accept <= commit_edges[0] || first_accept > limit) begin
+    bin_fail($sformatf("%s: commits at edges %0d to %0d, first beat taken at edge %0d", label, commit_edges[0],
+                       commit_edges[$], first_accept));
+  end
+endtask
+
+task automatic test_commit_checking();
+  string rules[11] = '{"overlap", "record base", "token base", "pool base", "bins", "pool", "zero grid", "bin size",
+                       "grid size", "capacity", "top"};
+  int    gaps[6] = '{0, 0, 0, 1, 2, 0};
+  int    counts[6] = '{2, 3, 4, 2, 2, 2};
+  drv_mode = 0;
+  configure(random_grid(200));
+  plain_frame(scaled(10));
+  checkpoint("first frame");
+  foreach (gaps[i]) begin
+    string      label = $sformatf("%0d commits %0d idle cycles apart", counts[i], gaps[i]);
+    car_bin_cfg good = random_grid(200);
+    car_bin_cfg bad = broken_cfg(rules[rng.range(0, 10)]);
+
+    // Inconsistent set: flag set, the next frame held
+    write_cfg(bad, 1'b0);
+    commit_edges.delete();
+    commit_run(counts[i], gaps[i]);
+    goal(commit_edges.size() == counts[i], {label, ", every commit seen"});
+    wait_cycles(10);
+    check_reg(RegErr, {25'd0, model.err}, {"ERR after ", label, " of an inconsistent set"});
+    goal(model.err[CarBinErrConfig], {"configuration flag from ", label});
+    check_reg(RegStatus, 32'h2, {"STATUS after ", label, " of an inconsistent set"});
+    apb_write(RegErr, 32'h40);
+    held_accepts = 0;
+    hold_watch   = 1'b1;
+    forget_ports();
+    cfg_now = good;
+    plain_frame(scaled(15));
+    wait_cycles(rng.range(20, 200));
+    if (held_accepts != 0) bin_fail($sformatf("%s: %0d beats taken under an inconsistent set", label, held_accepts));
+    hold_watch = 1'b0;
+
+    // Consistent set while the beat waits; a staged write after the commit stays staged
+    write_cfg(good, 1'b0);
+    commit_edges.delete();
+    if (i == $size(gaps) - 1) begin
+      logic [11:0] addrs[$] = '{RegCommit, RegGridSize};
+      logic [31:0] values[$] = '{32'h1, 32'h0};
+      label = "a commit and an empty grid staged in the next cycles";
+      apb_write_run(addrs, values, 0);
+    end else begin
+      commit_run(counts[i], gaps[i]);
+    end
+    released_after_run(label);
+    checkpoint(label);
+  end
+  write_cfg(random_grid(200));
+  plain_frame(scaled(10));
 endtask
 
 // RESET IN EVERY BANK STATE
@@ -892,6 +1093,80 @@ task automatic test_cfg_change();
        "the frame after the replay commit takes the new set");
 endtask
 
+// FRONT END RING
+// The write port is held while records or tokens wait at the input, so the front end's ring of
+// record and token beats fills and the input stalls. After the release every beat is taken, and
+// the frame is written and replayed intact. Each round is a frame of its own, so that it starts
+// with the ring empty.
+task automatic held_write_port(string kind, bit hold_aw, bit hold_w, int count);
+  string  label = $sformatf("%s, %s held", kind, hold_aw && hold_w ? "AW and W" : (hold_aw ? "AW" : "W"));
+  longint taken_before;
+  int     queued;
+  int     stalled = 0;
+  int     longest = 0;
+  front.token(draw_plain(rng.u32()));
+  wait_front_idle();
+  taken_before = accepted_total;
+  for (int k = 0; k < count; k++) begin
+    int pick;
+    case (kind)
+      "tokens":               pick = 1;
+      "unlisted":             pick = 2;
+      "unlisted then tokens": pick = k < 10 ? 2 : 1;
+      "tokens then unlisted": pick = k < 2 ? 1 : 2;
+      "mixed":                pick = rng.range(0, 2);
+      default:                pick = 0;
+    endcase
+    if (pick == 1) begin
+      front.token(draw_plain(rng.u32()));
+    end else if (pick == 2) begin
+      // Pixel box over the grid's top-left corner, the triangle outside the grid: a record, no entry
+      int d = rng.range(2, 40) * 256;
+      front.tri_sub(gx0() - d, gy0() - d, gx0() + d / 2, gy0() - d, gx0() - d, gy0() + d / 2);
+    end else begin
+      tri_in_bin(rng.range(0, cfg_now.nx() - 1), rng.range(0, cfg_now.ny() - 1), rng.range(2, 8));
+    end
+  end
+  queued = front.beats.size();
+  mem.aw_hold = hold_aw;
+  mem.w_hold  = hold_w;
+  for (int k = 0; k < 3000 && !front_idle() && stalled < 500; k++) begin
+    @(posedge clk_i);
+    if (s_axis_tvalid_i && s_axis_tready_o !== 1'b1) stalled++;
+    else stalled = 0;
+    if (stalled > longest) longest = stalled;
+  end
+  $display("TB: %s: %0d of %0d beats taken while the write port was held, then the input stalled for %0d cycles",
+           label, accepted_total - taken_before, queued, longest);
+  goal(longest >= 500, {"input stalled with ", label});
+  mem.aw_hold = 1'b0;
+  mem.w_hold  = 1'b0;
+  front.frame_end();
+  checkpoint(label);
+endtask
+
+task automatic test_ring_full();
+  drv_mode = 0;
+  configure(whole_grid(rng.range(2, 8), rng.range(2, 6), rng.range(0, 2), rng.range(0, 2), 4096, 512));
+  held_write_port("records", 1'b1, 1'b1, 40);
+  held_write_port("unlisted", 1'b1, 1'b1, 40);
+  held_write_port("unlisted then tokens", 1'b1, 1'b1, 30);
+  held_write_port("tokens then unlisted", 1'b1, 1'b1, 30);
+  held_write_port("mixed", 1'b1, 1'b1, 60);
+  held_write_port("tokens", 1'b1, 1'b1, 60);
+  held_write_port("records", 1'b0, 1'b1, 40);
+  held_write_port("records", 1'b1, 1'b0, 40);
+
+  // Passes of four records and two tokens: every overflow opens a pass, whose token 0 is written
+  // without an input beat of its own
+  configure(whole_grid(rng.range(2, 8), rng.range(2, 6), rng.range(0, 2), rng.range(0, 2), 4, 3));
+  held_write_port("unlisted", 1'b1, 1'b1, 40);
+  held_write_port("tokens", 1'b1, 1'b1, 30);
+  held_write_port("unlisted then tokens", 1'b1, 1'b1, 30);
+  held_write_port("mixed", 1'b1, 1'b1, 60);
+  plain_frame(scaled(20));
+endtask
+
 // PERFORMANCE
 // Each figure is printed as PERF <name> <value> and fails against the specification's limit.
 real    perf_value;
@@ -1001,19 +1276,64 @@ task automatic test_perf_replay();
   perf_result("replay_beats_per_cycle", real'(output_edges.size()) / real'(last_edge - first_edge + 1), 1'b0, 0.9);
 endtask
 
-// Flush of 4,096 listed bins, from the pass's first write after the frame end to its last W beat
-bit     flush_watch;
-longint first_w_after = -1;
-longint flush_end_edge = -1;
+// Flush of 4,096 listed bins, from the pass's first write after the frame end to its last W beat.
+// Both edges are taken in the port record's block, where the edges are counted.
 
-always @(posedge clk_i) begin
-  if (rst_ni === 1'b1 && flush_watch) begin
-    if (flush_end_edge >= 0 && first_w_after < 0 && wvalid === 1'b1 && wready) first_w_after = edge_count;
-    if (flush_end_edge < 0 && s_axis_tvalid_i && s_axis_tready_o === 1'b1 && s_axis_tuser_i[1]) begin
-      flush_end_edge = edge_count;
+// With +FLUSH_TRACE every cycle of the flush without a W beat is printed with the write channels
+// as the memory saw them, and every cycle in which a write response was due but not sent.
+typedef struct {
+  longint edge_at;
+  bit     w_valid;
+  bit     w_ready;
+  bit     aw_valid;
+  bit     aw_ready;
+  bit     b_valid;
+  int     b_due;
+  int     b_queued;
+} flush_cycle_t;
+
+flush_cycle_t flush_cycles[$];
+
+always @(negedge clk_i) begin
+  if (rst_ni === 1'b1 && flush_watch && flush_end_edge >= 0 && flush_cycles.size() < 20_000) begin
+    flush_cycle_t entry;
+    entry.edge_at  = edge_count + 1;
+    entry.w_valid  = wvalid === 1'b1;
+    entry.w_ready  = wready === 1'b1;
+    entry.aw_valid = awvalid === 1'b1;
+    entry.aw_ready = awready === 1'b1;
+    entry.b_valid  = bvalid === 1'b1;
+    entry.b_due    = 0;
+    entry.b_queued = mem.b_q[0].size() + mem.b_q[1].size();
+    for (int id = 0; id < 2; id++) begin
+      if (mem.b_q[id].size() > 0 && mem.b_q[id][0].due <= mem.cycle && !(bvalid === 1'b1 && bid == 1'(id))) begin
+        entry.b_due++;
+      end
     end
+    flush_cycles.push_back(entry);
   end
 end
+
+function automatic void flush_trace(longint first, longint last);
+  int w_stalls = 0;
+  int aw_stalls = 0;
+  int b_late = 0;
+  int w_beats = 0;
+  foreach (flush_cycles[i]) begin
+    flush_cycle_t entry = flush_cycles[i];
+    if (entry.edge_at < first || entry.edge_at > last) continue;
+    if (entry.w_valid && !entry.w_ready) w_stalls++;
+    if (entry.aw_valid && !entry.aw_ready) aw_stalls++;
+    if (entry.b_due > 0) b_late++;
+    if (entry.w_valid && entry.w_ready) w_beats++;
+    if (!(entry.w_valid && entry.w_ready)) begin
+      $display("TB: flush edge %0d without a W beat: wvalid %b wready %b awvalid %b awready %b bvalid %b, %0d responses queued",
+               entry.edge_at, entry.w_valid, entry.w_ready, entry.aw_valid, entry.aw_ready, entry.b_valid, entry.b_queued);
+    end
+  end
+  $display("TB: flush edges %0d to %0d: %0d W beats, %0d edges with W waiting for wready, %0d with AW waiting for awready, %0d with a due response not sent",
+           first, last, w_beats, w_stalls, aw_stalls, b_late);
+endfunction
 
 task automatic test_perf_flush();
   longint end_edge = -1;
@@ -1031,6 +1351,7 @@ task automatic test_perf_flush();
   if (end_edge >= 0 && first_w_after > end_edge && last_w_edge >= first_w_after) begin
     $display("TB: frame end taken at edge %0d, flush writes from edge %0d to %0d", end_edge, first_w_after, last_w_edge);
     perf_result("flush_cycles_per_bin", real'(last_w_edge - first_w_after + 1) / 4096.0, 1'b1, 1.0);
+    if ($test$plusargs("FLUSH_TRACE")) flush_trace(first_w_after, last_w_edge);
   end else begin
     bin_fail("flush performance: no write after the frame end");
   end
@@ -1092,8 +1413,9 @@ end
 
 // SELECTION AND RESULTS
 task automatic run_test_extra(string name, output bit known);
-  string names[12] = '{"err_input", "err_write", "err_read", "err_corrupt", "err_config", "reset_states",
-                       "cfg_change", "perf_bin_mesh", "perf_bin_wide", "perf_replay", "perf_flush", "perf_overlap"};
+  string names[15] = '{"err_input", "err_write", "err_read", "err_read_cut", "err_corrupt", "err_config",
+                       "commit_checking", "reset_states", "cfg_change", "ring_full", "perf_bin_mesh",
+                       "perf_bin_wide", "perf_replay", "perf_flush", "perf_overlap"};
   known = 1'b0;
   foreach (names[i]) if (names[i] == name) known = 1'b1;
   if (!known) return;
@@ -1102,8 +1424,11 @@ task automatic run_test_extra(string name, output bit known);
     "err_input":     test_err_input();
     "err_write":     test_err_write();
     "err_read":      test_err_read();
+    "err_read_cut":  test_err_read_cut();
     "err_corrupt":   test_err_corrupt();
     "err_config":    test_err_config();
+    "commit_checking": test_commit_checking();
+    "ring_full":     test_ring_full();
     "reset_states":  test_reset_states();
     "cfg_change":    test_cfg_change();
     "perf_bin_mesh": test_perf_bin_mesh();
@@ -1127,7 +1452,7 @@ function automatic void finish_extra(string name);
       end
     end
   end
-  if ((name == "err_read" || name == "err_corrupt") && hook_missed != 0) begin
+  if ((name == "err_read" || name == "err_read_cut" || name == "err_corrupt") && hook_missed != 0) begin
     bin_fail($sformatf("%s: %0d passes had no list that could take their fault", name, hook_missed));
   end
 endfunction

@@ -197,7 +197,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
 | the same, with a token change before every third triangle (list unit alone) | 0.996 listed bins a cycle | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
-| flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) at the regression seed; 4,097 cycles (1.0002 a bin) in the Verilator run of the coverage target (known issue) | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
+| flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) under the simulator and under Verilator | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
@@ -255,22 +255,17 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   cell netlists and the macros exist only as LEF views.
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
-- Binner: the flush of a full 4,096-bin grid writes its last beat 4,096 or 4,097 cycles after its
-  first, depending on the memory model's random start, so the one-cycle-a-bin limit is met at
-  the simulator's regression seed and missed by one cycle in the coverage run under Verilator.
-  `binner_perf_flush` is marked known.
-- Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) passes under the
-  simulator but reaches its testbench's limit of 1,000,000 cycles under Verilator in the coverage
-  run, after 43,871 frames checked without a mismatch, because the memory model's random timing
-  differs there. It is marked known.
-- Binner: two cover points are excluded from `make coverage` with their reasons
-  (`dv/coverage/exclusions.txt`), because no test reaches them: the front end's record ring full
-  (`ring_full_c`) and a commit during the three-cycle configuration check
-  (`commit_while_checking_c`).
-- Binner: the model of `binner_read_faults_2` counts a faulted chunk read whose faulted beat lies
-  past the end of a list that already ended at a token read error. The specification counts only
-  error beats that the list reaches, which the design follows. The line is a known failure; it
-  passes at this commit only because its random faults now fall elsewhere.
+- Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
+  1.49 million cycles at any scale, so the coverage target's reduced scale gave it a cycle limit
+  of 1,000,000. The test now has a limit of 200 cycles a frame and a watchdog on frame-end tokens,
+  and passes under the simulator. A Verilator run of it has not yet ended within the coverage
+  target's wall-clock limit on a shared machine, so the line stays marked known.
+- Binner: the cover point of the front end's record and token ring full (`ring_full_c`) is
+  excluded from `make coverage` with its reason (`dv/coverage/exclusions.txt`). With the write
+  port held and records and tokens waiting, `binner_ring_full` sees the input stop after at most
+  32 accepted beats, and the ring does not fill in its coverage run. A commit during the
+  three-cycle configuration check (`commit_while_checking_c`) is reached by
+  `binner_commit_checking` and no longer excluded.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or

@@ -79,8 +79,9 @@ make lint test elab coverage formal mutants
   (`doc/bin_synthesis.rst`).
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
-- `make pnr`: synthesis, layout, equivalence of the routed netlist and the layout table, for every
-  unit in turn (`UNIT=car_lod` for one). It runs outside CI (`doc/layout.rst`).
+- `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
+  GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
+  outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores shared
 with other jobs, lint, test and elab took 15 minutes and coverage 30 more; formal and the mutation
@@ -270,6 +271,11 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
   equivalence check of it has been run.
+- Code repeated between the blocks: `car_bin_front` repeats the packet-parsing control of
+  `car_setup_front` (beat count, damaged packets, primitive IDs) and the segment adder of
+  `car_setup_edge` at another width, and the two register files still write out their own
+  sticky-error, interrupt and counter blocks. Sharing the first two would change `car_setup`,
+  whose layout and checks are done, so it waits for that unit's next layout.
 - Under Verilator with a random start state (`make vtop`, `make vsys`, which add
   `+verilator+rand+reset+2`), a `unique case` check of `car_setup_edge` inside `car_top` can stop
   a run at time 0, before the first reset edge, on a random state with two stage bits set. The

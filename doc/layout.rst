@@ -204,62 +204,128 @@ other unit is checked without this setting.
 KLayout DRC
 -----------
 
-``make pnr`` runs the platform's KLayout deck (``platforms/asap7/drc/asap7.lydrc`` of the flow, the
-deck of its own ``make drc``) on each unit's final GDS (``syn/drc.sh``), after the equivalence
-check. The flow writes the pin shapes of the block and of the cells on datatype 251 of each metal
-layer, which the deck does not read, so ``syn/drc_pins.py`` first copies them onto the drawing
-datatype. The deck works on the hierarchy, so a violation inside a library cell or a via
-definition is counted once for each placed variant of that cell, not once per instance.
-``syn/drc_count.py`` counts the violations per rule in the report database, and the layout table
-takes the total.
+``make pnr`` checks each unit's final GDS with the platform's KLayout deck
+(``platforms/asap7/drc/asap7.lydrc`` of the flow, the deck of its own ``make drc``), after the
+equivalence check (``syn/drc.sh``). The flow writes the pin shapes of the block and of the cells on
+datatype 251 of each metal layer, which the deck does not read, so ``syn/drc_pins.py`` first
+copies them onto the drawing datatype.
 
-On ``car_regs`` the deck reports 136 violations on its GDS laid out from the RTL before the bin-
-token change, in 27 minutes (the run on the final GDS lost its report to a path fault of the script,
-which is fixed, and its rerun had not finished when this note was written):
+The deck as shipped runs hierarchically in one process. On ``car_regs`` it takes 19 to 27 minutes,
+most of it in the latch-up rule and the V1 enclosure rules. Its time grows faster than the size
+of the unit: over the first 140 lines of the deck ``car_order_group``, 26 times larger in flat
+polygons, took 19 times as long as ``car_regs`` on a machine shared with other jobs, which puts a whole run at about six hours for that
+unit and longer for the four larger ones (up to 127 times larger). ``syn/drc.sh`` therefore runs the deck in two parts. ``syn/drc_deck.py`` copies each part
+from the platform's deck at run time, outside the repository, with the rule text unchanged:
+
+- The routing part holds every rule from the deck's M2 section to its end (M2 to M9 and V1 to
+  V9). It runs on the final GDS, flat, in tiles of 25 um with the deck's own 1 um tile border,
+  which is wider than any of these rules reaches.
+- The cell part holds the rules above the M2 section (well, fin, gate, active, select, SDT, LIG,
+  LISD, V0 and M1). These layers are drawn only inside the library cells and the via definitions,
+  because the router draws from M2 up. ``syn/drc_cells.py`` places one copy of every cell and
+  orientation that the unit's top places, 40 um apart, and the part runs on that layout,
+  hierarchically as the deck sets. The register-file macros have no layout in the GDS, only their
+  abstracts, and are left out.
+
+``make drc UNIT=... DRC_MODE=full`` runs the deck unchanged in one run, into ``build/drc_full``.
+``syn/drc_count.py`` counts the violations per rule, and the layout table takes the total of the
+two parts.
+
+On ``car_regs`` both ways were run on the same GDS, its layout before the move of the APB access
+decode. The deck in one run reported 126 violations in nine rules (``DRC_MODE=full``, 1,239 s of
+its own time and 97 minutes of wall-clock time on the shared machine). The two parts reported the same nine rules and no other rule, apart from the rules of
+a lone cell below, with the same counts for the wire rules (M4.S.5 80, M5.S.5 4). The counts of
+the other rules differ only in how they are counted: the hierarchical run counts a violation inside
+a cell or a via definition once for each placed variant of that cell, the routing part (flat)
+once for each placed instance, and the cell part once for each variant.
+
+A lone cell cannot show what its neighbours decide, so the cell part reports some rules that a
+placed row does not break, and it cannot judge them:
+
+- ACTIVE.LUP.1 (latch-up) on every cell with a device, because no tap cell lies within 30 um.
+- FIN.W.2, NSELECT.W.1, PSELECT.W.1 and WELL.W.1 in ``FILLERxp5_ASAP7_75t_R``, the half-site
+  filler, whose layers are narrower than these widths until they abut the next cell.
+- M1.A.1 in ``VIA_VIA12``, whose M1 pad alone is below the minimum area and lies on a cell's M1
+  pin in the layout.
+
+The deck in one run found none of these on ``car_regs``. Interactions between neighbouring cells
+are judged only by that run on ``car_regs``, where there are none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - routing part
+     - cell part (of them lone-cell rules)
+     - run time (routing, cells)
+   * - ``car_regs``
+     - 3,483
+     - 277 (249)
+     - 319 s, 40 s
+   * - ``car_coarse``
+     - not finished
+     - 655 (615)
+     - -, 258 s
+   * - ``car_fine``
+     - not finished
+     - 585 (545)
+     - -, 211 s
+   * - ``car_setup``
+     - not run
+     - 720 (675)
+     - -, 72 s
+   * - ``car_order_group``
+     - not finished
+     - 434 (389)
+     - -, 351 s
+   * - ``car_bary``
+     - not run
+     - 719 (669)
+     - -, 73 s
+   * - ``car_lod``
+     - not run
+     - 745 (685)
+     - -, 86 s
+
+The counts above are of the final layouts of this commit. The routing part of the larger units
+did not finish in the time we had, on a machine shared with other jobs at a load of 20 to 40: the
+V1 enclosure rules alone took over an hour on ``car_coarse``. Those units are listed as not
+finished, and ``make pnr`` fails on their missing reports.
+
+The violations found, with where they lie and why they stay:
 
 .. list-table::
    :header-rows: 1
 
    * - rule
-     - count
-     - where, and why it stays
-   * - LIG.LISD.S.7LIG.LISD.S.7
-     - 16
-     - inside the library cell ``TIEHIx1_ASAP7_75t_R``, counted once per placed orientation
-   * - LIG.SDT.S.8LIG.SDT.S.8
-     - 4
-     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, counted once per placed orientation
-   * - M4.S.3
-     - 6
-     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
-   * - M4.S.5
-     - 82
-     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
-   * - M5.S.5
-     - 6
-     - router wires, a rule of the design rule manual that the technology LEF given to the router does not carry
-   * - V0.S.1
-     - 8
-     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, ``TIEHIx1_ASAP7_75t_R``, counted once per placed orientation
+     - where
+     - why it stays
+   * - M4.S.3, M4.S.4, M4.S.5, M5.S.5
+     - router wires on M4 and M5: short parallel runs and line ends on adjacent tracks
+     - rules of the design rule manual that the technology LEF given to the router does not carry,
+       so the router's own count is zero; fixing them needs those rules in the router's view of
+       the process
    * - V1.S.4
-     - 8
-     - inside the library cell ``DFFASRHQNx1_ASAP7_75t_R``, counted once per placed orientation
-   * - V2.M3.AUX.2
-     - 1
-     - inside the via definition ``VIA_VIA23_1_3_36_36`` that the flow writes from the technology LEF
-   * - V4.M5.AUX.2
-     - 2
-     - inside the via definition ``VIA_VIA45_1_2_58_58`` that the flow writes from the technology LEF
-   * - V5.M6.AUX.2
-     - 3
-     - inside the via definition ``VIA_VIA56``, ``VIA_via5_6_120_288_1_2_58_322`` that the flow writes from the technology LEF
+     - inside ``DFFASRHQNx1_ASAP7_75t_R``, two for each placed flop
+     - a library cell; it is the library's only flop with an asynchronous reset
+   * - V2.M3.AUX.2, V4.M5.AUX.2, V5.M6.AUX.2
+     - inside the via definitions that the flow writes from the technology LEF
+       (``VIA_VIA23_1_3_36_36``, ``VIA_VIA45_1_2_58_58``, ``VIA_VIA56`` and the power-grid vias)
+     - the platform's via definitions, counted at every placed via in the routing part
+   * - LIG.LISD.S.7
+     - inside ``TIEHIx1_ASAP7_75t_R`` and ``TIELOx1_ASAP7_75t_R``
+     - library cells; the flow's tie cells for constant inputs
+   * - LIG.SDT.S.8
+     - inside ``DFFASRHQNx1_ASAP7_75t_R``
+     - a library cell, as above
+   * - LIG.S.4-5
+     - inside ``DFFHQNx1_ASAP7_75t_R``, ``DFFHQNx2_ASAP7_75t_R`` and ``DFFHQNx3_ASAP7_75t_R``
+     - library cells; the flops of every data register without reset
+   * - V0.S.1
+     - inside ``DFFASRHQNx1_ASAP7_75t_R``, ``TIEHIx1_ASAP7_75t_R`` and ``TIELOx1_ASAP7_75t_R``
+     - library cells, as above
 
-None of them is fixed. The library cells and via definitions are the platform's own, and the cells
-are needed: ``TIEHIx1`` is the flow's tie-high cell and ``DFFASRHQNx1`` the library's only flop with
-an asynchronous reset. The wire violations are short parallel runs and line ends on adjacent tracks
-of M4 and M5. The router follows the technology LEF, which has no such rule, so its own count is
-zero. Fixing them would need those rules in the router's view of the process. None of them lies at a
-pin of the block.
+None of them is fixed. None lies at a pin of a block.
 
 LVS is not run. The platform has no LVS deck and no CDL netlists of its cells for the flow's
 ``make lvs``, and the register-file macros exist only as LEF views with no layout. LVS from LEF
@@ -289,12 +355,12 @@ standard cells and macros, without fill.
      - macros
      - equivalence
    * - ``car_regs``
-     - 719.8
+     - 725.2
      - 43.6
-     - 1,029.5
-     - 18.6
+     - 1,036.3
+     - 19.0
      - 0
-     - missing
+     - 3,760
      - 0
      - 473
      - 0
@@ -305,7 +371,7 @@ standard cells and macros, without fill.
      - 1,113.8
      - 12.4
      - 0
-     - missing
+     - cell part 720, routing part not run
      - 0
      - 37,811
      - 0
@@ -316,7 +382,7 @@ standard cells and macros, without fill.
      - 1,316.6
      - 12.8
      - 0
-     - missing
+     - cell part 655, routing part not finished
      - 0
      - 17,776
      - 0
@@ -327,7 +393,7 @@ standard cells and macros, without fill.
      - 1,386.3
      - 14.5
      - 0
-     - missing
+     - cell part 585, routing part not finished
      - 0
      - 13,941
      - 0
@@ -338,7 +404,7 @@ standard cells and macros, without fill.
      - 1,145.6
      - 11.0
      - 0
-     - missing
+     - cell part 434, routing part not finished
      - 0
      - 9,592
      - 20
@@ -349,7 +415,7 @@ standard cells and macros, without fill.
      - 1,237.8
      - 11.7
      - 0
-     - missing
+     - cell part 719, routing part not run
      - 0
      - 59,791
      - 16
@@ -360,11 +426,16 @@ standard cells and macros, without fill.
      - 1,349.1
      - 7.8
      - 0
-     - missing
+     - cell part 745, routing part not run
      - 0
      - 44,477
      - 17
      - equivalent
+
+``car_regs`` was laid out again at this commit, after its APB access decode moved to the shared
+``car_apb_access``, with the same steps. Its equivalence check passed and both DRC parts finished.
+The other six units were laid out from the RTL before that, which for them differs from this
+commit only in one assertion of ``car_setup_front`` that synthesis does not read.
 
 The figures are for the RTL and constraints of this commit, after the bin-token change, measured by
 the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make drc-<unit>`` and
@@ -377,7 +448,7 @@ The worst WC setup slack is 416.9 ps (``car_setup``) and the worst hold slack 7.
 The check of ``car_setup`` ended without an answer (below).
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
-about 28, so the times are only a guide:
+about 28, so the times are only a guide. The DRC run times are in the DRC table above.
 
 .. list-table::
    :header-rows: 1
@@ -386,50 +457,43 @@ about 28, so the times are only a guide:
      - synthesis
      - layout
      - equivalence
-     - KLayout DRC
    * - ``car_regs``
      - 5 s, 0.2 GB
      - 145 s, 0.4 GB
      - 4 s, 0.1 GB
-     - not finished
    * - ``car_setup``
      - 130 s, 1.2 GB
      - 1,774 s, 3.3 GB
      - not finished
-     - not run
    * - ``car_coarse``
      - 220 s, 0.7 GB
      - 1,791 s, 1.7 GB
      - 231 s, 2.5 GB
-     - not run
    * - ``car_fine``
      - 86 s, 0.5 GB
      - 474 s, 1.4 GB
      - 100 s, 1.3 GB
-     - not run
    * - ``car_order_group``
      - 19 s, 0.2 GB
      - 262 s, 0.9 GB
      - 27 s, 0.3 GB
-     - not run
    * - ``car_bary``
      - 190 s, 1.7 GB
      - 3,804 s, 5.0 GB
      - 354 s, 4.7 GB (second run)
-     - not run
    * - ``car_lod``
      - 399 s, 1.3 GB
      - 3,700 s, 3.7 GB
      - 341 s, 3.6 GB
-     - not run
 
 Known issues
 ------------
 
-- The KLayout DRC has finished only on ``car_regs``, on its layout before the bin-token change.
-  Its run time grows with the area, and the other units are 20 to 130 times larger, so it was not
-  run on them in the time we had, and the rerun on the final ``car_regs`` had not finished.
-  ``make pnr`` therefore fails on the missing reports, and the DRC column shows ``missing``.
+- Both parts of the KLayout DRC finished on ``car_regs`` only. On the other units the routing part did
+  not finish or was not run, so their wires and vias are checked by the router's own count alone,
+  and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are
+  judged only on ``car_regs``. The cell part of ``car_setup``, ``car_lod`` and ``car_bary`` was run
+  by the commands of ``syn/drc.sh`` outside ``make``, without the routing part.
 - The layout runs of this commit took four to eight times as long as the same runs on a quieter
   machine, and the first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer;
   its second run proved it.

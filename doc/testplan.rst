@@ -249,7 +249,7 @@ simulator, but tests with parallel threads can interleave differently.
        (100.5, 99), base along y = 101 from x = 100.5 - 51/256 to 100.5 + 51/256, where 100.3
        and 100.7 snap), with u = (0, d, d): the control d = 1.875, the review's d = 1.875 * 2^126
        of row D2, and d with the largest product b_i d at the helper pixel (101, 101) a factor
-       2^-12 below and above 2^128. Then a base 20 pixels wide, where no |b_i| exceeds 1.3, with
+       2^-12 below and above 2^128. Then a base 20 pixels wide, where no \|b_i\| exceeds 1.3, with
        u = (c, c + 2^126, c + 2^126) and c chosen so that u at every helper pixel of row 101 is
        2^128 (1 - 2^-12) and 2^128 (1 + 2^-12). Last, the narrow triangle with
        u = (2^127, 2^127 + d, 2^127 + d) and d = 0.3 * 2^128, inside the range although
@@ -539,7 +539,7 @@ Known issues
 - ``depth_range`` fails. With z near 3e38, where z_1 - z_0 or z_2 - z_0 is beyond the FP32
   range, the design sends a depth of +inf or -inf at covered pixels whose exact depth is finite,
   and with all three z of one sign near 3.4e38 it sends an infinite depth at helper pixels. The
-  specification bounds depth relative to the largest |z| with no limit on z, and requires every
+  specification bounds depth relative to the largest \|z\| with no limit on z, and requires every
   value to be finite.
 - Under Verilator (``make vtop``), whose flops start from random values, ``SIM_SEED=7``, 8 and 11
   stop ``smoke`` at time 0, before the first reset, on a unique-case assertion with multiple

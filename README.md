@@ -106,7 +106,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
 | layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck | `car_regs` before the bin-token change: 136 violations, in library cells, via definitions and router wires, each listed with its rule in `doc/layout.rst`; not finished on the final `car_regs` and not run on the other units | no violation, or each listed with its reason | `make pnr` |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (882 of 896), 98.9% of branches (819 of 828); binner 97.6% of lines (371 of 380), 99.7% of branches (602 of 604); 128 of 128 cover points, two binner points excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 60 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 55 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -146,13 +146,17 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 719.8 | 43.6 | 1,029.5 | 18.6 | 0 | missing | 0 | 473 | 0 | equivalent |
-| car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | missing | 0 | 17,776 | 0 | missing |
-| car_fine | missing | missing | missing | missing | missing | missing | missing | missing | missing | missing |
-| car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | missing | 0 | 37,811 | 0 | missing |
-| car_order_group | missing | missing | missing | missing | missing | missing | missing | missing | missing | missing |
-| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | missing | 0 | 59,791 | 16 | not proven (exit 2) |
-| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | missing | 0 | 44,477 | 17 | missing |
+| car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
+| car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
+| car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
+| car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | cell part 720, routing part not run | 0 | 37,811 | 0 | no answer (known issue) |
+| car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
+| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | cell part 719, routing part not run | 0 | 59,791 | 16 | equivalent |
+| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
+
+`car_regs` was laid out again at this commit, after its APB access decode moved to the shared
+`car_apb_access`. The other six units were laid out from the RTL before that, which for them
+differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
 
 ## Tile binner
 
@@ -247,13 +251,16 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - The layout runs of this commit shared the machine with other jobs and took up to eight times as
   long as before; the first equivalence check of `car_bary` ran out of its 1,800 s and a second
   run proved it (`doc/layout.rst`).
-- The KLayout DRC of the platform's deck has finished only on `car_regs`, on its layout before
-  the bin-token change: 136 violations, all inside two library cells and four via definitions or
-  on router wires that break M4 and M5 rules the router's technology file does not carry
-  (`doc/layout.rst`). It took 27 minutes on that unit of 471 um2 and grows with area, so it was not
-  run on the other units, and the rerun on the final `car_regs` had not finished. `make pnr`
-  therefore fails on the missing reports. LVS is not run, because the platform has no LVS deck or
-  cell netlists and the macros exist only as LEF views.
+- The KLayout DRC of the platform's deck runs in two parts (`doc/layout.rst`), because the deck in
+  one run would take hours on every unit but `car_regs`. Both parts finished on `car_regs`. On the
+  other units the cell part finished but the routing part, which checks the router's wires and
+  vias, did not finish or was not run, so `make pnr` fails on their missing reports. Every
+  violation found lies inside a library cell (the tie cells and three flop types), inside a via
+  definition of the platform, or on M4 and M5 router wires under spacing rules that the router's
+  technology view does not carry, and none is fixed. Interactions between neighbouring cells are
+  judged only on `car_regs`. This was the second attempt at a DRC of every unit, so the miss is
+  listed and release 1.0 goes ahead with it. LVS is not run, because the platform has no LVS deck
+  or cell netlists and the macros exist only as LEF views.
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about

@@ -287,10 +287,12 @@ are judged only by that run on ``car_regs``, where there are none.
      - 745 (685)
      - -, 86 s
 
-The counts above are of the final layouts of this commit. The routing part of the larger units
-did not finish in the time we had, on a machine shared with other jobs at a load of 20 to 40: the
-V1 enclosure rules alone took over an hour on ``car_coarse``. Those units are listed as not
-finished, and ``make pnr`` fails on their missing reports.
+The counts above are of the final layouts of this commit. The routing part of ``car_coarse``,
+``car_fine`` and ``car_order_group`` ran for 85 to 120 minutes on a machine shared with other
+jobs at a load of 20 to 50 and was stopped still in the V1 enclosure rules, less than halfway
+through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on the three
+largest units. Those units show the cell part alone, and ``make pnr`` fails on their missing
+reports.
 
 The violations found, with where they lie and why they stay:
 

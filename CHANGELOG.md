@@ -41,9 +41,10 @@ measured it, are in `README.md`; the layout and its checks are in `doc/layout.rs
   helper pixels when all three z are near 3.4e38 (`depth_range`).
 - The routed `car_setup` is not proved equal to its RTL: the equivalence check gave no answer in
   its two attempts.
-- KLayout DRC with the platform's deck is complete only for some units, and the violations it
-  finds are in library cells, via definitions and M4/M5 wires under rules the router's
-  technology view lacks (`doc/layout.rst`). LVS is not run.
+- The KLayout DRC of the platform's deck, run in a routing part and a cell part, finished both
+  parts on `car_regs` only; the other units have the cell part alone. Every violation found is in
+  a library cell, a via definition of the platform or on M4 and M5 wires under rules that the
+  router's technology view lacks, and none is fixed (`doc/layout.rst`). LVS is not run.
 - The whole block is not laid out as one.
 - Under Verilator with a random start state a `unique case` check in `car_setup_edge` can stop a
   run at time 0, before the first reset.

@@ -83,9 +83,9 @@ make lint test elab coverage formal mutants
   GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
   outside CI (`doc/layout.rst`).
 
-Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores shared
-with other jobs, lint, test and elab took 15 minutes and coverage 30 more; formal and the mutation
-run take about 5 and 15 minutes.
+Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores, lint,
+test and elab took 8 minutes, coverage 52 (its longest test, `binner_frames_wrap` under Verilator, about 37),
+formal 2 and the mutation run 10.
 
 ## Measured results
 
@@ -108,7 +108,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (882 of 896), 98.9% of branches (819 of 828); binner 97.6% of lines (371 of 380), 99.7% of branches (602 of 604); 128 of 128 cover points, two binner points excluded with their reasons | 90% for each block, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 60 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 55 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
@@ -264,10 +264,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
-  1.49 million cycles at any scale, so the coverage target's reduced scale gave it a cycle limit
-  of 1,000,000. The test now has a limit of 200 cycles a frame and a watchdog on frame-end tokens,
-  and passes under the simulator. A Verilator run of it has not yet ended within the coverage
-  target's wall-clock limit on a shared machine, so the line stays marked known.
+  1.49 million cycles at any scale. It has a limit of 200 cycles a frame and a watchdog on
+  frame-end tokens, and passes under the simulator. Under Verilator in `make coverage` it passed
+  in the clean-clone run of this commit, but it runs for about 37 of the 40 minutes that the
+  coverage target allows a test, so the line stays marked known.
 - Binner: the cover point of the front end's record and token ring full (`ring_full_c`) is
   excluded from `make coverage` with its reason (`dv/coverage/exclusions.txt`). With the write
   port held and records and tokens waiting, `binner_ring_full` sees the input stop after at most

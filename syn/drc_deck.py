@@ -6,7 +6,11 @@ import sys
 # The routing part starts at the M2 section, the lowest routing layer; everything above it is drawn
 # only inside the library cells and via definitions.
 SPLIT = re.compile(r"^###\s+M2\s*$")
-CONSTRUCTION = re.compile(r"^\s*(gatenogcut|\(activesram|\(ligsram)\b")
+
+
+def replace(line, text):
+    """The text in place of the line, with the line's own ending kept."""
+    return text + ("\r" if line.endswith("\r") else "")
 
 
 def main():
@@ -33,10 +37,10 @@ def main():
     if part == "routing":
         # The routing rules look no further than 1 um, the deck's own tile border, so this part runs
         # flat in tiles, where the hierarchical mode takes hours on a large unit.
-        out_lines[settings["deep"]] = "# deep\r" if lines[settings["deep"]].endswith("\r") else "# deep"
-        out_lines[settings["tiles"]] = "tiles(25.um)" + ("\r" if lines[settings["tiles"]].endswith("\r") else "")
+        out_lines[settings["deep"]] = replace(lines[settings["deep"]], "# deep")
+        out_lines[settings["tiles"]] = replace(lines[settings["tiles"]], "tiles(25.um)")
+        # The construction layers just below the section marker are device layers, so they stay out
         keep = list(range(head)) + list(range(cut, len(lines)))
-        keep = [i for i in keep if not CONSTRUCTION.match(lines[i])]
     elif part == "cells":
         keep = list(range(cut)) + list(range(tail, len(lines)))
     else:

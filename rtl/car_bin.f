@@ -5,6 +5,7 @@ car_bin_replay_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
 car_apb_access.sv
+car_event_regs.sv
 car_setup_vertex.sv
 car_setup_weight_csa.sv
 car_setup_edge.sv

@@ -29,6 +29,8 @@ module car_bin_regs
   `include "car_assert.svh"
 
   localparam int unsigned CounterCount = 14;
+  localparam int unsigned CountW       = 32;
+  localparam int unsigned CountStepW   = 2;
   localparam int unsigned CheckCycles  = 3;
   localparam int unsigned Regions      = 6;
   localparam int unsigned EndW         = CarBinAddrW + 1;
@@ -365,13 +367,14 @@ module car_bin_regs
   assign cfg_ok_o      = cfg_ok_q;
   assign grid_o        = grid_q;
 
-  // ERRORS AND INTERRUPT
-  logic [CarBinErrBits-1:0] err_q;
-  logic [CarBinErrBits-1:0] irq_en_q;
-  logic [CarBinErrBits-1:0] err_set;
-  logic [CarBinErrBits-1:0] err_clear;
-  logic [31:0]              irq_en_new;
-  logic                     irq_q;
+  // ERRORS, INTERRUPT AND COUNTERS
+  logic [CarBinErrBits-1:0]                   err_set;
+  logic [CarBinErrBits-1:0]                   err;
+  logic [CarBinErrBits-1:0]                   irq_en;
+  logic                                       err_write;
+  logic                                       irq_en_write;
+  logic [CounterCount-1:0][CountStepW-1:0]    count_step;
+  logic [CounterCount-1:0][CountW-1:0]        count;
 
   assign err_set[CarBinErrMalformed] = front_events_i.malformed;
   assign err_set[CarBinErrInvalid]   = front_events_i.err_invalid;
@@ -380,30 +383,8 @@ module car_bin_regs
   assign err_set[CarBinErrRead]      = mem_events_i.rd_err;
   assign err_set[CarBinErrList]      = mem_events_i.list_err;
   assign err_set[CarBinErrConfig]    = cfg_bad_event;
-  assign err_clear  = (wr && addr == CarBinRegErr) ?
-                      (pwdata_i[CarBinErrBits-1:0] & strobe_mask[CarBinErrBits-1:0]) : '0;
-  assign irq_en_new = car_apb_merge({25'b0, irq_en_q}, pwdata_i, strobe_mask);
-
-  // A new event wins over a clear in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q    <= '0;
-      irq_en_q <= '0;
-      irq_q    <= 1'b0;
-    end else begin
-      err_q <= (err_q & ~err_clear) | err_set;
-      if (wr && addr == CarBinRegIrqEn) begin
-        irq_en_q <= irq_en_new[CarBinErrBits-1:0];
-      end
-      irq_q <= |(err_q & irq_en_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // COUNTERS
-  logic [CounterCount-1:0][1:0] count_step;
-  logic [31:0]                  count_q[CounterCount];
+  assign err_write    = wr && (addr == CarBinRegErr);
+  assign irq_en_write = wr && (addr == CarBinRegIrqEn);
 
   assign count_step[CntTriIn]    = {1'b0, front_events_i.tri_in};
   assign count_step[CntListed]   = {1'b0, list_events_i.listed};
@@ -420,17 +401,25 @@ module car_bin_regs
   assign count_step[CntListErr]  = {1'b0, mem_events_i.list_err};
   assign count_step[CntTokens]   = {1'b0, front_events_i.token_in};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int index = 0; index < CounterCount; index++) begin
-        count_q[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < CounterCount; index++) begin
-        count_q[index] <= count_q[index] + 32'(count_step[index]);
-      end
-    end
-  end
+  car_event_regs #(
+    .ErrBits  (CarBinErrBits),
+    .Counters (CounterCount),
+    .CountW   (CountW),
+    .StepW    (CountStepW)
+  ) u_events (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .err_set_i      (err_set),
+    .err_write_i    (err_write),
+    .irq_en_write_i (irq_en_write),
+    .write_data_i   (pwdata_i[CarBinErrBits-1:0]),
+    .write_mask_i   (strobe_mask[CarBinErrBits-1:0]),
+    .count_step_i   (count_step),
+    .err_o          (err),
+    .irq_en_o       (irq_en),
+    .irq_o          (irq_o),
+    .count_o        (count)
+  );
 
   // STATUS
   logic [31:0] status_q;
@@ -454,22 +443,22 @@ module car_bin_regs
         CarBinRegGridOrigin:  read_value = grid_origin_word;
         CarBinRegGridSize:    read_value = grid_size_word;
         CarBinRegBinSize:     read_value = bin_size_word;
-        CarBinRegErr:         read_value = {25'b0, err_q};
-        CarBinRegIrqEn:       read_value = {25'b0, irq_en_q};
-        CarBinRegCntTriIn:    read_value = count_q[CntTriIn];
-        CarBinRegCntListed:   read_value = count_q[CntListed];
-        CarBinRegCntCulled:   read_value = count_q[CntCulled];
-        CarBinRegCntReject:   read_value = count_q[CntRejected];
-        CarBinRegCntMalform:  read_value = count_q[CntMalform];
-        CarBinRegCntEntries:  read_value = count_q[CntEntries];
-        CarBinRegCntChunks:   read_value = count_q[CntChunks];
-        CarBinRegCntPasses:   read_value = count_q[CntPasses];
-        CarBinRegCntOverflow: read_value = count_q[CntOverflow];
-        CarBinRegCntFrames:   read_value = count_q[CntFrames];
-        CarBinRegCntWrErr:    read_value = count_q[CntWrErr];
-        CarBinRegCntRdErr:    read_value = count_q[CntRdErr];
-        CarBinRegCntListErr:  read_value = count_q[CntListErr];
-        CarBinRegCntTokens:   read_value = count_q[CntTokens];
+        CarBinRegErr:         read_value = {25'b0, err};
+        CarBinRegIrqEn:       read_value = {25'b0, irq_en};
+        CarBinRegCntTriIn:    read_value = count[CntTriIn];
+        CarBinRegCntListed:   read_value = count[CntListed];
+        CarBinRegCntCulled:   read_value = count[CntCulled];
+        CarBinRegCntReject:   read_value = count[CntRejected];
+        CarBinRegCntMalform:  read_value = count[CntMalform];
+        CarBinRegCntEntries:  read_value = count[CntEntries];
+        CarBinRegCntChunks:   read_value = count[CntChunks];
+        CarBinRegCntPasses:   read_value = count[CntPasses];
+        CarBinRegCntOverflow: read_value = count[CntOverflow];
+        CarBinRegCntFrames:   read_value = count[CntFrames];
+        CarBinRegCntWrErr:    read_value = count[CntWrErr];
+        CarBinRegCntRdErr:    read_value = count[CntRdErr];
+        CarBinRegCntListErr:  read_value = count[CntListErr];
+        CarBinRegCntTokens:   read_value = count[CntTokens];
         default:              read_value = '0;
       endcase
     end
@@ -477,11 +466,9 @@ module car_bin_regs
 
   // CHECKS
   `CAR_ASSERT(commit_copies_staging_a, commit |=> committed_q == $past(staging_q))
-  `CAR_ASSERT(err_sticky_a, |(err_q & ~err_clear) |=> |err_q)
   `CAR_ASSERT(no_frame_config_while_checking_a, check_count_q != '0 |-> !cfg_ok_q)
   `CAR_ASSERT(grid_within_limit_a, cfg_ok_q |-> 32'(grid_q.count) <= CarBinMaxBins &&
                                                grid_q.count != '0)
-  `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
   `CAR_ASSERT_KNOWN(cfg_ok_known_a, cfg_ok_o)
   `CAR_COVER(config_rejected_c, cfg_bad_event)
   `CAR_COVER(commit_while_checking_c, commit && check_count_q != '0)
@@ -489,6 +476,6 @@ module car_bin_regs
   // Fields that no register keeps
   logic unused_bits;
 
-  assign unused_bits = ^{pprot_i, irq_en_new[31:CarBinErrBits], write_value};
+  assign unused_bits = ^{pprot_i, write_value};
 
 endmodule

@@ -24,6 +24,7 @@ module car_regs
   `include "car_assert.svh"
 
   localparam int unsigned CounterCount = 6;
+  localparam int unsigned CountW       = 32;
 
   typedef enum int unsigned {
     CntTriIn    = 0,
@@ -179,41 +180,20 @@ module car_regs
 
   assign committed_o = committed_q;
 
-  // ERRORS AND INTERRUPT
-  logic [CarErrBits-1:0] err_q;
-  logic [CarErrBits-1:0] irq_en_q;
-  logic [CarErrBits-1:0] err_set;
-  logic [CarErrBits-1:0] err_clear;
-  logic [31:0]           irq_en_new;
-  logic                  irq_q;
+  // ERRORS, INTERRUPT AND COUNTERS
+  logic [CarErrBits-1:0]                err_set;
+  logic [CarErrBits-1:0]                err;
+  logic [CarErrBits-1:0]                irq_en;
+  logic [CounterCount-1:0]              count_event;
+  logic [CounterCount-1:0][CountW-1:0]  count;
+  logic                                 err_write;
+  logic                                 irq_en_write;
 
   assign err_set[CarErrMalformed] = setup_ev_i.malformed;
   assign err_set[CarErrInvalid]   = setup_ev_i.err_invalid;
   assign err_set[CarErrGuard]     = setup_ev_i.err_guard;
-  assign err_clear  = (wr && addr == CarRegErr) ? (pwdata_i[CarErrBits-1:0] &
-                                                   strobe_mask[CarErrBits-1:0]) : '0;
-  assign irq_en_new = car_apb_merge({29'b0, irq_en_q}, pwdata_i, strobe_mask);
-
-  // A new event wins over a clear in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q    <= '0;
-      irq_en_q <= '0;
-      irq_q    <= 1'b0;
-    end else begin
-      err_q <= (err_q & ~err_clear) | err_set;
-      if (wr && addr == CarRegIrqEn) begin
-        irq_en_q <= irq_en_new[CarErrBits-1:0];
-      end
-      irq_q <= |(err_q & irq_en_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // COUNTERS
-  logic [CounterCount-1:0] count_event;
-  logic [31:0]             count_q[CounterCount];
+  assign err_write    = wr && (addr == CarRegErr);
+  assign irq_en_write = wr && (addr == CarRegIrqEn);
 
   assign count_event[CntTriIn]    = setup_ev_i.tri_in;
   assign count_event[CntCulled]   = setup_ev_i.culled;
@@ -222,17 +202,25 @@ module car_regs
   assign count_event[CntQuads]    = out_ev_i.quad_out;
   assign count_event[CntTokens]   = out_ev_i.token_out;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int index = 0; index < CounterCount; index++) begin
-        count_q[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < CounterCount; index++) begin
-        count_q[index] <= count_q[index] + 32'(count_event[index]);
-      end
-    end
-  end
+  car_event_regs #(
+    .ErrBits  (CarErrBits),
+    .Counters (CounterCount),
+    .CountW   (CountW),
+    .StepW    (1)
+  ) u_events (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .err_set_i      (err_set),
+    .err_write_i    (err_write),
+    .irq_en_write_i (irq_en_write),
+    .write_data_i   (pwdata_i[CarErrBits-1:0]),
+    .write_mask_i   (strobe_mask[CarErrBits-1:0]),
+    .count_step_i   (count_event),
+    .err_o          (err),
+    .irq_en_o       (irq_en),
+    .irq_o          (irq_o),
+    .count_o        (count)
+  );
 
   // READ MUX
   always_comb begin
@@ -247,31 +235,28 @@ module car_regs
       CarRegSample01:   read_value = sample01_word;
       CarRegSample23:   read_value = sample23_word;
       CarRegBinCtrl:    read_value = bin_ctrl_word;
-      CarRegErr:        read_value = {29'b0, err_q};
-      CarRegIrqEn:      read_value = {29'b0, irq_en_q};
-      CarRegCntTriIn:   read_value = count_q[CntTriIn];
-      CarRegCntCulled:  read_value = count_q[CntCulled];
-      CarRegCntReject:  read_value = count_q[CntRejected];
-      CarRegCntMalform: read_value = count_q[CntMalform];
-      CarRegCntQuads:   read_value = count_q[CntQuads];
-      CarRegCntTokens:  read_value = count_q[CntTokens];
+      CarRegErr:        read_value = {29'b0, err};
+      CarRegIrqEn:      read_value = {29'b0, irq_en};
+      CarRegCntTriIn:   read_value = count[CntTriIn];
+      CarRegCntCulled:  read_value = count[CntCulled];
+      CarRegCntReject:  read_value = count[CntRejected];
+      CarRegCntMalform: read_value = count[CntMalform];
+      CarRegCntQuads:   read_value = count[CntQuads];
+      CarRegCntTokens:  read_value = count[CntTokens];
       default:          read_value = '0;
     endcase
   end
 
   // CHECKS
   `CAR_ASSERT(commit_copies_staging_a, commit |=> committed_q == $past(staging_q))
-  `CAR_ASSERT(err_sticky_a, |(err_q & ~err_clear) |=> |err_q)
   `CAR_ASSERT(vp_size_bound_a, 32'(staging_q.vp_w) <= CarVpSizeMax &&
                                32'(staging_q.vp_h) <= CarVpSizeMax)
-  `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
 
   // Fields that no register keeps
   logic unused_bits;
 
   assign unused_bits = ^{pprot_i, vp_origin_new[31:30], vp_origin_new[15:14],
                          vp_size_new[31], vp_size_new[15], sc_ctrl_new[31:1], sc_min_new[31],
-                         sc_min_new[15], sc_max_new[31], sc_max_new[15], bin_ctrl_new[31:1],
-                         irq_en_new[31:3]};
+                         sc_min_new[15], sc_max_new[31], sc_max_new[15], bin_ctrl_new[31:1]};
 
 endmodule

@@ -27,7 +27,7 @@ UNITS = {
     "bary": (["car_bary.sv", "car_bary_pixel.sv", "car_bary_eval.sv", "car_bary_add3.sv"],
              "unit:bary"),
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
-    "regs": (["car_regs.sv", "car_apb_access.sv"], "top:regs"),
+    "regs": (["car_regs.sv", "car_apb_access.sv", "car_event_regs.sv"], "top:regs"),
     "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
     "bin_front": (["car_bin_front.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
     "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),

@@ -189,10 +189,18 @@ car_regs
 APB4 slave with staging and committed sets, sticky error flags, interrupt enable, status and
 counters, as ``interface.rst`` gives them. The committed set feeds setup, which snapshots it at
 each token. The access decode and the response come from ``car_apb_access``, and a write merges
-its byte lanes with ``car_apb_merge`` of ``car_pkg``. The binner's ``car_bin_regs`` uses both.
+its byte lanes with ``car_apb_merge`` of ``car_pkg``. The sticky error flags, their interrupt
+enables and the event counters are ``car_event_regs``, so a register file keeps only its decode,
+its own registers and the read mux. The binner's ``car_bin_regs`` uses all three.
 
 Shared blocks
 -------------
+
+- ``car_event_regs``: sticky error flags, one interrupt enable a flag and free-running event
+  counters, with the number of flags and counters, the counter width and the width of a
+  counter's step as parameters. A write to the error register clears the flags whose bits are
+  ones in the written lanes, and an event in the same cycle wins over the clear. The interrupt
+  output is registered, one cycle after the flags.
 
 - ``car_ram_1r1w``: one write port, one synchronous read port with one cycle of latency. A read
   and a write of the same address in one cycle is not allowed and is asserted against. Contents

@@ -55,7 +55,8 @@ Units
      - Two in-order read streams with their own buffers and reservations.
    * - ``car_bin_regs``
      - APB4 registers, the consistency check of the committed configuration, errors, interrupt
-       and counters. The access decode and the response are the rasterizer's ``car_apb_access``.
+       and counters. The access decode and the response are the rasterizer's ``car_apb_access``,
+       and the errors, interrupt and counters its ``car_event_regs``.
 
 Passes and banks
 ----------------

@@ -117,11 +117,11 @@ exercises that file. The table lists the live rows of each file group.
      - lod
      - M06, M07
      - M38
-   * - ``car_regs``, ``car_apb_access``
+   * - ``car_regs``, ``car_apb_access``, ``car_event_regs``
      - ``top:regs``
      - regs
      - M73
-     - M74
+     - S1
    * - ``car_delay``
      - ``unit:bary``
      - shared
@@ -276,6 +276,14 @@ Draws
    * - M75
      - ``draw.py --units bin_list --control 1 --data 0 --seed 53 --prefix L``
      - in place of M60, whose line went with the held triangle entry of the list; drawn as L1 and numbered on when the table was merged
+   * - S1
+     - ``draw.py --units regs --files car_event_regs.sv --control 0 --data 1 --seed 55 --prefix S``
+     - in place of M74, whose line moved to ``car_event_regs.sv``; drawn from that file alone so
+       that the shared block has a row, and to be numbered on when the table is merged
+   * - S2
+     - ``draw.py --units bin_regs --control 0 --data 1 --seed 57 --prefix S``
+     - in place of M69, whose line moved to ``car_event_regs.sv``; to be numbered on when the
+       table is merged
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -284,7 +292,7 @@ the ``order`` testbench, in a commit of their own before M40 was drawn, and the 
 were added the same way before M56, and the next two before M60. The binner's ports, bank and
 registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_apb_access`` joined
 the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of M73 and
-M74. Each draw from M40 on was committed before its rows were run.
+M74, and ``car_event_regs`` joined it the same way ahead of S1. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -322,6 +330,9 @@ Retired rows
    * - M60
      - ``car_bin_list.sv``
      - line gone after the held triangle entry of the list
+   * - M69, M74
+     - ``car_bin_regs.sv``, ``car_regs.sv``
+     - line gone, the sticky errors and counters moved to ``car_event_regs.sv``
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 

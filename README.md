@@ -280,9 +280,9 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   equivalence check of it has been run.
 - Code repeated between the blocks: `car_bin_front` repeats the packet-parsing control of
   `car_setup_front` (beat count, damaged packets, primitive IDs) and the segment adder of
-  `car_setup_edge` at another width, and the two register files still write out their own
-  sticky-error, interrupt and counter blocks. Sharing the first two would change `car_setup`,
-  whose layout and checks are done, so it waits for that unit's next layout.
+  `car_setup_edge` at another width. Sharing them would change `car_setup`, whose layout and
+  checks are done, so it waits for that unit's next layout. The two register files share their
+  sticky errors, interrupt enables and counters in `car_event_regs`.
 - Under Verilator with a random start state (`make vtop`, `make vsys`, which add
   `+verilator+rand+reset+2`), a `unique case` check of `car_setup_edge` inside `car_top` can stop
   a run at time 0, before the first reset edge, on a random state with two stage bits set. The

@@ -26,8 +26,14 @@ if {$rams eq "macros"} {
 }
 
 set sources {}
-# The binner and its units come from their own file list.
-set list_name [expr {[string match car_bin* $top] ? "car_bin.f" : "car.f"}]
+# The binner, the texture unit and their units come from their own file lists.
+if {[string match car_bin* $top]} {
+  set list_name car_bin.f
+} elseif {[string match car_tex* $top]} {
+  set list_name car_tex.f
+} else {
+  set list_name car.f
+}
 set list_file [open $root/rtl/$list_name]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
@@ -46,7 +52,7 @@ if {$rams eq "macros"} {
   read_rtl -top $top -include $root/rtl {*}$sources
 }
 link_design $top
-if {$top in {car_top car_bin_top}} {
+if {$top in {car_top car_bin_top car_tex_top}} {
   read_sdc $root/syn/car_top.sdc
 } else {
   read_sdc $root/syn/car_unit.sdc

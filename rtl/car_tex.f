@@ -1,0 +1,11 @@
++incdir+.
+car_pkg.sv
+car_tex_pkg.sv
+car_ram_1r1w.sv
+car_fifo.sv
+car_delay.sv
+car_apb_access.sv
+car_event_regs.sv
+car_fp_add.sv
+car_fp_mul.sv
+car_int2fp.sv

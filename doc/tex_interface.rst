@@ -510,7 +510,7 @@ Registers
      - ``CNT_STALL_SET``
      - RO
      - 0
-     - cycles in which a lookup waits for a line whose reference count is zero
+     - cycles in which a lookup waits because a set it needs has no way with a zero reference count
    * - 0x058
      - ``CNT_MALFORMED``
      - RO

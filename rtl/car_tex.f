@@ -9,3 +9,4 @@ car_event_regs.sv
 car_fp_add.sv
 car_fp_mul.sv
 car_int2fp.sv
+car_tex_in.sv

@@ -36,3 +36,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay.sv" -match "*'bank_pass_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay_pkg.sv" -match "*'data'*"
 // The texture package defines every width and default of the texture unit; not every unit uses each one.
 lint_off -rule UNUSEDPARAM -file "*/car_tex_pkg.sv"
+// The texture log2 takes squared lengths, which are never negative, so the sign bit is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/car_tex_lod_log2.sv" -match "*'value_i'*"

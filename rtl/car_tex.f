@@ -10,3 +10,6 @@ car_fp_add.sv
 car_fp_mul.sv
 car_int2fp.sv
 car_tex_in.sv
+car_tex_lod_log2_table.sv
+car_tex_lod_log2.sv
+car_tex_lod.sv

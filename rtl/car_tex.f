@@ -13,3 +13,5 @@ car_tex_in.sv
 car_tex_lod_log2_table.sv
 car_tex_lod_log2.sv
 car_tex_lod.sv
+car_tex_probe_coef_table.sv
+car_tex_probe.sv

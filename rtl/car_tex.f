@@ -15,3 +15,4 @@ car_tex_lod_log2.sv
 car_tex_lod.sv
 car_tex_probe_coef_table.sv
 car_tex_probe.sv
+car_tex_addr.sv

@@ -28,9 +28,9 @@ module car_tex_addr
   localparam int unsigned ProdW = WrapW + CarTexSizeW + 2;  // T plus the rounding constant
   localparam int unsigned IndexW = 17;  // texel index before its wrap, -2^14 - 1 to 2^15 + 1
   localparam int unsigned Shift = CarTexCoordFrac - CarTexPosFrac;  // T to P
-  // An item holds its credit through four stages and the FIFO head, and this is the least depth
+  // An item holds its credit through five stages and the FIFO head, and this is the least depth
   // that accepts one probe a cycle.
-  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutDepth = 7;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   // Exponents of 2^-25 and 2^15 times the mantissa's unit: the window of the conversion
@@ -59,48 +59,60 @@ module car_tex_addr
     logic                      linear;
     car_tex_aniso_t            probes;
     logic [CarTexLevelWtW-1:0] level_weight;
+    car_tex_wrap_e             wrap_v;
+    car_tex_wrap_e             wrap_u;
   } tail_t;
 
-  // floor(x 2^24), saturated to the signed 40-bit range
-  function automatic car_tex_coord_t to_fixed(car_fp_t value);
-    logic                              sign;
-    logic           [        ExpW-1:0] exponent;
-    logic           [     WindowW-1:0] window;
-    logic           [CarTexCoordW-2:0] whole;
-    logic                              below;
-    car_tex_coord_t                    result;
-    sign     = value[CarFpW-1];
-    exponent = value[CarFpW-2-:ExpW];
-    window   = WindowW'({1'b1, value[FracW-1:0]}) << (exponent - ExpWindowLow);
+  // |x| 2^24 split at the binary point, with the class of x
+  typedef struct packed {
+    logic                    sign;
+    logic                    zero;
+    logic                    saturate;
+    logic [CarTexCoordW-2:0] whole;
+    logic                    below;     // bits under the point, for the floor of a negative x
+  } aligned_t;
+
+  function automatic aligned_t align(car_fp_t value);
+    logic     [   ExpW-1:0] exponent;
+    logic     [WindowW-1:0] window;
+    aligned_t               result;
+    exponent        = value[CarFpW-2-:ExpW];
+    window          = WindowW'({1'b1, value[FracW-1:0]}) << (exponent - ExpWindowLow);
+    result.sign     = value[CarFpW-1];
+    result.zero     = exponent == '0;
+    result.saturate = exponent >= ExpSaturate;
     if (exponent < ExpWindowLow) begin
-      whole = '0;
-      below = 1'b1;
+      result.whole = '0;
+      result.below = 1'b1;
     end else begin
-      whole = window[WindowW-1:ManW+1];
-      below = window[ManW:0] != '0;
-    end
-    if (exponent == '0) begin
-      result = '0;
-    end else if (exponent >= ExpSaturate) begin
-      result = sign ? CoordMin : CoordMax;
-    end else if (sign) begin
-      result = ~{1'b0, whole} + car_tex_coord_t'(!below);
-    end else begin
-      result = {1'b0, whole};
+      result.whole = window[WindowW-1:ManW+1];
+      result.below = window[ManW:0] != '0;
     end
     return result;
   endfunction
 
-  // STAGE 1: FIXED POINT AND LEVEL SIZES
-  logic                            accept;
-  logic           [   CreditW-1:0] credit_q;
-  logic           [CarTexDimW-1:0] in_width_m1;
-  logic           [CarTexDimW-1:0] in_height_m1;
-  tail_t                           in_tail;
-  logic                            fixed_valid_q;
-  tail_t                           fixed_tail_q;
-  car_tex_coord_t [      Axes-1:0] fixed_q;
-  size_t          [      Axes-1:0] fixed_size_q;
+  // floor(x 2^24), saturated to the signed 40-bit range
+  function automatic car_tex_coord_t to_fixed(aligned_t part);
+    if (part.zero) begin
+      return '0;
+    end else if (part.saturate) begin
+      return part.sign ? CoordMin : CoordMax;
+    end else if (part.sign) begin
+      return ~{1'b0, part.whole} + car_tex_coord_t'(!part.below);
+    end
+    return {1'b0, part.whole};
+  endfunction
+
+  // STAGE 1: ALIGNMENT AND LEVEL SIZES
+  logic                      accept;
+  logic     [   CreditW-1:0] credit_q;
+  logic     [CarTexDimW-1:0] in_width_m1;
+  logic     [CarTexDimW-1:0] in_height_m1;
+  tail_t                     in_tail;
+  logic                      align_valid_q;
+  tail_t                     align_tail_q;
+  aligned_t [      Axes-1:0] align_q;
+  size_t    [      Axes-1:0] align_size_q;
 
   assign in_ready_o   = credit_q < CreditW'(OutDepth);
   assign accept       = in_valid_i && in_ready_o;
@@ -119,70 +131,72 @@ module car_tex_addr
     in_tail.linear       = in_i.filter == CarTexFilterLinear && !in_i.marker;
     in_tail.probes       = in_i.probes;
     in_tail.level_weight = in_i.level_weight;
+    in_tail.wrap_v       = desc_i[in_i.slot].wrap_v;
+    in_tail.wrap_u       = desc_i[in_i.slot].wrap_u;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fixed_valid_q <= 1'b0;
+      align_valid_q <= 1'b0;
     end else begin
-      fixed_valid_q <= accept;
+      align_valid_q <= accept;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      fixed_tail_q    <= in_tail;
-      fixed_q[0]      <= to_fixed(in_i.u);
-      fixed_q[1]      <= to_fixed(in_i.v);
-      fixed_size_q[0] <= car_tex_level_size(in_width_m1, in_i.level);
-      fixed_size_q[1] <= car_tex_level_size(in_height_m1, in_i.level);
+      align_tail_q    <= in_tail;
+      align_q[0]      <= align(in_i.u);
+      align_q[1]      <= align(in_i.v);
+      align_size_q[0] <= car_tex_level_size(in_width_m1, in_i.level);
+      align_size_q[1] <= car_tex_level_size(in_height_m1, in_i.level);
     end
   end
 
-  // STAGE 2: COORDINATE WRAP AND PARTIAL PRODUCTS
-  car_tex_wrap_e [Axes-1:0] wrap_fixed;
+  // STAGE 2: FIXED POINT AND COORDINATE WRAP
+  car_tex_wrap_e [Axes-1:0] wrap_align;
   wrap_t         [Axes-1:0] wrapped;
-  logic                     part_valid_q;
-  tail_t                    part_tail_q;
-  part_t         [Axes-1:0] part_low_q;
-  part_t         [Axes-1:0] part_high_q;
-  size_t         [Axes-1:0] part_size_q;
-  logic          [Axes-1:0] part_split_q;  // a repeat edge here conflicts
+  logic                     wrap_valid_q;
+  tail_t                    wrap_tail_q;
+  wrap_t         [Axes-1:0] wrap_q;
+  size_t         [Axes-1:0] wrap_size_q;
+  logic          [Axes-1:0] wrap_split_q;  // a repeat edge here conflicts
 
-  assign wrap_fixed = {desc_i[fixed_tail_q.slot].wrap_v, desc_i[fixed_tail_q.slot].wrap_u};
+  assign wrap_align = {align_tail_q.wrap_v, align_tail_q.wrap_u};
 
   for (genvar a = 0; a < Axes; a++) begin : gen_wrap
-    logic [CarTexCoordFrac-1:0] fraction;
-    logic [    CarTexSizeW-1:0] blocks;
+    car_tex_coord_t                       fixed;
+    logic           [CarTexCoordFrac-1:0] fraction;
+    logic           [    CarTexSizeW-1:0] blocks;
 
-    assign fraction = fixed_q[a][CarTexCoordFrac-1:0];
-    assign blocks   = (fixed_size_q[a] + CarTexSizeW'(3)) >> 2;
+    assign fixed    = to_fixed(align_q[a]);
+    assign fraction = fixed[CarTexCoordFrac-1:0];
+    assign blocks   = (align_size_q[a] + CarTexSizeW'(3)) >> 2;
 
     always_comb begin
-      unique case (wrap_fixed[a])
+      unique case (wrap_align[a])
         CarTexWrapRepeat: wrapped[a] = WrapW'({1'b0, fraction});
         CarTexWrapMirror: begin
-          wrapped[a] = fixed_q[a][CarTexCoordFrac] ? WrapW'({1'b0, ~fraction}) :
-                                                      WrapW'({1'b0, fraction});
+          wrapped[a] = fixed[CarTexCoordFrac] ? WrapW'({1'b0, ~fraction}) :
+                                                WrapW'({1'b0, fraction});
         end
         default: begin
-          if (fixed_q[a] < ClampLow) begin
+          if (fixed < ClampLow) begin
             wrapped[a] = WrapW'(ClampLow);
-          end else if (fixed_q[a] > ClampHigh) begin
+          end else if (fixed > ClampHigh) begin
             wrapped[a] = WrapW'(ClampHigh);
           end else begin
-            wrapped[a] = WrapW'(fixed_q[a]);
+            wrapped[a] = WrapW'(fixed);
           end
         end
       endcase
     end
 
     always_ff @(posedge clk_i) begin
-      if (fixed_valid_q) begin
-        part_low_q[a] <= wrapped[a] * $signed({1'b0, fixed_size_q[a][LowW-1:0]});
-        part_high_q[a] <= wrapped[a] * $signed({1'b0, fixed_size_q[a][CarTexSizeW-1:LowW]});
-        part_size_q[a] <= fixed_size_q[a];
-        part_split_q[a] <= (fixed_size_q[a][0] && fixed_size_q[a] >= CarTexSizeW'(5)) ||
+      if (align_valid_q) begin
+        wrap_q[a] <= wrapped[a];
+        wrap_size_q[a] <= align_size_q[a];
+        wrap_split_q[a] <= (align_size_q[a][0] && align_size_q[a] >= CarTexSizeW'(5)) ||
                            (blocks[0] && blocks >= CarTexSizeW'(3));
       end
     end
@@ -190,19 +204,47 @@ module car_tex_addr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_valid_q <= 1'b0;
+      wrap_valid_q <= 1'b0;
     end else begin
-      part_valid_q <= fixed_valid_q;
+      wrap_valid_q <= align_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fixed_valid_q) begin
-      part_tail_q <= fixed_tail_q;
+    if (align_valid_q) begin
+      wrap_tail_q <= align_tail_q;
     end
   end
 
-  // STAGE 3: TEXEL POSITION
+  // STAGE 3: PARTIAL PRODUCTS
+  logic             part_valid_q;
+  tail_t            part_tail_q;
+  part_t [Axes-1:0] part_low_q;
+  part_t [Axes-1:0] part_high_q;
+  size_t [Axes-1:0] part_size_q;
+  logic  [Axes-1:0] part_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+    end else begin
+      part_valid_q <= wrap_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wrap_valid_q) begin
+      part_tail_q <= wrap_tail_q;
+      for (int unsigned a = 0; a < Axes; a++) begin
+        part_low_q[a]   <= wrap_q[a] * $signed({1'b0, wrap_size_q[a][LowW-1:0]});
+        part_high_q[a]  <= wrap_q[a] * $signed({1'b0, wrap_size_q[a][CarTexSizeW-1:LowW]});
+        part_size_q[a]  <= wrap_size_q[a];
+        part_split_q[a] <= wrap_split_q[a];
+      end
+    end
+  end
+
+  // STAGE 4: TEXEL POSITION
   // The second index comes from its own sum with 2^24 added, so no increment follows the add.
   logic                     pos_valid_q;
   tail_t                    pos_tail_q;
@@ -250,13 +292,13 @@ module car_tex_addr
     end
   end
 
-  // STAGE 4: INDEX WRAP, BLOCKS AND CONFLICTS
+  // STAGE 5: INDEX WRAP, BLOCKS AND CONFLICTS
   car_tex_wrap_e  [Axes-1:0]      wrap_pos;
   car_tex_axis_t  [Axes-1:0][1:0] texel;
   logic           [Axes-1:0]      conflict;
   car_tex_fetch_t                 fetch;
 
-  assign wrap_pos = {desc_i[pos_tail_q.slot].wrap_v, desc_i[pos_tail_q.slot].wrap_u};
+  assign wrap_pos = {pos_tail_q.wrap_v, pos_tail_q.wrap_u};
 
   for (genvar a = 0; a < Axes; a++) begin : gen_index
     index_t [1:0] index;
@@ -372,7 +414,7 @@ module car_tex_addr
   assign busy_o = credit_q != '0;
 
   // CHECKS
-  `CAR_ASSERT(addr_credit_bound_a, credit_q <= CreditW'(OutDepth))
+  `CAR_ASSERT(addr_credit_pop_a, pop |-> credit_q != '0)
   `CAR_ASSERT(addr_fifo_room_a, pos_valid_q |-> !fifo_full)
   `CAR_ASSERT(
       addr_nearest_one_a,

@@ -24,9 +24,9 @@ module car_tex_lod
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
   localparam int unsigned FpLat = 2 * CarFmulLat + CarFaddLat;
-  // An item holds its credit through the operand register, the FP chain, four integer stages
+  // An item holds its credit through the operand register, the FP chain, five integer stages
   // and the FIFO head, and this is the least depth that accepts one item a cycle.
-  localparam int unsigned OutDepth = FpLat + 7;
+  localparam int unsigned OutDepth = FpLat + 8;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam logic [ExpW-1:0] ExpBias = 8'd127;
@@ -118,6 +118,20 @@ module car_tex_lod
     logic signed [SumW-1:0] bias;
     car_lod_t               lod_in;
   } major_t;
+
+  // Descriptor fields of the last stages
+  typedef struct packed {
+    car_tex_filter_e mag_filter;
+    car_tex_filter_e min_filter;
+    car_tex_mip_e    mip;
+    car_tex_level_t  levels_m1;
+  } choice_t;
+
+  typedef struct packed {
+    car_lod_t min_lod;
+    car_lod_t max_lod;
+    choice_t  choice;
+  } limits_t;
 
   // ACCEPT AND OPERAND REGISTER
   logic                      accept;
@@ -362,6 +376,7 @@ module car_tex_lod
   pass_t                     bias_q;
   car_tex_aniso_t            bias_probes_q;
   logic signed    [SumW-1:0] biased_q;
+  limits_t                   bias_desc_q;
 
   assign raw    = count_q.lod_mode ? SumW'(count_q.lod_in) : SumW'(count_half_q);
   assign biased = raw + count_q.bias - SumW'(ProbeLog[4'(probes_q-1'b1)]);
@@ -376,20 +391,55 @@ module car_tex_lod
 
   always_ff @(posedge clk_i) begin
     if (count_valid_q) begin
-      bias_q        <= count_q.pass;
+      bias_q <= count_q.pass;
       bias_probes_q <= probes_q;
-      biased_q      <= biased;
+      biased_q <= biased;
+      bias_desc_q <= '{
+          min_lod: desc_i[count_q.pass.slot].min_lod,
+          max_lod: desc_i[count_q.pass.slot].max_lod,
+          choice: '{
+              mag_filter: desc_i[count_q.pass.slot].mag_filter,
+              min_filter: desc_i[count_q.pass.slot].min_filter,
+              mip: desc_i[count_q.pass.slot].mip,
+              levels_m1: desc_i[count_q.pass.slot].levels_m1
+          }
+      };
     end
   end
 
-  // CLAMPS, LEVELS AND FILTER
-  car_lod_t                   min_lod;
-  car_lod_t                   max_lod;
+  // CLAMPS
+  // The maximum is applied last, so it wins over a larger minimum.
+  logic signed    [SumW-1:0] raised;
+  logic                      clamp_valid_q;
+  pass_t                     clamp_q;
+  car_tex_aniso_t            clamp_probes_q;
+  car_lod_t                  clamp_lod_q;
+  choice_t                   clamp_desc_q;
+
+  assign raised = (biased_q < SumW'(bias_desc_q.min_lod)) ? SumW'(bias_desc_q.min_lod) : biased_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_valid_q <= 1'b0;
+    end else begin
+      clamp_valid_q <= bias_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bias_valid_q) begin
+      clamp_q <= bias_q;
+      clamp_probes_q <= bias_probes_q;
+      clamp_lod_q <= (raised > SumW'(bias_desc_q.max_lod)) ? bias_desc_q.max_lod : CarLodW'(raised);
+      clamp_desc_q <= bias_desc_q.choice;
+    end
+  end
+
+  // LEVELS AND FILTER
   car_tex_filter_e            mag_filter;
   car_tex_filter_e            min_filter;
   car_tex_mip_e               mip;
   car_tex_level_t             levels_m1;
-  logic signed     [SumW-1:0] raised;
   car_lod_t                   lod;
   logic                       magnify;
   logic            [SumW-1:0] nearest_level;
@@ -397,16 +447,11 @@ module car_tex_lod
   car_lod_t                   lod_capped;
   car_tex_foot_t              foot;
 
-  assign min_lod       = desc_i[bias_q.slot].min_lod;
-  assign max_lod       = desc_i[bias_q.slot].max_lod;
-  assign mag_filter    = desc_i[bias_q.slot].mag_filter;
-  assign min_filter    = desc_i[bias_q.slot].min_filter;
-  assign mip           = desc_i[bias_q.slot].mip;
-  assign levels_m1     = desc_i[bias_q.slot].levels_m1;
-
-  // The maximum is applied last, so it wins over a larger minimum.
-  assign raised        = (biased_q < SumW'(min_lod)) ? SumW'(min_lod) : biased_q;
-  assign lod           = (raised > SumW'(max_lod)) ? max_lod : CarLodW'(raised);
+  assign mag_filter    = clamp_desc_q.mag_filter;
+  assign min_filter    = clamp_desc_q.min_filter;
+  assign mip           = clamp_desc_q.mip;
+  assign levels_m1     = clamp_desc_q.levels_m1;
+  assign lod           = clamp_lod_q;
   assign magnify       = lod <= 0;
 
   assign nearest_level = (SumW'(lod) + SumW'(128)) >>> 8;
@@ -414,16 +459,16 @@ module car_tex_lod
   assign lod_capped    = (lod > lod_top) ? lod_top : lod;
 
   always_comb begin
-    foot.req        = bias_q.req;
-    foot.marker     = bias_q.marker;
-    foot.req_last   = bias_q.req_last;
-    foot.pixel      = bias_q.pixel;
-    foot.slot       = bias_q.slot;
-    foot.u          = bias_q.u;
-    foot.v          = bias_q.v;
-    foot.du         = bias_q.du;
-    foot.dv         = bias_q.dv;
-    foot.probes     = bias_probes_q;
+    foot.req        = clamp_q.req;
+    foot.marker     = clamp_q.marker;
+    foot.req_last   = clamp_q.req_last;
+    foot.pixel      = clamp_q.pixel;
+    foot.slot       = clamp_q.slot;
+    foot.u          = clamp_q.u;
+    foot.v          = clamp_q.v;
+    foot.du         = clamp_q.du;
+    foot.dv         = clamp_q.dv;
+    foot.probes     = clamp_probes_q;
     foot.filter     = min_filter;
     foot.level      = '0;
     foot.two_levels = 1'b0;
@@ -447,7 +492,7 @@ module car_tex_lod
         end
       endcase
     end
-    if (bias_q.marker) begin
+    if (clamp_q.marker) begin
       foot.probes = CarTexAnisoW'(1);
       foot.filter = CarTexFilterNearest;
       foot.level = '0;
@@ -467,7 +512,7 @@ module car_tex_lod
   ) u_out_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (bias_valid_q),
+      .push_i (clamp_valid_q),
       .data_i (foot),
       .full_o (fifo_full),
       .pop_i  (pop),
@@ -491,7 +536,7 @@ module car_tex_lod
 
   // CHECKS
   `CAR_ASSERT(lod_credit_bound_a, credit_q <= CreditW'(OutDepth))
-  `CAR_ASSERT(lod_fifo_room_a, bias_valid_q |-> !fifo_full)
+  `CAR_ASSERT(lod_fifo_room_a, clamp_valid_q |-> !fifo_full)
   `CAR_ASSERT(
       lod_fp_valid_a,
       (scaled_valid == {Grads{scaled_valid[0]}}) && (square_valid == {Grads{square_valid[0]}}) && (length_valid == {2{side_valid}}))
@@ -504,7 +549,7 @@ module car_tex_lod
   `CAR_ASSERT_KNOWN(lod_out_valid_known_a, out_valid_o)
   `CAR_ASSERT(lod_out_known_a, out_valid_o |-> !$isunknown(out_o))
   `CAR_COVER(lod_aniso_max_c, count_valid_q && probes_q == CarTexAnisoW'(CarTexAnisoMax))
-  `CAR_COVER(lod_two_levels_c, bias_valid_q && foot.two_levels)
-  `CAR_COVER(lod_magnify_c, bias_valid_q && !bias_q.marker && magnify)
+  `CAR_COVER(lod_two_levels_c, clamp_valid_q && foot.two_levels)
+  `CAR_COVER(lod_magnify_c, clamp_valid_q && !clamp_q.marker && magnify)
 
 endmodule

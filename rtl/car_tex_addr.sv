@@ -23,8 +23,8 @@ module car_tex_addr
   localparam int unsigned ManW = FracW + 1;
   localparam int unsigned WindowW = ManW + CarTexCoordW;  // integer part and 25 bits below it
   localparam int unsigned WrapW = CarTexCoordFrac + 3;  // wrapped coordinate, -2^24 to 2^25
-  localparam int unsigned LowW = 8;  // size bits of the low partial product
-  localparam int unsigned PartW = WrapW + LowW + 1;
+  localparam int unsigned Rows = CarTexSizeW;  // one partial product row per size bit
+  localparam int unsigned Levels = 6;  // 3:2 compressor levels from 15 rows to 2
   localparam int unsigned ProdW = WrapW + CarTexSizeW + 2;  // T plus the rounding constant
   localparam int unsigned IndexW = 17;  // texel index before its wrap, -2^14 - 1 to 2^15 + 1
   localparam int unsigned Shift = CarTexCoordFrac - CarTexPosFrac;  // T to P
@@ -43,7 +43,7 @@ module car_tex_addr
 
   typedef logic signed [IndexW-1:0] index_t;
   typedef logic signed [WrapW-1:0] wrap_t;
-  typedef logic signed [PartW-1:0] part_t;
+  typedef logic [ProdW-1:0] row_t;
   typedef logic [CarTexSizeW-1:0] size_t;
 
   // Item fields that pass every stage
@@ -62,6 +62,16 @@ module car_tex_addr
     car_tex_wrap_e             wrap_v;
     car_tex_wrap_e             wrap_u;
   } tail_t;
+
+  // Rows left after a number of compressor levels
+  function automatic int unsigned rows_at(int unsigned level);
+    int unsigned count;
+    count = Rows;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
 
   // |x| 2^24 split at the binary point, with the class of x
   typedef struct packed {
@@ -216,13 +226,52 @@ module car_tex_addr
     end
   end
 
-  // STAGE 3: PARTIAL PRODUCTS
-  logic             part_valid_q;
-  tail_t            part_tail_q;
-  part_t [Axes-1:0] part_low_q;
-  part_t [Axes-1:0] part_high_q;
-  size_t [Axes-1:0] part_size_q;
-  logic  [Axes-1:0] part_split_q;
+  // STAGE 3: PRODUCT IN CARRY-SAVE FORM
+  // One row per size bit takes the wrapped coordinate as unsigned, and the next stage takes
+  // S 2^27 off a negative one. The rows are reduced by 3:2 compressors to a sum and a carry, so
+  // no carry chain sits in this stage.
+  logic                  part_valid_q;
+  tail_t                 part_tail_q;
+  row_t  [Axes-1:0][1:0] part_q;
+  size_t [Axes-1:0]      part_size_q;
+  logic  [Axes-1:0]      part_split_q;
+  logic  [Axes-1:0]      part_negative_q;
+
+  for (genvar a = 0; a < Axes; a++) begin : gen_product
+    for (genvar l = 0; l <= Levels; l++) begin : gen_level
+      localparam int unsigned Count = rows_at(l);
+      row_t [Count-1:0] rows;
+
+      if (l == 0) begin : gen_rows
+        for (genvar r = 0; r < Rows; r++) begin : gen_row
+          assign rows[r] = wrap_size_q[a][r] ? ProdW'(unsigned'(wrap_q[a])) << r : '0;
+        end
+      end else begin : gen_compress
+        localparam int unsigned Prev = rows_at(l - 1);
+        localparam int unsigned Groups = Prev / 3;
+        for (genvar g = 0; g < Groups; g++) begin : gen_group
+          row_t x, y, z;
+          assign x           = gen_level[l-1].rows[3*g];
+          assign y           = gen_level[l-1].rows[3*g+1];
+          assign z           = gen_level[l-1].rows[3*g+2];
+          assign rows[2*g]   = x ^ y ^ z;
+          assign rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+        end
+        for (genvar k = 3 * Groups; k < Prev; k++) begin : gen_pass
+          assign rows[2*Groups+k-3*Groups] = gen_level[l-1].rows[k];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wrap_valid_q) begin
+        part_q[a]          <= {gen_level[Levels].rows[1], gen_level[Levels].rows[0]};
+        part_negative_q[a] <= wrap_q[a][WrapW-1];
+        part_size_q[a]     <= wrap_size_q[a];
+        part_split_q[a]    <= wrap_split_q[a];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,12 +284,6 @@ module car_tex_addr
   always_ff @(posedge clk_i) begin
     if (wrap_valid_q) begin
       part_tail_q <= wrap_tail_q;
-      for (int unsigned a = 0; a < Axes; a++) begin
-        part_low_q[a]   <= wrap_q[a] * $signed({1'b0, wrap_size_q[a][LowW-1:0]});
-        part_high_q[a]  <= wrap_q[a] * $signed({1'b0, wrap_size_q[a][CarTexSizeW-1:LowW]});
-        part_size_q[a]  <= wrap_size_q[a];
-        part_split_q[a] <= wrap_split_q[a];
-      end
     end
   end
 
@@ -260,7 +303,8 @@ module car_tex_addr
     logic signed [ProdW-1:0] second_sum;
     logic signed [ProdW-1:0] round;
 
-    assign product = ProdW'(part_low_q[a]) + (ProdW'(part_high_q[a]) <<< LowW);
+    assign product = part_q[a][0] + part_q[a][1] -
+                     (part_negative_q[a] ? ProdW'(part_size_q[a]) << WrapW : '0);
     assign round      = part_tail_q.linear ?
                         ProdW'((1 << (Shift - 1)) - (1 << (CarTexCoordFrac - 1))) :
                         ProdW'(1 << (Shift - 1));
@@ -414,6 +458,7 @@ module car_tex_addr
   assign busy_o = credit_q != '0;
 
   // CHECKS
+  `CAR_ASSERT_INIT(addr_levels_a, rows_at(Levels) == 2)
   `CAR_ASSERT(addr_credit_pop_a, pop |-> credit_q != '0)
   `CAR_ASSERT(addr_fifo_room_a, pos_valid_q |-> !fifo_full)
   `CAR_ASSERT(

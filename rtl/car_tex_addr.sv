@@ -28,9 +28,9 @@ module car_tex_addr
   localparam int unsigned ProdW = WrapW + CarTexSizeW + 2;  // T plus the rounding constant
   localparam int unsigned IndexW = 17;  // texel index before its wrap, -2^14 - 1 to 2^15 + 1
   localparam int unsigned Shift = CarTexCoordFrac - CarTexPosFrac;  // T to P
-  // An item holds its credit through five stages and the FIFO head, and this is the least depth
+  // An item holds its credit through four stages and the FIFO head, and this is the least depth
   // that accepts one probe a cycle.
-  localparam int unsigned OutDepth = 7;
+  localparam int unsigned OutDepth = 6;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   // Exponents of 2^-25 and 2^15 times the mantissa's unit: the window of the conversion

@@ -20,28 +20,28 @@ module car_tex_front_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT CHAIN
-  logic                                   s_tvalid;
-  logic                                   s_tready;
-  logic           [     CarAxisDataW-1:0] s_tdata;
-  logic           [   CarTexReqUserW-1:0] s_tuser;
-  logic                                   s_tlast;
-  car_tex_desc_t  [      CarTexSlots-1:0] desc;
-  logic                                   hold;
-  logic                                   pixel_valid;
-  logic                                   pixel_ready;
-  car_tex_pixel_t                         pixel;
-  logic                                   foot_valid;
-  logic                                   foot_ready;
-  car_tex_foot_t                          foot;
-  logic                                   probe_valid;
-  logic                                   probe_ready;
-  car_tex_probe_t                         probe;
-  logic                                   fetch_valid;
-  logic                                   fetch_ready;
-  car_tex_fetch_t                         fetch;
-  logic                                   malformed;
-  logic                                   invalid;
-  logic           [                  3:0] busy;
+  logic                                s_tvalid;
+  logic                                s_tready;
+  logic           [  CarAxisDataW-1:0] s_tdata;
+  logic           [CarTexReqUserW-1:0] s_tuser;
+  logic                                s_tlast;
+  car_tex_desc_t  [   CarTexSlots-1:0] desc;
+  logic                                hold;
+  logic                                pixel_valid;
+  logic                                pixel_ready;
+  car_tex_pixel_t                      pixel;
+  logic                                foot_valid;
+  logic                                foot_ready;
+  car_tex_foot_t                       foot;
+  logic                                probe_valid;
+  logic                                probe_ready;
+  car_tex_probe_t                      probe;
+  logic                                fetch_valid;
+  logic                                fetch_ready;
+  car_tex_fetch_t                      fetch;
+  logic                                malformed;
+  logic                                invalid;
+  logic           [               3:0] busy;
 
   car_tex_in u_in (
       .clk_i          (clk),
@@ -185,15 +185,44 @@ module car_tex_front_tb;
 
   // REFERENCE TABLES
   real threshold[257];  // 2^(k/256), k = 0 to 256, in units of 2^-23
-  int  aniso_threshold[16];  // floor(512 log2 n)
-  int  probe_log[17];  // round(256 log2 N)
-  int  undecided = 0;
+  int aniso_threshold[16];  // floor(512 log2 n)
+  int probe_log[17];  // round(256 log2 N)
+  int undecided = 0;
 
   localparam int SpecThreshold[15] = '{
-      0, 512, 811, 1024, 1188, 1323, 1437, 1536, 1623, 1700, 1771, 1835, 1894, 1949, 2000
+      0,
+      512,
+      811,
+      1024,
+      1188,
+      1323,
+      1437,
+      1536,
+      1623,
+      1700,
+      1771,
+      1835,
+      1894,
+      1949,
+      2000
   };
   localparam int SpecProbeLog[16] = '{
-      0, 256, 406, 512, 594, 662, 719, 768, 812, 850, 886, 918, 947, 975, 1000, 1024
+      0,
+      256,
+      406,
+      512,
+      594,
+      662,
+      719,
+      768,
+      812,
+      850,
+      886,
+      918,
+      947,
+      975,
+      1000,
+      1024
   };
 
   function automatic real log2_real(real x);
@@ -263,22 +292,22 @@ module car_tex_front_tb;
 
   // MODEL OF THE STEPS
   car_tex_pixel_t exp_pixel[$];
-  car_tex_foot_t  exp_foot[$];
+  car_tex_foot_t exp_foot[$];
   car_tex_probe_t exp_probe[$];
   car_tex_fetch_t exp_fetch[$];
-  int             packet_event = 0;
-  int             request_cost = 0;  // max(beats, items) summed over the rate phase
-  bit             t3_seen = 0;
-  int             t1_conflicts = 0;
-  int             t1_clean = 0;
+  int packet_event = 0;
+  int request_cost = 0;  // max(beats, items) summed over the rate phase
+  bit t3_seen = 0;
+  int t1_conflicts = 0;
+  int t1_clean = 0;
   // What the stimulus reached, from the expected items
-  int             seen_marker = 0;
-  int             seen_aniso = 0;
-  int             seen_two_levels = 0;
-  int             seen_conflict = 0;
-  int             seen_border = 0;
-  int             seen_magnify = 0;
-  int             compared[4] = '{default: 0};
+  int seen_marker = 0;
+  int seen_aniso = 0;
+  int seen_two_levels = 0;
+  int seen_conflict = 0;
+  int seen_border = 0;
+  int seen_magnify = 0;
+  int compared[4] = '{default: 0};
 
   typedef struct {
     logic [CarAxisDataW-1:0]   data;
@@ -295,9 +324,10 @@ module car_tex_front_tb;
     car_tex_axis_t result;
     result.border = 1'b0;
     unique case (wrap)
-      CarTexWrapRepeat: wrapped = (index < 0) ? index + size : (index >= size) ? index - size : index;
-      CarTexWrapMirror: wrapped = (index < 0) ? -1 - index :
-                                  (index >= size) ? 2 * size - 1 - index : index;
+      CarTexWrapRepeat:
+      wrapped = (index < 0) ? index + size : (index >= size) ? index - size : index;
+      CarTexWrapMirror:
+      wrapped = (index < 0) ? -1 - index : (index >= size) ? 2 * size - 1 - index : index;
       CarTexWrapEdge: wrapped = (index < 0) ? 0 : (index >= size) ? size - 1 : index;
       default: begin
         result.border = index < 0 || index >= size;
@@ -338,18 +368,18 @@ module car_tex_front_tb;
     product = wrapped * size;
     if (linear) product = product - (longint'(1) <<< 23);
     position = (product + (longint'(1) <<< 15)) >>> 16;
-    index0   = position >>> 8;
-    index1   = linear ? index0 + 1 : index0;
-    first    = axis_texel(index0, size, wrap, texel0);
-    second   = axis_texel(index1, size, wrap, texel1);
-    blocks   = (size + 3) / 4;
+    index0 = position >>> 8;
+    index1 = linear ? index0 + 1 : index0;
+    first = axis_texel(index0, size, wrap, texel0);
+    second = axis_texel(index1, size, wrap, texel1);
+    blocks = (size + 3) / 4;
     conflict = linear && wrap == CarTexWrapRepeat && texel0 == size - 1 && texel1 == 0 &&
                ((size % 2 == 1 && size >= 5) || (blocks % 2 == 1 && blocks >= 3));
     return linear ? int'(position & 255) : 0;
   endfunction
 
-  function automatic void model_marker(car_tex_req_info_t info, logic [2:0] slot, car_tex_grad_e grad,
-                              car_lod_t bias);
+  function automatic void model_marker(car_tex_req_info_t info, logic [2:0] slot,
+                                       car_tex_grad_e grad, car_lod_t bias);
     car_tex_pixel_t p;
     car_tex_foot_t  f;
     car_tex_probe_t b;
@@ -393,21 +423,25 @@ module car_tex_front_tb;
 
   // Expected items of one packet; returns the number of fetch items
   function automatic int model_packet(beat_t beats[$]);
-    car_tex_req_user_t header;
-    int                need;
-    bit                bad;
-    car_tex_req_info_t info;
-    car_tex_desc_t     d;
-    logic [31:0]       u[4];
-    logic [31:0]       v[4];
-    int                items;
-    int                last_pixel;
+    car_tex_req_user_t        header;
+    int                       need;
+    bit                       bad;
+    car_tex_req_info_t        info;
+    car_tex_desc_t            d;
+    logic              [31:0] u          [4];
+    logic              [31:0] v          [4];
+    int                       items;
+    int                       last_pixel;
     header = car_tex_req_user_t'(beats[0].user);
-    need   = (header.grad == CarTexGradExplicit) ? 3 : 1;
-    bad    = header.grad == CarTexGradRsvd || beats.size() != need;
-    d      = desc[header.slot];
-    info   = '{tag: header.tag, mask: header.mask, err_malformed: bad,
-               err_invalid: !bad && !d.valid};
+    need = (header.grad == CarTexGradExplicit) ? 3 : 1;
+    bad = header.grad == CarTexGradRsvd || beats.size() != need;
+    d = desc[header.slot];
+    info = '{
+        tag: header.tag,
+        mask: header.mask,
+        err_malformed: bad,
+        err_invalid: !bad && !d.valid
+    };
     packet_event = bad ? 1 : !d.valid ? 2 : 0;
     if (bad || !d.valid || header.mask == '0) begin
       seen_marker++;
@@ -456,24 +490,23 @@ module car_tex_front_tb;
       exp_pixel.push_back(pix);
 
       // Footprint
-      width  = int'(d.width_m1) + 1;
+      width = int'(d.width_m1) + 1;
       height = int'(d.height_m1) + 1;
-      wf     = to_f32(real'(width));
-      hf     = to_f32(real'(height));
-      gxu    = fmul(pix.dudx, wf);
-      gxv    = fmul(pix.dvdx, hf);
-      gyu    = fmul(pix.dudy, wf);
-      gyv    = fmul(pix.dvdy, hf);
-      lx     = fadd(fmul(gxu, gxu), fmul(gxv, gxv));
-      ly     = fadd(fmul(gyu, gyu), fmul(gyv, gyv));
-      qx     = lg(lx);
-      qy     = lg(ly);
+      wf = to_f32(real'(width));
+      hf = to_f32(real'(height));
+      gxu = fmul(pix.dudx, wf);
+      gxv = fmul(pix.dvdx, hf);
+      gyu = fmul(pix.dudy, wf);
+      gyv = fmul(pix.dvdy, hf);
+      lx = fadd(fmul(gxu, gxu), fmul(gxv, gxv));
+      ly = fadd(fmul(gyu, gyu), fmul(gyv, gyv));
+      qx = lg(lx);
+      qy = lg(ly);
       x_major = qx >= qy;
-      qmax   = x_major ? qx : qy;
-      qmin   = x_major ? qy : qx;
-      aniso  = header.grad != CarTexGradLod && d.min_filter == CarTexFilterLinear &&
-               d.max_aniso > 1;
-      n      = 1;
+      qmax = x_major ? qx : qy;
+      qmin = x_major ? qy : qx;
+      aniso = header.grad != CarTexGradLod && d.min_filter == CarTexFilterLinear && d.max_aniso > 1;
+      n = 1;
       if (aniso) begin
         n0 = 1;
         for (int k = 1; k <= 15; k++) if (qmax - qmin > aniso_threshold[k]) n0++;
@@ -549,26 +582,44 @@ module car_tex_front_tb;
           end
           pb.probes = ft.probes;
           pb.filter = ft.filter;
-          pb.level  = ft.level + 4'(level);
+          pb.level = ft.level + 4'(level);
           pb.level_weight = !ft.two_levels ? 9'd256 :
                             (level == 1) ? 9'(ft.level_frac) : 9'd256 - 9'(ft.level_frac);
           exp_probe.push_back(pb);
 
-          ff              = '0;
-          ff.req          = info;
-          ff.req_last     = pb.req_last;
-          ff.pixel_first  = pb.pixel_first;
-          ff.pixel_last   = pb.pixel_last;
-          ff.pixel        = pb.pixel;
-          ff.slot         = pb.slot;
-          ff.level        = pb.level;
-          ff.frac_x = 8'(axis_model(pb.u, level_size(width, int'(pb.level)), d.wrap_u,
-                                    pb.filter == CarTexFilterLinear, ff.x[0], ff.x[1], conflict_x));
-          ff.frac_y = 8'(axis_model(pb.v, level_size(height, int'(pb.level)), d.wrap_v,
-                                    pb.filter == CarTexFilterLinear, ff.y[0], ff.y[1], conflict_y));
-          ff.conflict_x   = conflict_x;
-          ff.conflict_y   = conflict_y;
-          ff.probes       = pb.probes;
+          ff = '0;
+          ff.req = info;
+          ff.req_last = pb.req_last;
+          ff.pixel_first = pb.pixel_first;
+          ff.pixel_last = pb.pixel_last;
+          ff.pixel = pb.pixel;
+          ff.slot = pb.slot;
+          ff.level = pb.level;
+          ff.frac_x = 8'(axis_model(
+              pb.u,
+              level_size(
+                  width, int'(pb.level)
+              ),
+              d.wrap_u,
+              pb.filter == CarTexFilterLinear,
+              ff.x[0],
+              ff.x[1],
+              conflict_x
+          ));
+          ff.frac_y = 8'(axis_model(
+              pb.v,
+              level_size(
+                  height, int'(pb.level)
+              ),
+              d.wrap_v,
+              pb.filter == CarTexFilterLinear,
+              ff.y[0],
+              ff.y[1],
+              conflict_y
+          ));
+          ff.conflict_x = conflict_x;
+          ff.conflict_y = conflict_y;
+          ff.probes = pb.probes;
           ff.level_weight = pb.level_weight;
           exp_fetch.push_back(ff);
           items++;
@@ -596,7 +647,9 @@ module car_tex_front_tb;
 
   // STIMULUS
   function automatic logic [31:0] random_special();
-    unique case ($urandom_range(7))
+    unique case ($urandom_range(
+        7
+    ))
       0: return 32'h7fc0_0000 | ($urandom & 32'h003f_ffff) | ($urandom_range(1) << 31);
       1: return PosInf;
       2: return PosInf | 32'h8000_0000;
@@ -623,8 +676,7 @@ module car_tex_front_tb;
 
   function automatic logic [31:0] random_step();
     if ($urandom_range(99) < 4) return random_special();
-    return to_f32((($urandom_range(1) != 0) ? -1.0 : 1.0) *
-                  (2.0 ** random_real(-16.0, 3.0)));
+    return to_f32((($urandom_range(1) != 0) ? -1.0 : 1.0) * (2.0 ** random_real(-16.0, 3.0)));
   endfunction
 
   function automatic car_lod_t random_lod(int spread);
@@ -634,31 +686,33 @@ module car_tex_front_tb;
 
   task automatic randomize_descriptors();
     for (int s = 0; s < CarTexSlots; s++) begin
-      car_tex_desc_t d;
-      int            top;
-      int            dims[2];
-      logic [191:0] raw;
+      car_tex_desc_t         d;
+      int                    top;
+      int                    dims[2];
+      logic          [191:0] raw;
       raw = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-      d   = raw[$bits(car_tex_desc_t)-1:0];
+      d = raw[$bits(car_tex_desc_t)-1:0];
       d.valid = $urandom_range(5) != 0;
       for (int a = 0; a < 2; a++) begin
-        unique case ($urandom_range(9))
+        unique case ($urandom_range(
+            9
+        ))
           0, 1: dims[a] = $urandom_range(8, 1);
           2, 3, 4: dims[a] = $urandom_range(64, 9);
           5, 6: dims[a] = 1 << $urandom_range(14);
           default: dims[a] = $urandom_range(16384, 1);
         endcase
       end
-      d.width_m1  = 14'(dims[0] - 1);
+      d.width_m1 = 14'(dims[0] - 1);
       d.height_m1 = 14'(dims[1] - 1);
       top = 0;
       while ((2 << top) <= ((dims[0] > dims[1]) ? dims[0] : dims[1])) top++;
-      d.levels_m1  = 4'($urandom_range(top));
-      d.mip        = car_tex_mip_e'($urandom_range(2));
-      d.max_aniso  = 5'($urandom_range(16, 1));
-      d.lod_bias   = random_lod(512);
-      d.min_lod    = ($urandom_range(9) == 0) ? '0 : random_lod(1024);
-      d.max_lod    = car_lod_t'(int'($urandom_range(4096)) - 256);
+      d.levels_m1 = 4'($urandom_range(top));
+      d.mip       = car_tex_mip_e'($urandom_range(2));
+      d.max_aniso = 5'($urandom_range(16, 1));
+      d.lod_bias  = random_lod(512);
+      d.min_lod   = ($urandom_range(9) == 0) ? '0 : random_lod(1024);
+      d.max_lod   = car_lod_t'(int'($urandom_range(4096)) - 256);
       if ($urandom_range(9) == 0) d.max_lod = 16'sh7fff;
       desc[s] = d;
     end
@@ -668,8 +722,8 @@ module car_tex_front_tb;
   task automatic make_request(car_tex_grad_e grad, int beats_count, logic [3:0] mask,
                               logic [2:0] slot, logic [15:0] tag);
     car_tex_req_user_t header;
-    beat_t             beats[$];
-    logic [31:0]       base_u, base_v, step[4];
+    beat_t             beats  [$];
+    logic [31:0] base_u, base_v, step[4];
     header.tag      = tag;
     header.lod_bias = random_lod(256);
     header.grad     = grad;
@@ -683,7 +737,7 @@ module car_tex_front_tb;
       beat_t beat;
       beat.user  = (b == 0) ? CarTexReqUserW'(header) : CarTexReqUserW'({$urandom, $urandom,
                                                                        $urandom, $urandom});
-      beat.last  = b == beats_count - 1;
+      beat.last = b == beats_count - 1;
       beat.first = b == 0;
       for (int p = 0; p < 4; p++) begin
         if (b == 0) begin
@@ -691,10 +745,10 @@ module car_tex_front_tb;
             beat.data[64*p+:32]    = random_coord();
             beat.data[64*p+32+:32] = random_coord();
           end else begin
-            beat.data[64*p+:32] = fadd(fadd(base_u, (p & 1) ? step[0] : 32'd0),
-                                       (p & 2) ? step[2] : 32'd0);
-            beat.data[64*p+32+:32] = fadd(fadd(base_v, (p & 1) ? step[1] : 32'd0),
-                                          (p & 2) ? step[3] : 32'd0);
+            beat.data[64*p+:32] =
+                fadd(fadd(base_u, (p & 1) ? step[0] : 32'd0), (p & 2) ? step[2] : 32'd0);
+            beat.data[64*p+32+:32] =
+                fadd(fadd(base_v, (p & 1) ? step[1] : 32'd0), (p & 2) ? step[3] : 32'd0);
           end
         end else begin
           beat.data[64*p+:32]    = random_step();
@@ -718,15 +772,15 @@ module car_tex_front_tb;
     grad        = car_tex_grad_e'(($urandom_range(19) == 0) ? 3 : $urandom_range(2));
     beats_count = (grad == CarTexGradExplicit) ? 3 : 1;
     if ($urandom_range(11) == 0) beats_count = $urandom_range(6, 1);
-    make_request(grad, beats_count, ($urandom_range(7) == 0) ? 4'd0 : 4'($urandom),
-                 3'($urandom), tag);
+    make_request(grad, beats_count, ($urandom_range(7) == 0) ? 4'd0 : 4'($urandom), 3'($urandom),
+                 tag);
   endtask
 
   // DIRECTED REQUESTS
   task automatic directed_t3();
     car_tex_desc_t     d;
     car_tex_req_user_t header;
-    beat_t             beats[$];
+    beat_t             beats  [$];
     beat_t             beat;
     d            = '0;
     d.valid      = 1'b1;
@@ -750,7 +804,7 @@ module car_tex_front_tb;
     beat.data    = {8{to_f32(0.3)}};
     beats.push_back(beat);
     beat.first = 0;
-    beat.data  = '0;
+    beat.data = '0;
     beat.data[31:0] = to_f32((16.0 + 2.0 ** -18) / 256.0);
     beats.push_back(beat);
     beat.data = '0;
@@ -763,11 +817,11 @@ module car_tex_front_tb;
   endtask
 
   task automatic directed_t1(int slot, int width, int height, int level, logic [15:0] tag);
-    car_tex_desc_t     d;
-    car_tex_req_user_t header;
-    beat_t             beat;
-    beat_t             beats[$];
-    logic [31:0]       high;
+    car_tex_desc_t            d;
+    car_tex_req_user_t        header;
+    beat_t                    beat;
+    beat_t                    beats  [$];
+    logic              [31:0] high;
     d            = '0;
     d.valid      = 1'b1;
     d.width_m1   = 14'(width - 1);
@@ -803,14 +857,16 @@ module car_tex_front_tb;
   // One explicit-gradient pixel on slot 7 whose axis logs differ by exactly the given amount. The
   // y axis is 16 texels long, so the LOD stays in minification and N shows.
   task automatic directed_difference(int difference, logic [15:0] tag);
-    car_tex_req_user_t header;
-    beat_t             beats[$];
-    beat_t             beat;
-    logic [31:0]       length;
-    int                tries;
+    car_tex_req_user_t        header;
+    beat_t                    beats  [$];
+    beat_t                    beat;
+    logic              [31:0] length;
+    int                       tries;
     length = to_f32(2.0 ** (real'(difference + 2048) / 512.0));
     tries  = 0;
-    while (lg(fmul(length, length)) != difference + 2048 && tries < 16) begin
+    while (lg(
+        fmul(length, length)
+    ) != difference + 2048 && tries < 16) begin
       length = (lg(fmul(length, length)) < difference + 2048) ? length + 1 : length - 1;
       tries++;
     end
@@ -844,7 +900,7 @@ module car_tex_front_tb;
   // Explicit LOD on slot 7, whose filters differ, at and around the magnification switch
   task automatic directed_lod(car_lod_t lod, logic [15:0] tag);
     car_tex_req_user_t header;
-    beat_t             beats[$];
+    beat_t             beats  [$];
     beat_t             beat;
     header      = '0;
     header.tag  = tag;
@@ -885,17 +941,17 @@ module car_tex_front_tb;
   endtask
 
   // DRIVER
-  int  gap_percent = 0;
-  int  ready_percent = 100;
-  bit  hold_random = 0;
-  int  beats_accepted = 0;
-  int  first_accept_cycle = -1;
-  int  last_fetch_cycle = 0;
-  int  requests_open = 0;
-  int  errors = 0;
-  bit  hold_past = 0;
-  int  event_due[$];  // cycle by which an error pulse must come
-  int  event_kind[$];
+  int gap_percent = 0;
+  int ready_percent = 100;
+  bit hold_random = 0;
+  int beats_accepted = 0;
+  int first_accept_cycle = -1;
+  int last_fetch_cycle = 0;
+  int requests_open = 0;
+  int errors = 0;
+  bit hold_past = 0;
+  int event_due[$];  // cycle by which an error pulse must come
+  int event_kind[$];
 
   bit cur_first = 0;
   int cur_event = 0;
@@ -1115,15 +1171,17 @@ module car_tex_front_tb;
     end
     $display("compared %0d pixel, %0d foot, %0d probe and %0d fetch items", compared[0],
              compared[1], compared[2], compared[3]);
-    $display("markers %0d, anisotropic %0d, two levels %0d, magnified %0d, conflicts %0d, border %0d",
-             seen_marker, seen_aniso, seen_two_levels, seen_magnify, seen_conflict, seen_border);
+    $display(
+        "markers %0d, anisotropic %0d, two levels %0d, magnified %0d, conflicts %0d, border %0d",
+        seen_marker, seen_aniso, seen_two_levels, seen_magnify, seen_conflict, seen_border);
     if (seen_marker == 0 || seen_aniso == 0 || seen_two_levels == 0 || seen_magnify == 0 ||
         seen_conflict == 0 || seen_border == 0) begin
       errors++;
       $error("the stimulus missed a case");
     end
-    if (errors == 0) $display("PASS: tex_front, %0d beats", beats_accepted);
-    else $display("FAIL: tex_front, %0d errors", errors);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d beats", beats_accepted);
+    $display("TEST PASSED");
     $finish;
   end
 

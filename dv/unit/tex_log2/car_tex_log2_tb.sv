@@ -19,9 +19,9 @@ module car_tex_log2_tb;
 
   // 2^(k/256) in units of 2^-23, k = 0 to 256
   real threshold[Steps+1];
-  int  errors = 0;
-  int  undecided = 0;
-  int  checks = 0;
+  int errors = 0;
+  int undecided = 0;
+  int checks = 0;
 
   // floor(256 log2 m) for the mantissa 1 + fraction 2^-23, by bisection over the thresholds
   function automatic int reference_steps(logic [FracW-1:0] fraction);
@@ -72,8 +72,13 @@ module car_tex_log2_tb;
         undecided++;
       end
       scaled = real'(Steps) * $ln(mantissa / (2.0 ** FracW)) / $ln(2.0);
-      if (scaled - $floor(scaled) > Guard && $ceil(scaled) - scaled > Guard &&
-          int'($floor(scaled)) != steps) begin
+      if (scaled - $floor(
+              scaled
+          ) > Guard && $ceil(
+              scaled
+          ) - scaled > Guard && int'($floor(
+              scaled
+          )) != steps) begin
         errors++;
         $error("reference methods disagree at fraction %h: %0d and %f", fraction, steps, scaled);
       end
@@ -82,7 +87,7 @@ module car_tex_log2_tb;
 
     // EXPONENT SWEEP
     for (int exponent = 1; exponent < 255; exponent++) begin
-      for (int sample = 0; sample < SampledMantissas; sample++) begin
+      for (int sample = 0; sample < SampledMantissas; sample ++) begin
         logic [FracW-1:0] fraction;
         fraction = (sample < 2) ? (sample == 0 ? '0 : '1) : FracW'($urandom);
         check({1'b0, 8'(exponent), fraction}, Steps * (exponent - 127) + reference_steps(fraction),
@@ -92,7 +97,7 @@ module car_tex_log2_tb;
 
     // ZERO, DENORMALS AND INFINITY
     check(32'h0000_0000, -32768, "zero");
-    for (int sample = 0; sample < SampledMantissas; sample++) begin
+    for (int sample = 0; sample < SampledMantissas; sample ++) begin
       check({1'b0, 8'd0, FracW'($urandom | 1)}, -32768, "denormal");
     end
     check(32'h7f80_0000, 32767, "infinity");
@@ -100,11 +105,9 @@ module car_tex_log2_tb;
     if (undecided != 0) begin
       $error("%0d mantissas lie within the guard of a threshold", undecided);
     end
-    if (errors == 0 && undecided == 0) begin
-      $display("PASS: %0d checks of lg, every mantissa at exponent 0", checks);
-    end else begin
-      $display("FAIL: %0d errors in %0d checks", errors, checks);
-    end
+    if (errors != 0 || undecided != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
+    $display("%0d checks of lg, every mantissa at exponent 0", checks);
+    $display("TEST PASSED");
     $finish;
   end
 

@@ -204,8 +204,9 @@ thresholds, C_N and probe offsets computed from their definitions. It runs:
 
 The testbench also checks that ``s_axis_tready_o`` is low in reset and in cycle 1, that no packet
 starts after a cycle with ``hold_i`` high, that every error pulse comes in packet order within 64
-cycles of ``tlast``, and that some unit is busy while a request is open. With seed 1 the rate phase
-took 6,546 cycles against a sum of 7,198.
+cycles of ``tlast``, and that some unit is busy while a request is open. Under the simulator with
+seed 1 the rate phase took 6,546 cycles against a sum of 7,198, and under Verilator
+(``make vunit UNIT=tex_front``, another random stream) 6,628 against 7,184.
 
 Synthesis
 ---------

@@ -565,19 +565,6 @@ module car_bin_front
   car_tile_box_t       tiles;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The edge unit shares its multipliers between stages 0 and 1, 2 and 3, 4 and 5, which never
-  // hold two triangles at once. The later stage of each pair is masked by the earlier, which
-  // changes nothing after reset but keeps the unit's one-hot selects one-hot on the random
-  // state a simulation starts from.
-  logic [EdgeStages-1:0] edge_stage;
-
-  always_comb begin
-    edge_stage = stage_tri[EdgeStages-1:0];
-    for (int pair = 0; pair < 3; pair++) begin
-      edge_stage[2*pair+1] = stage_tri[2*pair+1] && !stage_tri[2*pair];
-    end
-  end
-
   car_setup_edge #(
       .Stages(EdgeStages),
       .ClipW (ClipW)
@@ -586,7 +573,7 @@ module car_bin_front
       .rst_ni     (rst_ni),
       .adv_i      (adv),
       .entry_i    (tri_keep),
-      .stage_i    (edge_stage),
+      .stage_i    (stage_tri[EdgeStages-1:0]),
       .x_i        (entry_x),
       .y_i        (entry_y),
       .clip_x0_i  (grid_x0),

@@ -190,6 +190,19 @@ module car_setup_edge
     return (a < b) ? a : b;
   endfunction
 
+  // MULTIPLIER SELECTS
+  // Stages 0 and 1, 2 and 3, 4 and 5 share their operand selects and never hold two triangles
+  // at once. The later stage of each pair is masked by the earlier, which changes nothing after
+  // reset but keeps the unique selects one-hot on the random state a simulation starts from.
+  logic [5:0] select;
+
+  always_comb begin
+    select = stage_i[5:0];
+    for (int pair = 0; pair < 3; pair++) begin
+      select[2*pair+1] = stage_i[2*pair+1] && !stage_i[2*pair];
+    end
+  end
+
   // VERTICES, STAGES 0 TO 2
   car_fix_t [2:0] x_q;
   car_fix_t [2:0] y_q;
@@ -249,11 +262,11 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[0]: begin
+      select[0]: begin
         op_d[0] = '{a: x_q[2], b: y_q[0]};
         op_d[1] = '{a: x_q[0], b: y_q[2]};
       end
-      stage_i[1]: begin
+      select[1]: begin
         op_d[0] = '{a: x_q[0], b: y_q[1]};
         op_d[1] = '{a: x_q[1], b: y_q[0]};
       end
@@ -345,11 +358,11 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[2]: begin
+      select[2]: begin
         e_alpha_d = alpha_q[1];
         e_beta_d  = beta_q[1];
       end
-      stage_i[3]: begin
+      select[3]: begin
         e_alpha_d = alpha_q[2];
         e_beta_d  = beta_q[2];
       end
@@ -378,8 +391,8 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[4]: e_gamma = mid_q.gamma[1];
-      stage_i[5]: e_gamma = mid_q.gamma[2];
+      select[4]: e_gamma = mid_q.gamma[1];
+      select[5]: e_gamma = mid_q.gamma[2];
       default:    e_gamma = mid_q.gamma[0];
     endcase
   end

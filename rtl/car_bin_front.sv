@@ -607,38 +607,8 @@ module car_bin_front
   // them in segments.
   localparam int unsigned OffBits = OffW - 1;  // magnitude bits of an offset
   localparam int unsigned CornerRows = 2 * OffW + 2;
-  localparam int unsigned SegW = 8;
-  localparam int unsigned Segs = (CarBinEdgeW + SegW - 1) / SegW;
 
   typedef logic [CarBinEdgeW-1:0] wide_t;
-
-  // Sum in 8-bit segments with the carries looked ahead across them
-  function automatic wide_t segment_add(wide_t a, wide_t b);
-    logic [Segs*SegW-1:0] a_pad;
-    logic [Segs*SegW-1:0] b_pad;
-    wide_t                sum;
-    logic [SegW-1:0]      seg;
-    logic [SegW:0]        seg_sum;
-    logic [Segs:0]        carry;
-    logic                 propagate;
-    a_pad    = (Segs * SegW)'(a);
-    b_pad    = (Segs * SegW)'(b);
-    carry[0] = 1'b0;
-    for (int g = 0; g < Segs; g++) begin
-      seg_sum    = {1'b0, a_pad[g*SegW+:SegW]} + {1'b0, b_pad[g*SegW+:SegW]};
-      propagate  = &(a_pad[g*SegW+:SegW] ^ b_pad[g*SegW+:SegW]);
-      carry[g+1] = seg_sum[SegW] | (propagate & carry[g]);
-    end
-    for (int g = 0; g < Segs; g++) begin
-      seg = a_pad[g*SegW+:SegW] + b_pad[g*SegW+:SegW] + SegW'(carry[g]);
-      for (int k = 0; k < SegW; k++) begin
-        if (g * SegW + k < CarBinEdgeW) begin
-          sum[g*SegW+k] = seg[k];
-        end
-      end
-    end
-    return sum;
-  endfunction
 
   car_ab_t      [2:0] s8_alpha_q;
   car_ab_t      [2:0] s8_beta_q;
@@ -716,7 +686,8 @@ module car_bin_front
       out_tri_q.bx1     <= s9_geom_q.bx1;
       out_tri_q.by1     <= s9_geom_q.by1;
       for (int i = 0; i < 3; i++) begin
-        out_tri_q.e[i] <= car_bin_edge_t'(segment_add(s9_sum_q[i], s9_carry_q[i]));
+        out_tri_q.e[i] <= car_bin_edge_t'(car_segment_add(CarSegAddW'(s9_sum_q[i]),
+                                                          CarSegAddW'(s9_carry_q[i])));
       end
       out_bins_q <= s9_geom_q.box_bins;
     end
@@ -808,6 +779,7 @@ module car_bin_front
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= 16)
+  `CAR_ASSERT_INIT(corner_fits_adder_a, CarBinEdgeW <= CarSegAddW)
   `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
   // The sampled reset is checked too, because disable iff misses a reset that is released at
   // this edge after it fell between two edges.

@@ -469,4 +469,42 @@ package car_pkg;
     return (old_value & ~mask) | (data & mask);
   endfunction
 
+  // SEGMENTED ADD
+  // Sums in 8-bit segments with the carries looked ahead across them. A plain adder of an edge
+  // value's width is mapped as a ripple chain, and a carry select as a chain through every
+  // segment, so each segment gives its generate and propagate. The width is that of the widest
+  // user, the binner's bin-corner edge value; narrower users extend their operands.
+  localparam int unsigned CarSegAddW = 52;
+  localparam int unsigned CarSegW    = 8;
+  localparam int unsigned CarSegs    = (CarSegAddW + CarSegW - 1) / CarSegW;
+
+  typedef logic [CarSegAddW-1:0] car_seg_sum_t;
+
+  function automatic car_seg_sum_t car_segment_add(car_seg_sum_t a, car_seg_sum_t b);
+    logic [CarSegs*CarSegW-1:0] a_pad;
+    logic [CarSegs*CarSegW-1:0] b_pad;
+    car_seg_sum_t               sum;
+    logic [CarSegW-1:0]         seg;
+    logic [CarSegW:0]           seg_sum;
+    logic [CarSegs:0]           carry;
+    logic                       propagate;
+    a_pad    = (CarSegs * CarSegW)'(a);
+    b_pad    = (CarSegs * CarSegW)'(b);
+    carry[0] = 1'b0;
+    for (int g = 0; g < CarSegs; g++) begin
+      seg_sum    = {1'b0, a_pad[g*CarSegW+:CarSegW]} + {1'b0, b_pad[g*CarSegW+:CarSegW]};
+      propagate  = &(a_pad[g*CarSegW+:CarSegW] ^ b_pad[g*CarSegW+:CarSegW]);
+      carry[g+1] = seg_sum[CarSegW] | (propagate & carry[g]);
+    end
+    for (int g = 0; g < CarSegs; g++) begin
+      seg = a_pad[g*CarSegW+:CarSegW] + b_pad[g*CarSegW+:CarSegW] + CarSegW'(carry[g]);
+      for (int k = 0; k < CarSegW; k++) begin
+        if (g * CarSegW + k < CarSegAddW) begin
+          sum[g*CarSegW+k] = seg[k];
+        end
+      end
+    end
+    return sum;
+  endfunction
+
 endpackage

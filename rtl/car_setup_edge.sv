@@ -35,8 +35,6 @@ module car_setup_edge
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
   localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
-  localparam int unsigned AddSegW = 8;
-  localparam int unsigned AddSegs = (CarEdgeW + AddSegW - 1) / AddSegW;
   localparam int unsigned ProductRows = 5;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
   localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
@@ -115,35 +113,9 @@ module car_setup_edge
     return out;
   endfunction
 
-  // Parallel-prefix sum, since a plain adder of this width is mapped as a ripple chain
-  // Add in 8-bit segments with a carry lookahead across them. Synthesis turned a carry select
-  // into a chain through every segment, so each segment gives its generate and propagate.
   function automatic logic [CarEdgeW-1:0] segment_add(logic [CarEdgeW-1:0] a,
                                                       logic [CarEdgeW-1:0] b);
-    logic [AddSegs*AddSegW-1:0] a_pad;
-    logic [AddSegs*AddSegW-1:0] b_pad;
-    logic [       CarEdgeW-1:0] sum;
-    logic [        AddSegW-1:0] sum_seg;
-    logic [          AddSegs:0] carry;
-    logic [          AddSegW:0] sum_zero;
-    logic                       propagate;
-    a_pad    = (AddSegs * AddSegW)'(a);
-    b_pad    = (AddSegs * AddSegW)'(b);
-    carry[0] = 1'b0;
-    for (int g = 0; g < AddSegs; g++) begin
-      sum_zero   = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]};
-      propagate  = &(a_pad[g*AddSegW+:AddSegW] ^ b_pad[g*AddSegW+:AddSegW]);
-      carry[g+1] = sum_zero[AddSegW] | (propagate & carry[g]);
-    end
-    for (int g = 0; g < AddSegs; g++) begin
-      sum_seg = a_pad[g*AddSegW+:AddSegW] + b_pad[g*AddSegW+:AddSegW] + AddSegW'(carry[g]);
-      for (int i = 0; i < AddSegW; i++) begin
-        if (g * AddSegW + i < CarEdgeW) begin
-          sum[g*AddSegW+i] = sum_seg[i];
-        end
-      end
-    end
-    return sum;
+    return CarEdgeW'(car_segment_add(CarSegAddW'(a), CarSegAddW'(b)));
   endfunction
 
   // Negate when flip is set, as an XOR and an add of flip in segments. A plain negate of 50 bits
@@ -479,6 +451,7 @@ module car_setup_edge
     `CAR_ASSERT(triangle_spacing_a, $onehot0(stage_i[s+:Window]))
   end
 
+  `CAR_ASSERT_INIT(edge_fits_adder_a, CarEdgeW <= CarSegAddW)
   `CAR_ASSERT(entry_spacing_a, entry_i |-> !(|stage_i[Window-2:0]))
   `CAR_ASSERT(cull_inputs_known_a, stage_i[6] |-> !$isunknown({area_zero_o, area_neg_o, empty_o}))
   `CAR_ASSERT(result_known_a, stage_i[7] |-> !$isunknown({alpha_o, beta_o, gamma_o, e_o, area2_o}))

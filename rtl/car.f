@@ -11,6 +11,7 @@ car_recip_table.sv
 car_recip.sv
 car_regs.sv
 car_setup_vertex.sv
+car_packet_parse.sv
 car_setup_edge.sv
 car_setup_front.sv
 car_setup_weight_pkg.sv

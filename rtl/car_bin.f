@@ -7,6 +7,7 @@ car_fifo.sv
 car_apb_access.sv
 car_event_regs.sv
 car_setup_vertex.sv
+car_packet_parse.sv
 car_setup_weight_csa.sv
 car_setup_edge.sv
 car_bin_regs.sv

@@ -59,8 +59,6 @@ module car_bin_front
   typedef logic signed [OffW-1:0] off_t;
   typedef logic [BeatIndexW-1:0] beat_index_t;
 
-  localparam beat_index_t BeatFirst = 2'd0;
-  localparam beat_index_t BeatThird = 2'd2;
   localparam logic [1:0] UvSetsMax = 2'd2;
 
   typedef enum logic [1:0] {
@@ -297,18 +295,17 @@ module car_bin_front
   logic         is_frame_end;
   logic         is_vertex;
   logic         is_break;  // a token or frame end, which ends an open packet
-  logic         consume_id;
   logic         tri_good;
   logic         tri_invalid;
   logic         tri_guard;
   logic         tri_keep;
   logic         malformed;
 
-  beat_index_t  pkt_index_q;  // vertex beats so far, modulo 3
-  logic         pkt_open_q;  // at least one vertex beat in the packet
-  logic         pkt_damaged_q;
-  car_prim_id_t prim_q;
-  car_prim_id_t first_id_q;  // ID taken by the packet's first beat of three
+  beat_index_t  pkt_index;  // vertex beats so far, modulo 3
+  logic         pkt_open;  // at least one vertex beat in the packet
+  logic         pkt_damaged;
+  logic         hold;
+  car_prim_id_t first_id;
   draw_t        draw_q;
   held_vertex_t held_q       [2];
 
@@ -318,9 +315,25 @@ module car_bin_front
   assign is_vertex    = b2_valid_q & ~b2_token_q & ~b2_frame_end_q;
   assign is_break     = is_token | is_frame_end;
 
-  assign consume_id   = is_vertex & (pkt_index_q == BeatFirst);
-  assign tri_good     = is_vertex & b2_last_q & ~pkt_damaged_q & (pkt_index_q == BeatThird);
-  assign malformed    = (is_vertex & b2_last_q & ~tri_good) | (is_break & pkt_open_q);
+
+  // A frame end keeps the primitive ID counter.
+  car_packet_parse u_packet (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_i      (adv),
+      .vertex_i   (is_vertex),
+      .break_i    (is_break),
+      .last_i     (b2_last_q),
+      .load_id_i  (is_token),
+      .prim_base_i(b2_token.prim_base),
+      .index_o    (pkt_index),
+      .open_o     (pkt_open),
+      .damaged_o  (pkt_damaged),
+      .hold_o     (hold),
+      .first_id_o (first_id),
+      .tri_good_o (tri_good),
+      .malformed_o(malformed)
+  );
 
   // Rejection under the uv sets of the current token
   always_comb begin
@@ -336,41 +349,15 @@ module car_bin_front
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pkt_index_q   <= '0;
-      pkt_open_q    <= 1'b0;
-      pkt_damaged_q <= 1'b0;
-      prim_q        <= '0;
-      first_id_q    <= '0;
-      draw_q        <= make_draw(2'd0, 1'b0, CarCullNone);
-    end else if (adv && is_break) begin
-      pkt_index_q   <= '0;
-      pkt_open_q    <= 1'b0;
-      pkt_damaged_q <= pkt_damaged_q | pkt_open_q;
-      // A frame end keeps the primitive ID counter and the current token
-      if (is_token) begin
-        prim_q <= b2_token.prim_base;
-        draw_q <= make_draw(b2_token.uv_sets, b2_token.front_ccw, b2_token.cull);
-      end
-    end else if (adv && is_vertex) begin
-      if (consume_id) begin
-        prim_q     <= prim_q + 1'b1;
-        first_id_q <= prim_q;
-      end
-      if (b2_last_q) begin
-        pkt_index_q   <= '0;
-        pkt_open_q    <= 1'b0;
-        pkt_damaged_q <= 1'b0;
-      end else begin
-        pkt_index_q   <= (pkt_index_q == BeatThird) ? BeatFirst : pkt_index_q + 1'b1;
-        pkt_open_q    <= 1'b1;
-        pkt_damaged_q <= pkt_damaged_q | (pkt_index_q == BeatThird);
-      end
+      draw_q <= make_draw(2'd0, 1'b0, CarCullNone);
+    end else if (adv && is_token) begin
+      draw_q <= make_draw(b2_token.uv_sets, b2_token.front_ccw, b2_token.cull);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv && is_vertex && (pkt_index_q < BeatThird)) begin
-      held_q[pkt_index_q[0]] <= '{x: b2_x_q, y: b2_y_q, checks: b2_checks_q};
+    if (hold) begin
+      held_q[pkt_index[0]] <= '{x: b2_x_q, y: b2_y_q, checks: b2_checks_q};
     end
   end
 
@@ -383,8 +370,8 @@ module car_bin_front
   logic [1:0]       ring_commit;
   logic             ring_space;
 
-  assign ring_we     = adv && (is_token || (is_vertex && !pkt_damaged_q));
-  assign ring_waddr  = ring_wptr_q + (is_token ? RingW'(0) : RingW'(pkt_index_q));
+  assign ring_we     = adv && (is_token || (is_vertex && !pkt_damaged));
+  assign ring_waddr  = ring_wptr_q + (is_token ? RingW'(0) : RingW'(pkt_index));
   assign ring_commit = !adv ? 2'd0 : is_token ? 2'd1 : tri_keep ? 2'(CarBinRecBeats) : 2'd0;
   assign ring_stall  = (is_token || is_vertex) && !ring_space;
 
@@ -457,7 +444,7 @@ module car_bin_front
       box_y1_q     <= max3(box_coord_t'(entry_y[0] >>> CarSubpixBits),
                            box_coord_t'(entry_y[1] >>> CarSubpixBits),
                            box_coord_t'(entry_y[2] >>> CarSubpixBits));
-      entry_prim_q <= first_id_q;
+      entry_prim_q <= first_id;
       entry_draw_q <= draw_q;
     end
   end
@@ -771,7 +758,7 @@ module car_bin_front
                 | b0_valid_q
                 | b1_valid_q
                 | b2_valid_q
-                | pkt_open_q
+                | pkt_open
                 | (|stage_valid_q)
                 | frame_end_wait_q
                 | pass_busy
@@ -805,7 +792,7 @@ module car_bin_front
   `CAR_ASSERT(parse_known_a, b2_valid_q |-> !$isunknown({b2_token_q, b2_frame_end_q, b2_last_q}))
   `CAR_ASSERT(item_known_a, item_valid |-> !$isunknown(stage_kind_q[StageOut]))
   `CAR_COVER(malformed_seen_c, adv && malformed)
-  `CAR_COVER(frame_end_in_packet_c, adv && is_frame_end && pkt_open_q)
+  `CAR_COVER(frame_end_in_packet_c, adv && is_frame_end && pkt_open)
   `CAR_COVER(input_refused_c, s_axis_tvalid_i && !s_axis_tready_o)
   `CAR_COVER(config_wait_c, s_axis_tvalid_i && ready_q && frame_start_q && !cfg_ok_i)
   `CAR_COVER(ring_full_c, ring_stall)

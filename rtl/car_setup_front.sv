@@ -47,8 +47,6 @@ module car_setup_front
   localparam clip_t PixMax = clip_t'((1 << CarPixW) - 1);
   localparam clip_box_t BinOff = '{y1: PixMax, x1: PixMax, y0: '0, x0: '0};
 
-  localparam beat_index_t BeatFirst = 2'd0;
-  localparam beat_index_t BeatThird = 2'd2;
   localparam logic [1:0] UvSetsMax = 2'd2;
 
   // Draw state as held between tokens
@@ -285,32 +283,51 @@ module car_setup_front
   car_vertex_beat_t b2_vertex;
   logic             is_token;
   logic             is_vertex;
-  logic             consume_id;
   logic             tri_good;
   logic             tri_invalid;
   logic             tri_guard;
   logic             tri_keep;
   logic             malformed;
 
-  beat_index_t      pkt_index_q;  // vertex beats so far, modulo 3
-  logic             pkt_open_q;  // at least one vertex beat in the packet
-  logic             pkt_damaged_q;
-  car_prim_id_t     prim_q;
-  car_prim_id_t     first_id_q;  // ID taken by the packet's first beat of three
+  logic             pkt_open;  // at least one vertex beat in the packet
+  logic             hold;
+  car_prim_id_t     first_id;
   draw_info_t       draw_q;
   draw_info_t       draw_next;
   clip_box_t        bin_q;  // bin clip, BinOff while off
   clip_box_t        bin_next;
   held_vertex_t     held_q                                                      [2];
 
+  // The front end holds two vertices and keeps no beat ring, so it reads only the low bit of the
+  // beat count and not the damaged flag.
+  // verilator lint_off UNUSEDSIGNAL
+  beat_index_t      pkt_index;
+  logic             pkt_damaged;
+  // verilator lint_on UNUSEDSIGNAL
+
   assign b2_token   = car_token_t'(b2_data_q);
   assign b2_vertex  = car_vertex_beat_t'(b2_data_q);
   assign is_token   = b2_valid_q & b2_token_q;
   assign is_vertex  = b2_valid_q & ~b2_token_q;
 
-  assign consume_id = is_vertex & (pkt_index_q == BeatFirst);
-  assign tri_good   = is_vertex & b2_last_q & ~pkt_damaged_q & (pkt_index_q == BeatThird);
-  assign malformed  = (is_vertex & b2_last_q & ~tri_good) | (is_token & pkt_open_q);
+  // A bin token keeps the primitive ID counter.
+  car_packet_parse u_packet (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_i      (adv),
+      .vertex_i   (is_vertex),
+      .break_i    (is_token),
+      .last_i     (b2_last_q),
+      .load_id_i  (!b2_bin_q),
+      .prim_base_i(b2_token.prim_base),
+      .index_o    (pkt_index),
+      .open_o     (pkt_open),
+      .damaged_o  (pkt_damaged),
+      .hold_o     (hold),
+      .first_id_o (first_id),
+      .tri_good_o (tri_good),
+      .malformed_o(malformed)
+  );
 
   // Rejection under the uv sets of the draw in force
   always_comb begin
@@ -347,42 +364,17 @@ module car_setup_front
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pkt_index_q   <= '0;
-      pkt_open_q    <= 1'b0;
-      pkt_damaged_q <= 1'b0;
-      prim_q        <= '0;
-      first_id_q    <= '0;
-      draw_q        <= DrawReset;
-      bin_q         <= BinOff;
+      draw_q <= DrawReset;
+      bin_q  <= BinOff;
     end else if (adv && is_token) begin
-      pkt_index_q   <= '0;
-      pkt_open_q    <= 1'b0;
-      pkt_damaged_q <= pkt_damaged_q | pkt_open_q;
-      if (!b2_bin_q) begin
-        prim_q <= b2_token.prim_base;
-      end
-      draw_q        <= draw_next;
-      bin_q         <= bin_next;
-    end else if (adv && is_vertex) begin
-      if (consume_id) begin
-        prim_q     <= prim_q + 1'b1;
-        first_id_q <= prim_q;
-      end
-      if (b2_last_q) begin
-        pkt_index_q   <= '0;
-        pkt_open_q    <= 1'b0;
-        pkt_damaged_q <= 1'b0;
-      end else begin
-        pkt_index_q   <= (pkt_index_q == BeatThird) ? BeatFirst : pkt_index_q + 1'b1;
-        pkt_open_q    <= 1'b1;
-        pkt_damaged_q <= pkt_damaged_q | (pkt_index_q == BeatThird);
-      end
+      draw_q <= draw_next;
+      bin_q  <= bin_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv && is_vertex && (pkt_index_q < BeatThird)) begin
-      held_q[pkt_index_q[0]] <= '{vertex: b2_vertex, checks: b2_checks_q};
+    if (hold) begin
+      held_q[pkt_index[0]] <= '{vertex: b2_vertex, checks: b2_checks_q};
     end
   end
 
@@ -427,7 +419,7 @@ module car_setup_front
 
   always_ff @(posedge clk_i) begin
     if (adv && tri_keep) begin
-      entry_q.prim_id <= first_id_q;
+      entry_q.prim_id <= first_id;
       entry_q.info <= draw_q;
       entry_q.z <= {b2_vertex.z, held_q[1].vertex.z, held_q[0].vertex.z};
       entry_q.w <= {b2_vertex.w, held_q[1].vertex.w, held_q[0].vertex.w};
@@ -605,7 +597,7 @@ module car_setup_front
                 | b0_valid_q
                 | b1_valid_q
                 | b2_valid_q
-                | pkt_open_q
+                | pkt_open
                 | (|stage_valid_q)
                 | edge_valid_q;
 
@@ -628,7 +620,7 @@ module car_setup_front
   `CAR_ASSERT(parse_known_a, b2_valid_q |-> !$isunknown({b2_token_q, b2_last_q}))
   `CAR_ASSERT(bin_token_known_a, is_token |-> !$isunknown({b2_bin_en_q, b2_bin_q}))
   `CAR_ASSERT(bin_token_keeps_draw_a,
-              adv && is_token && b2_bin_q |=> $stable(draw_q.draw) && $stable(prim_q))
+              adv && is_token && b2_bin_q |=> $stable(draw_q.draw))
   `CAR_ASSERT(clip_inside_bin_a, draw_q.x0 >= bin_q.x0 && draw_q.x1 <= bin_q.x1 &&
                                  draw_q.y0 >= bin_q.y0 && draw_q.y1 <= bin_q.y1)
   `CAR_ASSERT(bin_off_with_enable_a, adv && is_token && !b2_bin_en_q |=> bin_q == BinOff)

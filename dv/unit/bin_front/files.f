@@ -4,6 +4,7 @@
 ../../../rtl/car_ram_1r1w.sv
 ../../../rtl/car_fifo.sv
 ../../../rtl/car_setup_vertex.sv
+../../../rtl/car_packet_parse.sv
 ../../../rtl/car_setup_weight_csa.sv
 ../../../rtl/car_setup_edge.sv
 ../../../rtl/car_bin_front_pass.sv

@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 ../../../rtl/car_pkg.sv
 ../../../rtl/car_setup_vertex.sv
+../../../rtl/car_packet_parse.sv
 ../../../rtl/car_setup_weight_csa.sv
 ../../../rtl/car_setup_edge.sv
 ../../../rtl/car_setup_front.sv

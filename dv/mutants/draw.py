@@ -14,6 +14,7 @@ RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 # Unit, its files, and the test that must catch a fault in it
 UNITS = {
     "setup": (["car_setup.sv", "car_setup_front.sv", "car_setup_vertex.sv", "car_setup_edge.sv",
+               "car_packet_parse.sv",
                "car_setup_weight.sv", "car_setup_weight_mul.sv", "car_setup_weight_csa.sv",
                "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv", "car_setup_weight_terms.sv",
                "car_setup_weight_conv.sv", "car_setup_weight_sums.sv", "car_setup_weight_diff.sv",
@@ -44,6 +45,7 @@ FILE_TESTS = {
     "car_setup_front.sv": "unit:setup_front",
     "car_setup_vertex.sv": "unit:setup_front",
     "car_setup_edge.sv": "unit:setup_front",
+    "car_packet_parse.sv": "unit:setup_front",
     "car_setup.sv": "top:smoke",
     "car_setup_weight.sv": "unit:setup_weight",
     "car_setup_weight_mul.sv": "unit:setup_weight",

@@ -1,22 +1,22 @@
 // Sticky error flags with interrupt enables, and free-running event counters, for a register file.
 module car_event_regs #(
-  parameter int unsigned ErrBits  = 3,
-  parameter int unsigned Counters = 6,
-  parameter int unsigned CountW   = 32,
-  parameter int unsigned StepW    = 1
+    parameter int unsigned ErrBits  = 3,
+    parameter int unsigned Counters = 6,
+    parameter int unsigned CountW   = 32,
+    parameter int unsigned StepW    = 1
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic [ErrBits-1:0]                err_set_i,
-  input  logic                              err_write_i,     // write one to clear
-  input  logic                              irq_en_write_i,
-  input  logic [ErrBits-1:0]                write_data_i,
-  input  logic [ErrBits-1:0]                write_mask_i,
-  input  logic [Counters-1:0][StepW-1:0]    count_step_i,
-  output logic [ErrBits-1:0]                err_o,
-  output logic [ErrBits-1:0]                irq_en_o,
-  output logic                              irq_o,
-  output logic [Counters-1:0][CountW-1:0]   count_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic [ ErrBits-1:0]             err_set_i,
+    input  logic                            err_write_i,     // write one to clear
+    input  logic                            irq_en_write_i,
+    input  logic [ ErrBits-1:0]             write_data_i,
+    input  logic [ ErrBits-1:0]             write_mask_i,
+    input  logic [Counters-1:0][ StepW-1:0] count_step_i,
+    output logic [ ErrBits-1:0]             err_o,
+    output logic [ ErrBits-1:0]             irq_en_o,
+    output logic                            irq_o,
+    output logic [Counters-1:0][CountW-1:0] count_o
 );
 
   `include "car_assert.svh"

@@ -24,12 +24,12 @@ module car_packet_parse
   localparam logic [1:0] BeatFirst = 2'd0;
   localparam logic [1:0] BeatThird = 2'd2;
 
-  logic [1:0]   index_q;
-  logic         open_q;
-  logic         damaged_q;
-  car_prim_id_t prim_q;
-  car_prim_id_t first_id_q;  // ID taken by the packet's first beat of three
-  logic         consume_id;
+  logic         [1:0] index_q;
+  logic               open_q;
+  logic               damaged_q;
+  car_prim_id_t       prim_q;
+  car_prim_id_t       first_id_q;  // ID taken by the packet's first beat of three
+  logic               consume_id;
 
   assign consume_id  = vertex_i & (index_q == BeatFirst);
   assign tri_good_o  = vertex_i & last_i & ~damaged_q & (index_q == BeatThird);

@@ -365,7 +365,7 @@ module car_setup_edge
     unique case (1'b1)
       select[4]: e_gamma = mid_q.gamma[1];
       select[5]: e_gamma = mid_q.gamma[2];
-      default:    e_gamma = mid_q.gamma[0];
+      default:   e_gamma = mid_q.gamma[0];
     endcase
   end
 

@@ -12,6 +12,9 @@ car_setup_weight_csa.sv
 car_setup_edge.sv
 car_bin_regs.sv
 car_bin_bank.sv
+car_bin_front_pkg.sv
+car_bin_front_box.sv
+car_bin_front_corner.sv
 car_bin_front_pass.sv
 car_bin_front.sv
 car_bin_walk.sv

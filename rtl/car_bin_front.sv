@@ -2,6 +2,7 @@
 module car_bin_front
   import car_pkg::*;
   import car_bin_pkg::*;
+  import car_bin_front_pkg::*;
 #(
     parameter int unsigned RingDepth = 32,
     parameter int unsigned JobDepth  = 4
@@ -44,19 +45,13 @@ module car_bin_front
   localparam int unsigned Stages = EdgeStages + 3;  // then the bin-corner correction
   localparam int unsigned StageCull = 6;
   localparam int unsigned StageEdge = EdgeStages - 1;
-  localparam int unsigned StageProduct = EdgeStages;
   localparam int unsigned StageSum = EdgeStages + 1;
   localparam int unsigned StageOut = Stages - 1;
   localparam int unsigned ClipW = 17;
-  localparam int unsigned BoxW = CarFixW - CarSubpixBits;
-  localparam int unsigned RelW = CarBinSizeW;  // pixel offset into the grid
-  localparam int unsigned OffW = CarSubpixBits + 1;  // bin corner less tile origin, -255 to 7
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned BeatIndexW = 2;
 
   typedef logic signed [ClipW-1:0] clip_t;
-  typedef logic signed [BoxW-1:0] box_coord_t;
-  typedef logic signed [OffW-1:0] off_t;
   typedef logic [BeatIndexW-1:0] beat_index_t;
 
   localparam logic [1:0] UvSetsMax = 2'd2;
@@ -87,49 +82,12 @@ module car_bin_front
     checks_t  checks;
   } held_vertex_t;
 
-  // Token fields that rejection and culling read
-  typedef struct packed {
-    logic [1:0] nuv;
-    logic       front_ccw;
-    car_cull_e  cull;
-  } draw_t;
-
-  // Bin box of one triangle
-  typedef struct packed {
-    car_prim_id_t   prim_id;
-    car_bin_coord_t bx0;
-    car_bin_coord_t by0;
-    car_bin_coord_t bx1;
-    car_bin_coord_t by1;
-    car_bin_num_t   box_bins;
-  } bin_geom_t;
-
-  // With the draw state and the offsets of the bin corner from the first tile
-  typedef struct packed {
-    bin_geom_t geom;
-    draw_t     draw;
-    off_t      dx;
-    off_t      dy;
-  } bin_box_t;
-
-  function automatic draw_t make_draw(logic [1:0] uv_sets, logic front_ccw, car_cull_e cull);
-    draw_t draw;
+  function automatic car_bin_draw_t make_draw(logic [1:0] uv_sets, logic front_ccw, car_cull_e cull);
+    car_bin_draw_t draw;
     draw.nuv       = (uv_sets > UvSetsMax) ? UvSetsMax : uv_sets;
     draw.front_ccw = front_ccw;
     draw.cull      = (cull == CarCullRsvd) ? CarCullNone : cull;
     return draw;
-  endfunction
-
-  function automatic box_coord_t min3(box_coord_t a, box_coord_t b, box_coord_t c);
-    box_coord_t low;
-    low = (a < b) ? a : b;
-    return (c < low) ? c : low;
-  endfunction
-
-  function automatic box_coord_t max3(box_coord_t a, box_coord_t b, box_coord_t c);
-    box_coord_t high;
-    high = (a > b) ? a : b;
-    return (c > high) ? c : high;
   endfunction
 
   logic adv;  // the whole pipeline moves on
@@ -306,7 +264,7 @@ module car_bin_front
   logic         pkt_damaged;
   logic         hold;
   car_prim_id_t first_id;
-  draw_t        draw_q;
+  car_bin_draw_t        draw_q;
   held_vertex_t held_q       [2];
 
   assign b2_token     = car_token_t'(b2_data_q);
@@ -416,132 +374,43 @@ module car_bin_front
   end
 
   // BOX AGAINST THE GRID, STAGES 0 TO 2
-  // The same pixel box and clip as the edge setup, kept here at full pixel resolution, since
-  // the bin box and the offset of the bin corner from the first tile need the low bits.
-  car_fix_t [2:0] entry_x;
-  car_fix_t [2:0] entry_y;
-  box_coord_t     box_x0_q;
-  box_coord_t     box_x1_q;
-  box_coord_t     box_y0_q;
-  box_coord_t     box_y1_q;
-  car_prim_id_t   entry_prim_q;
-  draw_t          entry_draw_q;
+  car_fix_t     [2:0] entry_x;
+  car_fix_t     [2:0] entry_y;
+  car_bin_box_t       late_box;  // stages 6 to 8
 
   assign entry_x = {b2_x_q, held_q[1].x, held_q[0].x};
   assign entry_y = {b2_y_q, held_q[1].y, held_q[0].y};
 
-  always_ff @(posedge clk_i) begin
-    if (adv && tri_keep) begin
-      box_x0_q     <= min3(box_coord_t'(entry_x[0] >>> CarSubpixBits),
-                           box_coord_t'(entry_x[1] >>> CarSubpixBits),
-                           box_coord_t'(entry_x[2] >>> CarSubpixBits));
-      box_x1_q     <= max3(box_coord_t'(entry_x[0] >>> CarSubpixBits),
-                           box_coord_t'(entry_x[1] >>> CarSubpixBits),
-                           box_coord_t'(entry_x[2] >>> CarSubpixBits));
-      box_y0_q     <= min3(box_coord_t'(entry_y[0] >>> CarSubpixBits),
-                           box_coord_t'(entry_y[1] >>> CarSubpixBits),
-                           box_coord_t'(entry_y[2] >>> CarSubpixBits));
-      box_y1_q     <= max3(box_coord_t'(entry_y[0] >>> CarSubpixBits),
-                           box_coord_t'(entry_y[1] >>> CarSubpixBits),
-                           box_coord_t'(entry_y[2] >>> CarSubpixBits));
-      entry_prim_q <= first_id;
-      entry_draw_q <= draw_q;
-    end
-  end
-
-  // Grid as a clip rectangle
-  clip_t grid_x0;
-  clip_t grid_y0;
-  clip_t grid_x1;
-  clip_t grid_y1;
-
-  assign grid_x0 = clip_t'(grid_q.x0);
-  assign grid_y0 = clip_t'(grid_q.y0);
-  assign grid_x1 = grid_x1_q;
-  assign grid_y1 = grid_y1_q;
-
-  // Stage 0: offsets of the clipped box into the grid
-  logic [RelW-1:0] rel_x0_q;
-  logic [RelW-1:0] rel_x1_q;
-  logic [RelW-1:0] rel_y0_q;
-  logic [RelW-1:0] rel_y1_q;
-  logic [2:0]      tile_off_x_q;  // clipped left pixel within its 8-pixel tile
-  logic [2:0]      tile_off_y_q;
-
-  always_ff @(posedge clk_i) begin
-    if (adv && stage_tri[0]) begin
-      clip_t inter_x0;
-      clip_t inter_x1;
-      clip_t inter_y0;
-      clip_t inter_y1;
-      inter_x0     = (clip_t'(box_x0_q) > grid_x0) ? clip_t'(box_x0_q) : grid_x0;
-      inter_x1     = (clip_t'(box_x1_q) < grid_x1) ? clip_t'(box_x1_q) : grid_x1;
-      inter_y0     = (clip_t'(box_y0_q) > grid_y0) ? clip_t'(box_y0_q) : grid_y0;
-      inter_y1     = (clip_t'(box_y1_q) < grid_y1) ? clip_t'(box_y1_q) : grid_y1;
-      rel_x0_q     <= RelW'(inter_x0 - grid_x0);
-      rel_x1_q     <= RelW'(inter_x1 - grid_x0);
-      rel_y0_q     <= RelW'(inter_y0 - grid_y0);
-      rel_y1_q     <= RelW'(inter_y1 - grid_y0);
-      tile_off_x_q <= inter_x0[2:0];
-      tile_off_y_q <= inter_y0[2:0];
-    end
-  end
-
-  // Stage 1: bin box and the bin corner less the tile origin, in pixels
-  car_bin_coord_t bx0_q;
-  car_bin_coord_t bx1_q;
-  car_bin_coord_t by0_q;
-  car_bin_coord_t by1_q;
-  off_t           dx_q;
-  off_t           dy_q;
-
-  always_ff @(posedge clk_i) begin
-    if (adv && stage_tri[1]) begin
-      logic [RelW-1:0] mask_x;
-      logic [RelW-1:0] mask_y;
-      mask_x = ~({RelW{1'b1}} << grid_q.log2_bw);
-      mask_y = ~({RelW{1'b1}} << grid_q.log2_bh);
-      bx0_q  <= car_bin_coord_t'(rel_x0_q >> grid_q.log2_bw);
-      bx1_q  <= car_bin_coord_t'(rel_x1_q >> grid_q.log2_bw);
-      by0_q  <= car_bin_coord_t'(rel_y0_q >> grid_q.log2_bh);
-      by1_q  <= car_bin_coord_t'(rel_y1_q >> grid_q.log2_bh);
-      dx_q   <= off_t'({1'b0, tile_off_x_q}) - off_t'(rel_x0_q & mask_x);
-      dy_q   <= off_t'({1'b0, tile_off_y_q}) - off_t'(rel_y0_q & mask_y);
-    end
-  end
-
-  // Stage 2: bin count. Group registers then hold the box for three stages each.
-  bin_box_t mid_q;  // stages 3 to 5
-  bin_box_t late_q;  // stages 6 to 8
-
-  always_ff @(posedge clk_i) begin
-    if (adv && stage_tri[2]) begin
-      car_bin_num_t width;
-      car_bin_num_t height;
-      width  = car_bin_num_t'(bx1_q) - car_bin_num_t'(bx0_q) + 1'b1;
-      height = car_bin_num_t'(by1_q) - car_bin_num_t'(by0_q) + 1'b1;
-      mid_q.geom.prim_id  <= entry_prim_q;
-      mid_q.geom.bx0      <= bx0_q;
-      mid_q.geom.bx1      <= bx1_q;
-      mid_q.geom.by0      <= by0_q;
-      mid_q.geom.by1      <= by1_q;
-      mid_q.geom.box_bins <= width * height;
-      mid_q.draw          <= entry_draw_q;
-      mid_q.dx            <= dx_q;
-      mid_q.dy            <= dy_q;
-    end
-    if (adv && stage_tri[5]) begin
-      late_q <= mid_q;
-    end
-  end
+  car_bin_front_box #(
+      .ClipW(ClipW)
+  ) u_box (
+      .clk_i    (clk_i),
+      .adv_i    (adv),
+      .entry_i  (tri_keep),
+      .stage_i  (stage_tri[2:0]),
+      .late_i   (stage_tri[5]),
+      .x_i      (entry_x),
+      .y_i      (entry_y),
+      .prim_id_i(first_id),
+      .draw_i   (draw_q),
+      .grid_i   (grid_q),
+      .grid_x1_i(grid_x1_q),
+      .grid_y1_i(grid_y1_q),
+      .box_o    (late_box)
+  );
 
   // EDGE ARITHMETIC
+  clip_t               grid_x0;  // the grid as a clip rectangle
+  clip_t               grid_y0;
   logic                area_zero;
   logic                area_neg;
   logic                box_empty;
   car_ab_t       [2:0] alpha;
   car_ab_t       [2:0] beta;
   car_edge_t     [2:0] tile_e;
+
+  assign grid_x0 = clip_t'(grid_q.x0);
+  assign grid_y0 = clip_t'(grid_q.y0);
 
   // The binner needs no gamma, area, fill rule or tile box end. The first tile is read only by
   // an assertion.
@@ -564,9 +433,9 @@ module car_bin_front
       .x_i        (entry_x),
       .y_i        (entry_y),
       .clip_x0_i  (grid_x0),
-      .clip_x1_i  (grid_x1),
+      .clip_x1_i  (grid_x1_q),
       .clip_y0_i  (grid_y0),
-      .clip_y1_i  (grid_y1),
+      .clip_y1_i  (grid_y1_q),
       .area_zero_o(area_zero),
       .area_neg_o (area_neg),
       .empty_o    (box_empty),
@@ -582,103 +451,29 @@ module car_bin_front
   // CULLING
   logic front_facing;
 
-  assign front_facing = late_q.draw.front_ccw ? area_neg : ~area_neg;
+  assign front_facing = late_box.draw.front_ccw ? area_neg : ~area_neg;
   assign cull = area_zero
               | box_empty
-              | ((late_q.draw.cull == CarCullFront) & front_facing)
-              | ((late_q.draw.cull == CarCullBack) & ~front_facing);
+              | ((late_box.draw.cull == CarCullFront) & front_facing)
+              | ((late_box.draw.cull == CarCullBack) & ~front_facing);
 
-  // BIN CORNER VALUES
-  // E at the tile origin plus alpha 256 dx + beta 256 dy gives E at the top-left subpixel of
-  // the first bin. Stage 8 reduces E and one row per offset bit to two rows, and stage 9 adds
-  // them in segments.
-  localparam int unsigned OffBits = OffW - 1;  // magnitude bits of an offset
-  localparam int unsigned CornerRows = 2 * OffW + 2;
+  // BIN CORNER VALUES, STAGES 7 TO 9
+  car_bin_tri_t out_tri;
+  car_bin_num_t out_bins;
 
-  typedef logic [CarBinEdgeW-1:0] wide_t;
-
-  car_ab_t      [2:0] s8_alpha_q;
-  car_ab_t      [2:0] s8_beta_q;
-  car_edge_t    [2:0] s8_e_q;
-  bin_geom_t          s8_geom_q;
-  off_t               s8_dx_q;
-  off_t               s8_dy_q;
-  car_ab_t      [2:0] s9_alpha_q;
-  car_ab_t      [2:0] s9_beta_q;
-  wide_t        [2:0] s9_sum_q;
-  wide_t        [2:0] s9_carry_q;
-  bin_geom_t          s9_geom_q;
-  car_bin_tri_t       out_tri_q;
-  car_bin_num_t       out_bins_q;
-
-  // A negative offset bit adds ~alpha shifted, plus one at the shift
-  logic [2:0][CornerRows-1:0][CarBinEdgeW-1:0] corner_rows;
-  wide_t [2:0] corner_sum;
-  wide_t [2:0] corner_carry;
-
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      wide_t alpha_wide;
-      wide_t beta_wide;
-      alpha_wide = wide_t'(signed'(s8_alpha_q[i]));
-      beta_wide  = wide_t'(signed'(s8_beta_q[i]));
-      for (int k = 0; k < OffBits; k++) begin
-        corner_rows[i][k]      = s8_dx_q[k] ? alpha_wide << (CarSubpixBits + k) : '0;
-        corner_rows[i][OffW+k] = s8_dy_q[k] ? beta_wide << (CarSubpixBits + k) : '0;
-      end
-      corner_rows[i][OffBits] = s8_dx_q[OffBits] ?
-                                (~alpha_wide) << (CarSubpixBits + OffBits) : '0;
-      corner_rows[i][OffW+OffBits] = s8_dy_q[OffBits] ?
-                                     (~beta_wide) << (CarSubpixBits + OffBits) : '0;
-      corner_rows[i][2*OffW] = (wide_t'(s8_dx_q[OffBits]) + wide_t'(s8_dy_q[OffBits]))
-                             << (CarSubpixBits + OffBits);
-      corner_rows[i][2*OffW+1] = wide_t'(signed'(s8_e_q[i]));
-    end
-  end
-
-  for (genvar i = 0; i < 3; i++) begin : g_corner
-    car_setup_weight_csa #(
-        .Rows (CornerRows),
-        .Width(CarBinEdgeW)
-    ) u_corner_csa (
-        .rows_i (corner_rows[i]),
-        .sum_o  (corner_sum[i]),
-        .carry_o(corner_carry[i])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (adv && stage_tri[StageEdge]) begin
-      s8_alpha_q <= alpha;
-      s8_beta_q  <= beta;
-      s8_e_q     <= tile_e;
-      s8_geom_q  <= late_q.geom;
-      s8_dx_q    <= late_q.dx;
-      s8_dy_q    <= late_q.dy;
-    end
-    if (adv && stage_tri[StageProduct]) begin
-      s9_alpha_q <= s8_alpha_q;
-      s9_beta_q  <= s8_beta_q;
-      s9_sum_q   <= corner_sum;
-      s9_carry_q <= corner_carry;
-      s9_geom_q  <= s8_geom_q;
-    end
-    if (adv && stage_tri[StageSum]) begin
-      out_tri_q         <= '0;
-      out_tri_q.prim_id <= s9_geom_q.prim_id;
-      out_tri_q.alpha   <= s9_alpha_q;
-      out_tri_q.beta    <= s9_beta_q;
-      out_tri_q.bx0     <= s9_geom_q.bx0;
-      out_tri_q.by0     <= s9_geom_q.by0;
-      out_tri_q.bx1     <= s9_geom_q.bx1;
-      out_tri_q.by1     <= s9_geom_q.by1;
-      for (int i = 0; i < 3; i++) begin
-        out_tri_q.e[i] <= car_bin_edge_t'(car_segment_add(CarSegAddW'(s9_sum_q[i]),
-                                                          CarSegAddW'(s9_carry_q[i])));
-      end
-      out_bins_q <= s9_geom_q.box_bins;
-    end
-  end
+  car_bin_front_corner u_corner (
+      .clk_i  (clk_i),
+      .adv_i  (adv),
+      .stage_i(stage_tri[StageSum:StageEdge]),
+      .alpha_i(alpha),
+      .beta_i (beta),
+      .e_i    (tile_e),
+      .geom_i (late_box.geom),
+      .dx_i   (late_box.dx),
+      .dy_i   (late_box.dy),
+      .tri_o  (out_tri),
+      .bins_o (out_bins)
+  );
 
   // PASS CONTROL
   logic item_valid;
@@ -703,8 +498,8 @@ module car_bin_front
       .item_token_i    (item_valid && stage_kind_q[StageOut] == KindToken),
       .item_frame_end_i(item_valid && stage_kind_q[StageOut] == KindFrameEnd),
       .item_skip_i     (item_valid && stage_kind_q[StageOut] == KindSkip),
-      .item_i          (out_tri_q),
-      .item_bins_i     (out_bins_q),
+      .item_i          (out_tri),
+      .item_bins_i     (out_bins),
       .stall_i         (ring_stall),
       .take_o          (take),
       .ring_we_i       (ring_we),
@@ -778,14 +573,14 @@ module car_bin_front
   `CAR_ASSERT(edge_pairs_apart_a, !(stage_tri[0] && stage_tri[1]) && !(stage_tri[2] && stage_tri[3]) &&
                                  !(stage_tri[4] && stage_tri[5]))
   `CAR_ASSERT(tile_x_matches_box_a, stage_tri[StageEdge] |->
-              int'(tiles.x0) * 8 == int'(grid_q.x0) + (int'(late_q.geom.bx0) << grid_q.log2_bw)
-                                    - int'(late_q.dx))
+              int'(tiles.x0) * 8 == int'(grid_q.x0) + (int'(late_box.geom.bx0) << grid_q.log2_bw)
+                                    - int'(late_box.dx))
   `CAR_ASSERT(tile_y_matches_box_a, stage_tri[StageEdge] |->
-              int'(tiles.y0) * 8 == int'(grid_q.y0) + (int'(late_q.geom.by0) << grid_q.log2_bh)
-                                    - int'(late_q.dy))
+              int'(tiles.y0) * 8 == int'(grid_q.y0) + (int'(late_box.geom.by0) << grid_q.log2_bh)
+                                    - int'(late_box.dy))
   `CAR_ASSERT(bin_box_in_grid_a, stage_tri[StageCull] && !box_empty |->
-              late_q.geom.bx1 <= grid_q.bins_x1 && late_q.geom.by1 <= grid_q.bins_y1 &&
-              late_q.geom.bx0 <= late_q.geom.bx1 && late_q.geom.by0 <= late_q.geom.by1)
+              late_box.geom.bx1 <= grid_q.bins_x1 && late_box.geom.by1 <= grid_q.bins_y1 &&
+              late_box.geom.bx0 <= late_box.geom.bx1 && late_box.geom.by0 <= late_box.geom.by1)
   `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
   `CAR_ASSERT_KNOWN(events_known_a, events_o)
   `CAR_ASSERT_KNOWN(busy_known_a, busy_o)

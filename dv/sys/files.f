@@ -3,6 +3,9 @@
 ../../rtl/car_bin_replay_pkg.sv
 ../../rtl/car_bin_regs.sv
 ../../rtl/car_bin_bank.sv
+../../rtl/car_bin_front_pkg.sv
+../../rtl/car_bin_front_box.sv
+../../rtl/car_bin_front_corner.sv
 ../../rtl/car_bin_front_pass.sv
 ../../rtl/car_bin_front.sv
 ../../rtl/car_bin_walk.sv

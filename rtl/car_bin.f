@@ -17,6 +17,8 @@ car_bin_front_box.sv
 car_bin_front_corner.sv
 car_bin_front_pass.sv
 car_bin_front.sv
+car_bin_walk_pkg.sv
+car_bin_walk_prep.sv
 car_bin_walk.sv
 car_bin_list_lines.sv
 car_bin_list_out.sv

@@ -2,6 +2,7 @@
 module car_bin_walk
   import car_pkg::*;
   import car_bin_pkg::*;
+  import car_bin_walk_pkg::*;
 #(
     parameter int unsigned OutDepth = 4
 ) (
@@ -20,35 +21,6 @@ module car_bin_walk
 
   `include "car_assert.svh"
 
-  localparam int unsigned LowW = CarBinEdgeW / 2;
-  localparam int unsigned HighW = CarBinEdgeW - LowW;
-  localparam int unsigned ShiftBase = CarSubpixBits;
-  localparam int unsigned LeapShift = 3;  // a leap crosses eight bins
-  localparam int unsigned LeapBins = 1 << LeapShift;
-
-  // Edge value at a bin's best corner, with the carry out of its low half held for one step, so
-  // no add in the loop is wider than 26 bits. Its value is (high + carry) 2^26 + low.
-  typedef struct packed {
-    logic [HighW-1:0] high;
-    logic [LowW-1:0]  low;
-    logic             carry;
-  } walk_f_t;
-
-  // Values of one bin on the three edges, with their signs
-  typedef struct packed {
-    walk_f_t [2:0] value;
-    logic    [2:0] negative;
-  } walk_bin_t;
-
-  // A bin and the four bins whose values are held with it
-  typedef struct packed {
-    walk_bin_t here;
-    walk_bin_t left;
-    walk_bin_t right;
-    walk_bin_t below;
-    walk_bin_t leap;  // eight bins right
-  } walk_set_t;
-
   typedef enum logic [2:0] {
     MoveDone     = 3'd0,
     MoveLeft     = 3'd1,
@@ -59,270 +31,30 @@ module car_bin_walk
     MoveLeap     = 3'd6   // eight bins right, over bins that all fail one edge
   } move_e;
 
-  // Fields a triangle keeps for its whole walk
-  typedef struct packed {
-    car_bin_item_e          kind;
-    logic                   bank;
-    logic                   last_pass;
-    car_bin_rec_t           record;
-    car_prim_id_t           prim_id;
-    car_bin_tok_t           token;
-    car_bin_coord_t         bx0;
-    car_bin_coord_t         by0;
-    car_bin_coord_t         bx1;
-    car_bin_coord_t         by1;
-    car_bin_num_t           box_bins;
-    car_bin_idx_t           columns;
-    car_bin_edge_t [2:0]    step_x;  // alpha 256 BW
-    car_bin_edge_t [2:0]    step_y;  // beta 256 BH
-    car_bin_edge_t [2:0]    step_leap;  // alpha 256 BW times eight
-    logic signed [CarBinCoordW:0] leap_max;  // last column a leap may land on
-    logic [2:0]             worse_left;  // alpha >= 0
-    logic [2:0]             worse_right;  // alpha <= 0
-  } walk_tri_t;
+  // PREPARATION
+  logic               start;  // the next item enters the walk
+  logic               first_valid;
+  car_bin_walk_tri_t  first_tri;
+  car_bin_idx_t       first_row_base;
+  car_bin_probe_set_t first_set;
+  logic               prep_busy;
 
-  function automatic walk_f_t f_load(car_bin_edge_t value);
-    walk_f_t f;
-    f.high  = value[CarBinEdgeW-1:LowW];
-    f.low   = value[LowW-1:0];
-    f.carry = 1'b0;
-    return f;
-  endfunction
-
-  // A subtract passes the inverted step with carry_in set
-  function automatic walk_f_t f_add(walk_f_t f, car_bin_edge_t step, logic carry_in);
-    walk_f_t         sum;
-    logic   [LowW:0] low;
-    low       = {1'b0, f.low} + {1'b0, step[LowW-1:0]} + (LowW + 1)'(carry_in);
-    sum.high  = f.high + step[CarBinEdgeW-1:LowW] + HighW'(f.carry);
-    sum.low   = low[LowW-1:0];
-    sum.carry = low[LowW];
-    return sum;
-  endfunction
-
-  // The held carry changes the sign only when it ripples through the whole high half.
-  function automatic logic f_negative(logic [HighW-1:0] high, logic carry);
-    return high[HighW-1] ^ (carry && (&high[HighW-2:0]));
-  endfunction
-
-  function automatic logic [2:0] f_signs(walk_f_t [2:0] f);
-    logic [2:0] signs;
-    for (int i = 0; i < 3; i++) begin
-      signs[i] = f_negative(f[i].high, f[i].carry);
-    end
-    return signs;
-  endfunction
-
-  function automatic walk_bin_t f_bin(walk_f_t [2:0] value);
-    walk_bin_t bin;
-    bin.value    = value;
-    bin.negative = f_signs(value);
-    return bin;
-  endfunction
-
-  function automatic walk_set_t f_set(walk_f_t [2:0] here, walk_f_t [2:0] left,
-                                      walk_f_t [2:0] right, walk_f_t [2:0] below,
-                                      walk_f_t [2:0] leap);
-    walk_set_t set;
-    set.here  = f_bin(here);
-    set.left  = f_bin(left);
-    set.right = f_bin(right);
-    set.below = f_bin(below);
-    set.leap  = f_bin(leap);
-    return set;
-  endfunction
-
-  // INPUT SKID
-  logic         prep_adv;
-  logic         accept;
-  logic         skid_valid_q;
-  logic         skid_valid_d;
-  logic         ready_q;
-  car_bin_tri_t skid_q;
-  car_bin_tri_t in_tri;
-
-  assign tri_ready_o  = ready_q;
-  assign accept       = tri_valid_i & ready_q;
-  assign skid_valid_d = prep_adv ? 1'b0 : (skid_valid_q | accept);
-  assign in_tri       = skid_valid_q ? skid_q : tri_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
-    end else begin
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= ~skid_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!prep_adv && accept) begin
-      skid_q <= tri_i;
-    end
-  end
-
-  // PREP 1: STEPS
-  logic                   p1_valid_q;
-  walk_tri_t              p1_q;
-  walk_tri_t              p1_d;
-  car_bin_edge_t [2:0]    p1_e_q;
-  car_ab_t       [2:0]    p1_alpha_q;
-  car_ab_t       [2:0]    p1_beta_q;
-  logic          [2:0]    p1_alpha_pos_q;
-  logic          [2:0]    p1_beta_pos_q;
-  car_bin_num_t           p1_width_q;
-  car_bin_num_t           p1_height_q;
-
-  always_comb begin
-    p1_d           = '0;
-    p1_d.kind      = in_tri.kind;
-    p1_d.bank      = in_tri.bank;
-    p1_d.last_pass = in_tri.last_pass;
-    p1_d.record    = in_tri.record;
-    p1_d.prim_id   = in_tri.prim_id;
-    p1_d.token     = in_tri.token;
-    p1_d.bx0       = in_tri.bx0;
-    p1_d.by0       = in_tri.by0;
-    p1_d.bx1       = in_tri.bx1;
-    p1_d.by1       = in_tri.by1;
-    p1_d.columns   = car_bin_idx_t'(in_tri.bins_x1) + 1'b1;
-    p1_d.leap_max  = $signed({1'b0, in_tri.bx1}) - (CarBinCoordW + 1)'(LeapBins);
-    for (int i = 0; i < 3; i++) begin
-      p1_d.step_x[i]      = car_bin_edge_t'(in_tri.alpha[i]) <<< (ShiftBase + 32'(in_tri.log2_bw));
-      p1_d.step_y[i]      = car_bin_edge_t'(in_tri.beta[i]) <<< (ShiftBase + 32'(in_tri.log2_bh));
-      p1_d.step_leap[i]   = p1_d.step_x[i] <<< LeapShift;
-      p1_d.worse_left[i]  = !in_tri.alpha[i][CarAbW-1];
-      p1_d.worse_right[i] = in_tri.alpha[i][CarAbW-1] || (in_tri.alpha[i] == '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-    end else if (prep_adv) begin
-      p1_valid_q <= skid_valid_q | accept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prep_adv && (skid_valid_q || accept)) begin
-      p1_q        <= p1_d;
-      p1_e_q      <= in_tri.e;
-      p1_alpha_q  <= in_tri.alpha;
-      p1_beta_q   <= in_tri.beta;
-      for (int i = 0; i < 3; i++) begin
-        p1_alpha_pos_q[i] <= in_tri.alpha[i] > 0;
-        p1_beta_pos_q[i]  <= in_tri.beta[i] > 0;
-      end
-      p1_width_q  <= car_bin_num_t'(in_tri.bx1) - car_bin_num_t'(in_tri.bx0) + 1'b1;
-      p1_height_q <= car_bin_num_t'(in_tri.by1) - car_bin_num_t'(in_tri.by0) + 1'b1;
-    end
-  end
-
-  // PREP 2: CORNER OFFSETS AND COUNTS
-  // The best corner of edge i is the one where E_i is largest, so F_i = E_i + off_x + off_y
-  // with off_x = alpha (256 BW - 1) for alpha > 0 and zero otherwise, and likewise in y.
-  // The offsets are 41-bit differences, formed in split form like F.
-  logic                   p2_valid_q;
-  walk_tri_t              p2_q;
-  car_bin_edge_t [2:0]    p2_e_q;
-  walk_f_t       [2:0]    p2_off_x_q;
-  walk_f_t       [2:0]    p2_off_y_q;
-  car_bin_idx_t           p2_row_base_q;  // by0 times the grid's columns
-
-  walk_f_t [2:0] off_x;
-  walk_f_t [2:0] off_y;
-
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      off_x[i] = f_add(f_load(p1_alpha_pos_q[i] ? p1_q.step_x[i] : '0),
-                       p1_alpha_pos_q[i] ? ~car_bin_edge_t'(p1_alpha_q[i]) : '0, p1_alpha_pos_q[i]);
-      off_y[i] = f_add(f_load(p1_beta_pos_q[i] ? p1_q.step_y[i] : '0),
-                       p1_beta_pos_q[i] ? ~car_bin_edge_t'(p1_beta_q[i]) : '0, p1_beta_pos_q[i]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p2_valid_q <= 1'b0;
-    end else if (prep_adv) begin
-      p2_valid_q <= p1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prep_adv && p1_valid_q) begin
-      p2_q          <= p1_q;
-      p2_q.box_bins <= p1_width_q * p1_height_q;
-      p2_row_base_q <= car_bin_idx_t'(p1_q.by0) * p1_q.columns;
-      p2_e_q        <= p1_e_q;
-      p2_off_x_q    <= off_x;
-      p2_off_y_q    <= off_y;
-    end
-  end
-
-  // PREP 3 AND 4: VALUE AT THE FIRST BIN
-  // Added in split form, one offset a stage, so no add is wider than 26 bits. Prep 3 takes the
-  // split x offset as it is and folds the held carry of the y offset into its high half.
-  logic                p3_valid_q;
-  walk_tri_t           p3_q;
-  car_bin_idx_t        p3_row_base_q;
-  walk_f_t       [2:0] p3_f_q;
-  car_bin_edge_t [2:0] p3_off_y_q;
-  logic                p4_valid_q;
-  walk_tri_t           p4_q;
-  car_bin_idx_t        p4_row_base_q;
-  walk_f_t       [2:0] p4_f_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-    end else if (prep_adv) begin
-      p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prep_adv && p2_valid_q) begin
-      p3_q          <= p2_q;
-      p3_row_base_q <= p2_row_base_q;
-      for (int i = 0; i < 3; i++) begin
-        p3_f_q[i]     <= f_add(p2_off_x_q[i], p2_e_q[i], 1'b0);
-        p3_off_y_q[i] <= {p2_off_y_q[i].high + HighW'(p2_off_y_q[i].carry), p2_off_y_q[i].low};
-      end
-    end
-    if (prep_adv && p3_valid_q) begin
-      p4_q          <= p3_q;
-      p4_row_base_q <= p3_row_base_q;
-      for (int i = 0; i < 3; i++) begin
-        p4_f_q[i] <= f_add(p3_f_q[i], p3_off_y_q[i], 1'b0);
-      end
-    end
-  end
-
-  // Values of the first bin and its three neighbours
-  walk_f_t [2:0] start_c;
-  walk_f_t [2:0] start_l;
-  walk_f_t [2:0] start_r;
-  walk_f_t [2:0] start_d;
-  walk_f_t [2:0] start_far;
-
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      start_c[i] = p4_f_q[i];
-      start_l[i] = f_add(start_c[i], ~p4_q.step_x[i], 1'b1);
-      start_r[i] = f_add(start_c[i], p4_q.step_x[i], 1'b0);
-      start_d[i] = f_add(start_c[i], p4_q.step_y[i], 1'b0);
-      start_far[i] = f_add(start_c[i], p4_q.step_leap[i], 1'b0);
-    end
-  end
+  car_bin_walk_prep u_prep (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tri_valid_i     (tri_valid_i),
+      .tri_ready_o     (tri_ready_o),
+      .tri_i           (tri_i),
+      .first_valid_o   (first_valid),
+      .first_take_i    (start),
+      .first_tri_o     (first_tri),
+      .first_row_base_o(first_row_base),
+      .first_set_o     (first_set),
+      .busy_o          (prep_busy)
+  );
 
   // WALK STATE
   logic                 adv;  // the walk moves on
-  logic                 start;  // the next item enters the walk
   logic                 valid_q;
   logic                 leftward_q;  // left search, start bin included
   logic                 first_q;  // at the row's start bin
@@ -336,22 +68,22 @@ module car_bin_walk
   logic [CarBinCoordW:0] right_limit_q;  // a right search past it is the longer one
   car_bin_idx_t         row_base_q;
   car_bin_num_t         listed_q;
-  walk_tri_t            tri_q;
-  walk_f_t        [2:0] c_q;  // current bin
-  walk_f_t        [2:0] l_q;  // left of it
-  walk_f_t        [2:0] r_q;  // right of it
-  walk_f_t        [2:0] d_q;  // below it
-  walk_f_t        [2:0] jump_q;  // right of the row's start
-  walk_f_t        [2:0] jump_l_q;
-  walk_f_t        [2:0] jump_r_q;
-  walk_f_t        [2:0] jump_d_q;
-  walk_f_t        [2:0] saved_q;  // start of the next row
-  walk_f_t        [2:0] saved_l_q;
-  walk_f_t        [2:0] saved_r_q;
-  walk_f_t        [2:0] saved_d_q;
-  walk_f_t        [2:0] far_q;  // eight bins right of the current bin
-  walk_f_t        [2:0] jump_far_q;
-  walk_f_t        [2:0] saved_far_q;
+  car_bin_walk_tri_t            tri_q;
+  car_bin_split_t        [2:0] c_q;  // current bin
+  car_bin_split_t        [2:0] l_q;  // left of it
+  car_bin_split_t        [2:0] r_q;  // right of it
+  car_bin_split_t        [2:0] d_q;  // below it
+  car_bin_split_t        [2:0] jump_q;  // right of the row's start
+  car_bin_split_t        [2:0] jump_l_q;
+  car_bin_split_t        [2:0] jump_r_q;
+  car_bin_split_t        [2:0] jump_d_q;
+  car_bin_split_t        [2:0] saved_q;  // start of the next row
+  car_bin_split_t        [2:0] saved_l_q;
+  car_bin_split_t        [2:0] saved_r_q;
+  car_bin_split_t        [2:0] saved_d_q;
+  car_bin_split_t        [2:0] far_q;  // eight bins right of the current bin
+  car_bin_split_t        [2:0] jump_far_q;
+  car_bin_split_t        [2:0] saved_far_q;
 
   // Signs of the held values and the position tests of x_q and y_q, registered with them so
   // the move decision starts from flops. Each add's result is read by its sign as well as by
@@ -448,7 +180,6 @@ module car_bin_walk
   assign done      = valid_q && (move == MoveDone);
   assign row_move  = (move == MoveRowNear) || (move == MoveRowSaved);
   assign start     = !valid_q || (adv && done);
-  assign prep_adv  = !p4_valid_q || start;
   assign save_next = !found_q && (below_listed || (!hit_q && (listed || left_end)));
 
   // NEXT POSITION
@@ -464,14 +195,14 @@ module car_bin_walk
     x_d           = x_q;
     y_d           = y_q;
     right_limit_d = right_limit_q;
-    next_bx0      = start ? p4_q.bx0 : tri_q.bx0;
-    next_bx1      = start ? p4_q.bx1 : tri_q.bx1;
-    next_by1      = start ? p4_q.by1 : tri_q.by1;
-    next_leap_max = start ? p4_q.leap_max : tri_q.leap_max;
+    next_bx0      = start ? first_tri.bx0 : tri_q.bx0;
+    next_bx1      = start ? first_tri.bx1 : tri_q.bx1;
+    next_by1      = start ? first_tri.by1 : tri_q.by1;
+    next_leap_max = start ? first_tri.leap_max : tri_q.leap_max;
     if (start) begin
-      if (p4_valid_q) begin
-        x_d = p4_q.bx0;
-        y_d = p4_q.by0;
+      if (first_valid) begin
+        x_d = first_tri.bx0;
+        y_d = first_tri.by0;
       end
     end else if (adv && valid_q) begin
       if (left_end) begin
@@ -481,7 +212,7 @@ module car_bin_walk
         MoveLeft:     x_d = x_q - 1'b1;
         MoveRight:    x_d = x_q + 1'b1;
         MoveJump:     x_d = start_x_q + 1'b1;
-        MoveLeap:     x_d = x_q + car_bin_coord_t'(LeapBins);
+        MoveLeap:     x_d = x_q + car_bin_coord_t'(CarBinLeapBins);
         MoveRowNear:  y_d = y_q + 1'b1;
         MoveRowSaved: begin
           x_d = saved_x_q;
@@ -529,15 +260,15 @@ module car_bin_walk
       row_base_q    <= '0;
       listed_q      <= '0;
     end else if (start) begin
-      valid_q    <= p4_valid_q;
+      valid_q    <= first_valid;
       leftward_q <= 1'b1;
       first_q    <= 1'b1;
       hit_q      <= 1'b0;
       found_q    <= 1'b0;
       listed_q   <= '0;
-      if (p4_valid_q) begin
-        start_x_q  <= p4_q.bx0;
-        row_base_q <= p4_row_base_q;
+      if (first_valid) begin
+        start_x_q  <= first_tri.bx0;
+        row_base_q <= first_row_base;
       end
     end else if (adv && valid_q) begin
       listed_q <= listed_q + car_bin_num_t'(listed);
@@ -573,37 +304,37 @@ module car_bin_walk
   // Every move lands on a bin whose value and neighbours are already held or formed this cycle
   // from held values, so the move decision only selects. The two saved bins keep their
   // neighbours too.
-  walk_f_t [2:0] l_left;  // two left of the current bin
-  walk_f_t [2:0] l_down;
-  walk_f_t [2:0] r_right;
-  walk_f_t [2:0] r_down;
-  walk_f_t [2:0] d_left;
-  walk_f_t [2:0] d_right;
-  walk_f_t [2:0] d_down;
-  walk_f_t [2:0] far_left;
-  walk_f_t [2:0] far_right;
-  walk_f_t [2:0] far_down;
-  walk_f_t [2:0] far_leap;
+  car_bin_split_t [2:0] l_left;  // two left of the current bin
+  car_bin_split_t [2:0] l_down;
+  car_bin_split_t [2:0] r_right;
+  car_bin_split_t [2:0] r_down;
+  car_bin_split_t [2:0] d_left;
+  car_bin_split_t [2:0] d_right;
+  car_bin_split_t [2:0] d_down;
+  car_bin_split_t [2:0] far_left;
+  car_bin_split_t [2:0] far_right;
+  car_bin_split_t [2:0] far_down;
+  car_bin_split_t [2:0] far_leap;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      l_left[i]  = f_add(l_q[i], ~tri_q.step_x[i], 1'b1);
-      l_down[i]  = f_add(l_q[i], tri_q.step_y[i], 1'b0);
-      r_right[i] = f_add(r_q[i], tri_q.step_x[i], 1'b0);
-      r_down[i]  = f_add(r_q[i], tri_q.step_y[i], 1'b0);
-      d_left[i]  = f_add(d_q[i], ~tri_q.step_x[i], 1'b1);
-      d_right[i] = f_add(d_q[i], tri_q.step_x[i], 1'b0);
-      d_down[i]  = f_add(d_q[i], tri_q.step_y[i], 1'b0);
-      far_left[i]  = f_add(far_q[i], ~tri_q.step_x[i], 1'b1);
-      far_right[i] = f_add(far_q[i], tri_q.step_x[i], 1'b0);
-      far_down[i]  = f_add(far_q[i], tri_q.step_y[i], 1'b0);
-      far_leap[i]  = f_add(far_q[i], tri_q.step_leap[i], 1'b0);
+      l_left[i]  = car_bin_split_add(l_q[i], ~tri_q.step_x[i], 1'b1);
+      l_down[i]  = car_bin_split_add(l_q[i], tri_q.step_y[i], 1'b0);
+      r_right[i] = car_bin_split_add(r_q[i], tri_q.step_x[i], 1'b0);
+      r_down[i]  = car_bin_split_add(r_q[i], tri_q.step_y[i], 1'b0);
+      d_left[i]  = car_bin_split_add(d_q[i], ~tri_q.step_x[i], 1'b1);
+      d_right[i] = car_bin_split_add(d_q[i], tri_q.step_x[i], 1'b0);
+      d_down[i]  = car_bin_split_add(d_q[i], tri_q.step_y[i], 1'b0);
+      far_left[i]  = car_bin_split_add(far_q[i], ~tri_q.step_x[i], 1'b1);
+      far_right[i] = car_bin_split_add(far_q[i], tri_q.step_x[i], 1'b0);
+      far_down[i]  = car_bin_split_add(far_q[i], tri_q.step_y[i], 1'b0);
+      far_leap[i]  = car_bin_split_add(far_q[i], tri_q.step_leap[i], 1'b0);
     end
   end
 
   // A held bin keeps its registered signs, and a new add brings the signs of its own result
-  walk_set_t held;
-  walk_set_t next;
+  car_bin_probe_set_t held;
+  car_bin_probe_set_t next;
   logic      load;
 
   always_comb begin
@@ -616,29 +347,29 @@ module car_bin_walk
 
   // The set is indexed by the move rather than chosen in a case statement. With the case,
   // synthesis put the move decision in front of the step adds and the unit kept 80 ps of slack.
-  walk_set_t [7:0] move_set;  // by move_e
+  car_bin_probe_set_t [7:0] move_set;  // by move_e
 
   always_comb begin
     move_set               = '{default: held};
-    move_set[MoveLeft]     = '{here: held.left, left: f_bin(l_left), right: held.here,
-                               below: f_bin(l_down), leap: f_bin(far_left)};
-    move_set[MoveRight]    = '{here: held.right, left: held.here, right: f_bin(r_right),
-                               below: f_bin(r_down), leap: f_bin(far_right)};
-    move_set[MoveJump]     = f_set(jump_q, jump_l_q, jump_r_q, jump_d_q, jump_far_q);
-    move_set[MoveLeap]     = '{here: held.leap, left: f_bin(far_left), right: f_bin(far_right),
-                               below: f_bin(far_down), leap: f_bin(far_leap)};
-    move_set[MoveRowNear]  = '{here: held.below, left: f_bin(d_left), right: f_bin(d_right),
-                               below: f_bin(d_down), leap: f_bin(far_down)};
-    move_set[MoveRowSaved] = f_set(saved_q, saved_l_q, saved_r_q, saved_d_q, saved_far_q);
+    move_set[MoveLeft]     = '{here: held.left, left: car_bin_probe(l_left), right: held.here,
+                               below: car_bin_probe(l_down), leap: car_bin_probe(far_left)};
+    move_set[MoveRight]    = '{here: held.right, left: held.here, right: car_bin_probe(r_right),
+                               below: car_bin_probe(r_down), leap: car_bin_probe(far_right)};
+    move_set[MoveJump]     = car_bin_probe_set(jump_q, jump_l_q, jump_r_q, jump_d_q, jump_far_q);
+    move_set[MoveLeap]     = '{here: held.leap, left: car_bin_probe(far_left), right: car_bin_probe(far_right),
+                               below: car_bin_probe(far_down), leap: car_bin_probe(far_leap)};
+    move_set[MoveRowNear]  = '{here: held.below, left: car_bin_probe(d_left), right: car_bin_probe(d_right),
+                               below: car_bin_probe(d_down), leap: car_bin_probe(far_down)};
+    move_set[MoveRowSaved] = car_bin_probe_set(saved_q, saved_l_q, saved_r_q, saved_d_q, saved_far_q);
   end
 
-  assign next = start ? f_set(start_c, start_l, start_r, start_d, start_far) : move_set[move];
+  assign next = start ? first_set : move_set[move];
 
-  assign load = start ? p4_valid_q : adv && valid_q;
+  assign load = start ? first_valid : adv && valid_q;
 
   always_ff @(posedge clk_i) begin
-    if (start && p4_valid_q) begin
-      tri_q <= p4_q;
+    if (start && first_valid) begin
+      tri_q <= first_tri;
     end
 
     if (!start && adv && valid_q) begin
@@ -744,23 +475,14 @@ module car_bin_walk
     end
   end
 
-  assign busy_o = skid_valid_q | p1_valid_q | p2_valid_q | p3_valid_q | p4_valid_q | valid_q
-                | (out_count_q != '0) | unlisted_valid_q;
+  assign busy_o = prep_busy | valid_q | (out_count_q != '0) | unlisted_valid_q;
 
   // ASSERTIONS
   `CAR_ASSERT_INIT(out_depth_a, OutDepth >= 2)
   `CAR_ASSERT(ref_hold_a, ref_valid_o && !ref_ready_i |=> ref_valid_o && $stable(ref_o))
-  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(prep_adv))
-  // The sampled reset is checked too, because disable iff misses a reset that is released at
-  // this edge after it fell between two edges.
-  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(push_not_full_a, out_push |-> !out_full)
   `CAR_ASSERT(out_count_bound_a, 32'(out_count_q) <= OutDepth)
   `CAR_ASSERT(out_count_head_a, !out_empty |-> out_count_q != '0)
-  `CAR_ASSERT(
-      start_box_ordered_a,
-      start && p4_valid_q && p4_q.kind == CarBinItemTri |-> p4_q.bx0 <= p4_q.bx1 && p4_q.by0 <= p4_q.by1)
-  `CAR_ASSERT(item_kind_a, p4_valid_q |-> p4_q.kind inside {CarBinItemTri, CarBinItemPassEnd})
   `CAR_ASSERT(
       walk_inside_box_a,
       valid_q && is_tri |-> x_q >= tri_q.bx0 && x_q <= tri_q.bx1 && y_q >= tri_q.by0 && y_q <= tri_q.by1)
@@ -770,12 +492,11 @@ module car_bin_walk
   `CAR_ASSERT(row_base_a,
               valid_q && is_tri |-> 32'(row_base_q) == 32'(y_q) * 32'(tri_q.columns))
   `CAR_ASSERT_KNOWN(walk_valid_known_a, valid_q)
-  `CAR_ASSERT_KNOWN(ready_known_a, tri_ready_o)
   `CAR_ASSERT_KNOWN(unlisted_valid_known_a, unlisted_valid_o)
   `CAR_ASSERT(walk_fields_known_a, valid_q && is_tri |-> !$isunknown({x_q, y_q, c_q, l_q, r_q, d_q, move}))
   `CAR_ASSERT(signs_held_a,
-              valid_q && is_tri |-> neg_c_q == f_signs(c_q) && neg_l_q == f_signs(l_q) &&
-              neg_r_q == f_signs(r_q) && neg_d_q == f_signs(d_q) && neg_far_q == f_signs(far_q))
+              valid_q && is_tri |-> neg_c_q == car_bin_split_signs(c_q) && neg_l_q == car_bin_split_signs(l_q) &&
+              neg_r_q == car_bin_split_signs(r_q) && neg_d_q == car_bin_split_signs(d_q) && neg_far_q == car_bin_split_signs(far_q))
   `CAR_ASSERT(position_held_a,
               valid_q && is_tri |-> at_x0_q == (x_q == tri_q.bx0) && at_x1_q == (x_q == tri_q.bx1) &&
               at_y1_q == (y_q == tri_q.by1) &&

@@ -8,6 +8,8 @@
 ../../rtl/car_bin_front_corner.sv
 ../../rtl/car_bin_front_pass.sv
 ../../rtl/car_bin_front.sv
+../../rtl/car_bin_walk_pkg.sv
+../../rtl/car_bin_walk_prep.sv
 ../../rtl/car_bin_walk.sv
 ../../rtl/car_bin_list_lines.sv
 ../../rtl/car_bin_list_out.sv

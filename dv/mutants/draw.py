@@ -32,7 +32,7 @@ UNITS = {
     "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
     "bin_front": (["car_bin_front.sv", "car_bin_front_pkg.sv", "car_bin_front_box.sv",
                    "car_bin_front_corner.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
-    "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),
+    "bin_walk": (["car_bin_walk.sv", "car_bin_walk_pkg.sv", "car_bin_walk_prep.sv"], "unit:bin_walk"),
     "bin_list": (["car_bin_list.sv", "car_bin_list_lines.sv", "car_bin_list_out.sv"], "unit:bin_list"),
     "bin_replay": (["car_bin_replay.sv", "car_bin_replay_pkg.sv", "car_bin_replay_decode.sv",
                     "car_bin_replay_emit.sv", "car_bin_replay_out.sv"], "unit:bin_replay"),

@@ -9,9 +9,12 @@ control then opens and ends passes, reserves records, tokens and chunks, hands e
 triangle to the bin walk and writes each kept triangle's record and each token through the
 write port.
 
-The unit is two modules. ``car_bin_front.sv`` holds the input, the parser and the triangle
-stages. ``car_bin_front_pass.sv`` holds pass control, the chunk reservations, the beat ring and
-the record and token writer. Every stage up to pass control moves on one enable (``adv``), as in
+The unit is four modules and a package. ``car_bin_front.sv`` holds the input, the parser and the
+triangle stages, with the edge setup and culling. ``car_bin_front_box.sv`` holds the pixel box,
+its clip to the grid, the bin box and bin count of stages 0 to 2 and the group registers behind
+them, and ``car_bin_front_corner.sv`` the edge values at the first bin's corner of stages 7 to
+9. ``car_bin_front_pkg.sv`` holds the records they pass. ``car_bin_front_pass.sv`` holds pass
+control, the chunk reservations, the beat ring and the record and token writer. Every stage up to pass control moves on one enable (``adv``), as in
 the rasterizer's setup front end, which is low only while pass control cannot take the item at
 the end of the stages, or while the parser has a beat and the beat ring has no room for a whole
 packet.
@@ -37,7 +40,7 @@ packet.
    * - stage 8
      - E at the first tile and one row per offset bit reduced to two rows
    * - stage 9
-     - E at the first bin's top-left subpixel, added in 8-bit segments
+     - E at the first bin's top-left subpixel, added in 8-bit segments (``car_segment_add``)
    * - stage 10
      - item for pass control
    * - pass control
@@ -48,7 +51,7 @@ packet.
 Parsing
 -------
 
-The parser is the rasterizer's. A frame-end beat (``tuser[1]``) acts on the packet state like a
+The parser is the rasterizer's ``car_packet_parse``. A frame-end beat (``tuser[1]``) acts on the packet state like a
 token: it ends an open packet as damaged. It changes neither the primitive ID counter nor the
 current token. The current token's culling and uv fields are kept at B2, where rejection and the
 facing test read them, and persist across frames. We follow the rasterizer's implementation in

@@ -7,7 +7,9 @@ for every listed bin, once. When the walk of a triangle ends it returns the tria
 chunk reservations on ``unlisted_o`` (the bins of the box less the bins it listed). Pass end
 items go through in order, behind every ref of the triangles before them.
 
-The unit is a short pipeline in front of one loop. The prep stages move together on one enable,
+The unit is a short pipeline in front of one loop. The input and the prep stages are
+``car_bin_walk_prep.sv``, the loop and the output queue ``car_bin_walk.sv``, and the split form of
+the edge values with its helpers ``car_bin_walk_pkg.sv``. The prep stages move together on one enable,
 which is high whenever the last prep stage is empty or hands its item to the walk, so they keep
 filling while the walk spends many cycles on a large triangle.
 
@@ -175,11 +177,11 @@ statement, ``make synth SYNTH_TOP=car_bin_walk`` still timed the loaded values a
 The sets are therefore held in an array indexed by the move. Prep 2 forms the corner offsets
 (41-bit differences) in split form, and prep 3 and 4 add them to E.
 
-The split-form helpers (``f_load``, ``f_add``, ``f_negative``) repeat the rasterizer's walked-value
-functions in ``car_coarse_pkg`` at 52 bits instead of 50. They stay in the walk. A package
-function takes no width parameter, and one copy for both blocks would change ``car_coarse_pkg``.
-No other binner unit uses the split form, which would leave a shared module or a function in
-``car_bin_pkg`` with the walk as its only user.
+The split-form helpers (``car_bin_split_load``, ``car_bin_split_add``, ``car_bin_split_negative``
+in ``car_bin_walk_pkg``) repeat the rasterizer's walked-value functions in ``car_coarse_pkg`` at
+52 bits, split 26 and 26, instead of 50 split 25 and 25. A package function takes no width
+parameter, and one copy at 52 bits would widen every add of the coarse walk loop, whose timing
+and layout are closed, so the two copies stay.
 
 Figures
 -------

@@ -55,8 +55,8 @@ Pipeline
        rounding and sign together, NaN, infinity, w and denormal checks, and the clip rectangle,
        sample box and bin clip of a token
    * - B2
-     - packet parser, primitive ID counter, draw state and bin clip, rejection, token FIFO push,
-       operands of the first gamma product
+     - packet parser and primitive ID counter (``car_packet_parse``, shared with the binner),
+       draw state and bin clip, rejection, token FIFO push, operands of the first gamma product
    * - T0 to T2
      - alpha, beta, pixel box, box against clip; gamma_i partial products in Ti
    * - T1 to T4
@@ -82,7 +82,10 @@ Sharing over three cycles
 
 The parser releases a triangle only on its third vertex beat, so two triangles are always at
 least three stages apart in T0 to T7 (asserted in ``car_setup_edge``). We use that spacing to
-share both hardware and registers:
+share both hardware and registers. The operand selects of a shared pair read the later stage
+masked by the earlier one. After reset this changes nothing, but it keeps their ``unique case``
+one-hot on the random state that a Verilator run starts from (``+verilator+rand+reset+2``),
+which had stopped such runs at time 0.
 
 - Two 24x24 multipliers form the products of gamma_i in stage Ti. Each operand is split into
   three 8-bit digits, the top one signed, and each product is built from nine 8x8 partial
@@ -119,7 +122,8 @@ Timing
 Under the balanced goal, synthesis maps an adder or the final add of a multiplier as a ripple
 chain wherever its estimate shows slack, so a stage holds at most an 8x8 multiply, a compressor
 tree, or one add of about 25 bits. The sums of 48 and 50 bits (gamma, E, 2A) are added in 8-bit
-segments with a carry lookahead across the segments (``segment_add`` in ``car_setup_edge``).
+segments with a carry lookahead across the segments (``car_segment_add`` in ``car_pkg``, at the
+binner's 52-bit width, which synthesis trims to the bits that are read).
 Synthesis rebuilt both a parallel-prefix form and a carry select of these sums into a chain
 through every segment, which missed the clock by up to 112 ps. The orientation in T7 negates E,
 gamma and 2A the same way, as an XOR with the flip and a segmented add of the flip. The pixel

@@ -61,11 +61,11 @@ exercises that file. The table lists the live rows of each file group.
      - unit
      - control rows
      - data rows
-   * - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``
+   * - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``, ``car_packet_parse``
      - ``unit:setup_front``
      - setup
      - M08, M15, M32
-     - M16, M19, M20, M22, M23, M34, M35, M39
+     - M16, M19, M20, M22, M34, M35, M39, S3
    * - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
      - ``unit:setup_weight``
      - setup
@@ -137,16 +137,17 @@ exercises that file. The table lists the live rows of each file group.
      - shared
      - M44
      - M45
-   * - ``car_bin_front``, ``car_bin_front_pass``
+   * - ``car_bin_front``, ``car_bin_front_pkg``, ``car_bin_front_box``, ``car_bin_front_corner``,
+       ``car_bin_front_pass``
      - ``unit:bin_front``
      - bin_front
      - M56
-     - M57
-   * - ``car_bin_walk``
+     - S4
+   * - ``car_bin_walk``, ``car_bin_walk_pkg``, ``car_bin_walk_prep``
      - ``unit:bin_walk``
      - bin_walk
      - M58
-     - M59
+     - S5
    * - ``car_bin_list``, ``car_bin_list_lines``, ``car_bin_list_out``
      - ``unit:bin_list``
      - bin_list
@@ -284,6 +285,18 @@ Draws
      - ``draw.py --units bin_regs --control 0 --data 1 --seed 57 --prefix S``
      - in place of M69, whose line moved to ``car_event_regs.sv``; to be numbered on when the
        table is merged
+   * - S3
+     - ``draw.py --units setup --files car_packet_parse.sv --control 0 --data 1 --seed 59 --prefix S``
+     - in place of M23, whose line moved to ``car_packet_parse.sv``; to be numbered on when the
+       table is merged
+   * - S4
+     - ``draw.py --units bin_front --control 0 --data 1 --seed 61 --prefix S``
+     - in place of M57, whose line moved to ``car_bin_front_box.sv``; to be numbered on when the
+       table is merged
+   * - S5
+     - ``draw.py --units bin_walk --control 0 --data 1 --seed 63 --prefix S``
+     - in place of M59, whose text changed with the helpers that moved to ``car_bin_walk_pkg.sv``;
+       to be numbered on when the table is merged
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -292,7 +305,9 @@ the ``order`` testbench, in a commit of their own before M40 was drawn, and the 
 were added the same way before M56, and the next two before M60. The binner's ports, bank and
 registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_apb_access`` joined
 the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of M73 and
-M74, and ``car_event_regs`` joined it the same way ahead of S1. Each draw from M40 on was committed before its rows were run.
+M74, and ``car_event_regs`` joined it the same way ahead of S1. ``car_packet_parse`` joined the
+``setup`` unit, with the ``setup_front`` testbench as its test, ahead of S3, and the new files of
+the binner's front end and bin walk joined their units ahead of S4 and S5. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -333,6 +348,15 @@ Retired rows
    * - M69, M74
      - ``car_bin_regs.sv``, ``car_regs.sv``
      - line gone, the sticky errors and counters moved to ``car_event_regs.sv``
+   * - M23
+     - ``car_setup_front.sv``
+     - line gone, the packet framing moved to ``car_packet_parse.sv``
+   * - M57
+     - ``car_bin_front.sv``
+     - line gone, the bin count moved to ``car_bin_front_box.sv``
+   * - M59
+     - ``car_bin_walk.sv``
+     - line gone, the step add became ``car_bin_split_add`` of ``car_bin_walk_pkg.sv``
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 

@@ -1,5 +1,20 @@
 # Changelog
 
+## Unreleased
+
+### Changed
+
+- The setup front end and the binner's front end share one packet parser (`car_packet_parse`)
+  and one segmented adder (`car_segment_add`), and the two register files one block of sticky
+  errors, interrupt enables and counters (`car_event_regs`). The binner's front end and bin walk
+  are split along their stages into files under 600 lines of logic.
+
+### Fixed
+
+- Under Verilator with a random start state a `unique case` check in `car_setup_edge` could stop
+  a run at time 0, before the first reset. The later stage of each multiplier pair is now masked
+  by the earlier one in the selects.
+
 ## 1.0
 
 First release of the rasterizer, `car_top`. The measured figures, each with the make target that
@@ -46,8 +61,6 @@ measured it, are in `README.md`; the layout and its checks are in `doc/layout.rs
   a library cell, a via definition of the platform or on M4 and M5 wires under rules that the
   router's technology view lacks, and none is fixed (`doc/layout.rst`). LVS is not run.
 - The whole block is not laid out as one.
-- Under Verilator with a random start state a `unique case` check in `car_setup_edge` can stop a
-  run at time 0, before the first reset.
 
 The tile binner, `car_bin_top`, is in the same repository with its own top, specification and
 tests. It is not part of this release, because it has not been laid out.

@@ -278,13 +278,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
   equivalence check of it has been run.
-- Code repeated between the blocks: `car_bin_front` repeats the packet-parsing control of
-  `car_setup_front` (beat count, damaged packets, primitive IDs) and the segment adder of
-  `car_setup_edge` at another width. Sharing them would change `car_setup`, whose layout and
-  checks are done, so it waits for that unit's next layout. The two register files share their
-  sticky errors, interrupt enables and counters in `car_event_regs`.
-- Under Verilator with a random start state (`make vtop`, `make vsys`, which add
-  `+verilator+rand+reset+2`), a `unique case` check of `car_setup_edge` inside `car_top` can stop
-  a run at time 0, before the first reset edge, on a random state with two stage bits set. The
-  binner's copy is guarded in `car_bin_front`; the rasterizer's is not changed at this commit.
-  The simulator runs and the coverage runs start from other states and are not affected.
+- `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the segmented
+  adder (`car_segment_add`) and the error and counter block (`car_event_regs`) with the binner,
+  and `car_setup_edge` masks its multiplier selects for a random start state. Their layout,
+  equivalence and DRC figures above were measured on the RTL before these changes, and the two
+  units have not been laid out again.

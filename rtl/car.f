@@ -2,6 +2,7 @@
 car_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
+car_skid.sv
 car_apb_access.sv
 car_event_regs.sv
 car_fp_mul.sv

@@ -4,6 +4,7 @@ car_bin_pkg.sv
 car_bin_replay_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
+car_skid.sv
 car_apb_access.sv
 car_event_regs.sv
 car_setup_vertex.sv

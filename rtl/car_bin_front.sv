@@ -106,18 +106,14 @@ module car_bin_front
 
   // INPUT SKID
   beat_t in_beat;
-  beat_t skid_q;
+  beat_t skid_beat;
   beat_t b0_q;
-  logic  skid_valid_q;
-  logic  skid_valid_d;
-  logic  ready_q;  // low in reset and in the first cycle after it
+  logic  skid_valid;
+  logic  skid_held;
   logic  b0_valid_q;
   logic  accept;
-  logic  in_ready;
 
-  assign in_ready        = ready_q && !frame_end_wait_q && (cfg_ok_i || !frame_start_q);
-  assign s_axis_tready_o = in_ready;
-  assign accept          = s_axis_tvalid_i && in_ready;
+  assign accept = s_axis_tvalid_i && s_axis_tready_o;
 
   assign in_beat = '{
           data: s_axis_tdata_i,
@@ -126,20 +122,29 @@ module car_bin_front
           last: s_axis_tlast_i
       };
 
-  assign skid_valid_d = adv ? 1'b0 : (skid_valid_q | accept);
+  car_skid #(
+      .Width($bits(beat_t))
+  ) u_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s_axis_tvalid_i),
+      .open_i (!frame_end_wait_q && (cfg_ok_i || !frame_start_q)),
+      .ready_o(s_axis_tready_o),
+      .data_i (in_beat),
+      .take_i (adv),
+      .valid_o(skid_valid),
+      .data_o (skid_beat),
+      .held_o (skid_held)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_valid_q     <= 1'b0;
-      ready_q          <= 1'b0;
       b0_valid_q       <= 1'b0;
       frame_start_q    <= 1'b1;
       frame_end_wait_q <= 1'b0;
     end else begin
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= ~skid_valid_d;
       if (adv) begin
-        b0_valid_q <= skid_valid_q | accept;
+        b0_valid_q <= skid_valid;
       end
       if (accept) begin
         frame_start_q <= 1'b0;
@@ -161,11 +166,8 @@ module car_bin_front
       grid_x1_q <= clip_t'(grid_i.x0) + clip_t'(grid_i.w) - clip_t'(1);
       grid_y1_q <= clip_t'(grid_i.y0) + clip_t'(grid_i.h) - clip_t'(1);
     end
-    if (!adv && accept) begin
-      skid_q <= in_beat;
-    end
-    if (adv && (skid_valid_q || accept)) begin
-      b0_q <= skid_valid_q ? skid_q : in_beat;
+    if (adv && skid_valid) begin
+      b0_q <= skid_beat;
     end
   end
 
@@ -549,7 +551,7 @@ module car_bin_front
 
   assign events_o = events_q;
 
-  assign busy_o = skid_valid_q
+  assign busy_o = skid_held
                 | b0_valid_q
                 | b1_valid_q
                 | b2_valid_q
@@ -562,12 +564,8 @@ module car_bin_front
   // ASSERTIONS
   `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= 16)
   `CAR_ASSERT_INIT(corner_fits_adder_a, CarBinEdgeW <= CarSegAddW)
-  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
-  // The sampled reset is checked too, because disable iff misses a reset that is released at
-  // this edge after it fell between two edges.
-  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(frame_copy_drained_a, accept && frame_start_q |->
-              !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_valid_q)
+              !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_held)
   `CAR_ASSERT(config_ok_at_copy_a, accept && frame_start_q |-> cfg_ok_i)
   `CAR_ASSERT(ring_write_only_when_moving_a, ring_we |-> !ring_stall)
   `CAR_ASSERT(edge_pairs_apart_a, !(stage_tri[0] && stage_tri[1]) && !(stage_tri[2] && stage_tri[3]) &&
@@ -589,7 +587,7 @@ module car_bin_front
   `CAR_COVER(malformed_seen_c, adv && malformed)
   `CAR_COVER(frame_end_in_packet_c, adv && is_frame_end && pkt_open)
   `CAR_COVER(input_refused_c, s_axis_tvalid_i && !s_axis_tready_o)
-  `CAR_COVER(config_wait_c, s_axis_tvalid_i && ready_q && frame_start_q && !cfg_ok_i)
+  `CAR_COVER(config_wait_c, s_axis_tvalid_i && !skid_held && frame_start_q && !cfg_ok_i)
   `CAR_COVER(ring_full_c, ring_stall)
   `CAR_COVER(off_grid_cull_c, stage_tri[StageCull] && box_empty && !area_zero)
 

@@ -23,33 +23,24 @@ module car_bin_walk_prep
 
   // INPUT SKID
   logic         prep_adv;  // the prep stages move on
-  logic         accept;
-  logic         skid_valid_q;
-  logic         skid_valid_d;
-  logic         ready_q;
-  car_bin_tri_t skid_q;
+  logic         in_valid;
+  logic         skid_held;
   car_bin_tri_t in_tri;
 
-  assign tri_ready_o  = ready_q;
-  assign accept       = tri_valid_i & ready_q;
-  assign skid_valid_d = prep_adv ? 1'b0 : (skid_valid_q | accept);
-  assign in_tri       = skid_valid_q ? skid_q : tri_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
-    end else begin
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= ~skid_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!prep_adv && accept) begin
-      skid_q <= tri_i;
-    end
-  end
+  car_skid #(
+      .Width($bits(car_bin_tri_t))
+  ) u_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(tri_valid_i),
+      .open_i (1'b1),
+      .ready_o(tri_ready_o),
+      .data_i (tri_i),
+      .take_i (prep_adv),
+      .valid_o(in_valid),
+      .data_o (in_tri),
+      .held_o (skid_held)
+  );
 
   // PREP 1: STEPS
   logic                    p1_valid_q;
@@ -90,12 +81,12 @@ module car_bin_walk_prep
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
     end else if (prep_adv) begin
-      p1_valid_q <= skid_valid_q | accept;
+      p1_valid_q <= in_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (prep_adv && (skid_valid_q || accept)) begin
+    if (prep_adv && in_valid) begin
       p1_q       <= p1_d;
       p1_e_q     <= in_tri.e;
       p1_alpha_q <= in_tri.alpha;
@@ -226,17 +217,12 @@ module car_bin_walk_prep
   assign first_tri_o      = p4_q;
   assign first_row_base_o = p4_row_base_q;
   assign first_set_o      = car_bin_probe_set(start_c, start_l, start_r, start_d, start_far);
-  assign busy_o           = skid_valid_q | p1_valid_q | p2_valid_q | p3_valid_q | p4_valid_q;
+  assign busy_o           = skid_held | p1_valid_q | p2_valid_q | p3_valid_q | p4_valid_q;
 
   // ASSERTIONS
-  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(prep_adv))
-  // The sampled reset is checked too, because disable iff misses a reset that is released at
-  // this edge after it fell between two edges.
-  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
   `CAR_ASSERT(
       start_box_ordered_a,
       first_take_i && p4_valid_q && p4_q.kind == CarBinItemTri |-> p4_q.bx0 <= p4_q.bx1 && p4_q.by0 <= p4_q.by1)
   `CAR_ASSERT(item_kind_a, p4_valid_q |-> p4_q.kind inside {CarBinItemTri, CarBinItemPassEnd})
-  `CAR_ASSERT_KNOWN(ready_known_a, tri_ready_o)
 
 endmodule

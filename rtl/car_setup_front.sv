@@ -154,16 +154,11 @@ module car_setup_front
 
   // INPUT SKID
   beat_t in_beat;
-  beat_t skid_q;
+  beat_t skid_beat;
   beat_t b0_q;
-  logic  skid_valid_q;
-  logic  skid_valid_d;
-  logic  ready_q;  // low in reset and in the first cycle after it
+  logic  skid_valid;
+  logic  skid_held;
   logic  b0_valid_q;
-  logic  accept;
-
-  assign s_axis_tready_o = ready_q;
-  assign accept = s_axis_tvalid_i & ready_q;
 
   // Register snapshot taken at the handshake
   assign in_beat = '{
@@ -173,28 +168,32 @@ module car_setup_front
           regs: regs_i
       };
 
-  assign skid_valid_d = adv ? 1'b0 : (skid_valid_q | accept);
+  car_skid #(
+      .Width($bits(beat_t))
+  ) u_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s_axis_tvalid_i),
+      .open_i (1'b1),
+      .ready_o(s_axis_tready_o),
+      .data_i (in_beat),
+      .take_i (adv),
+      .valid_o(skid_valid),
+      .data_o (skid_beat),
+      .held_o (skid_held)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
-      b0_valid_q   <= 1'b0;
-    end else begin
-      skid_valid_q <= skid_valid_d;
-      ready_q      <= ~skid_valid_d;
-      if (adv) begin
-        b0_valid_q <= skid_valid_q | accept;
-      end
+      b0_valid_q <= 1'b0;
+    end else if (adv) begin
+      b0_valid_q <= skid_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!adv && accept) begin
-      skid_q <= in_beat;
-    end
-    if (adv && (skid_valid_q || accept)) begin
-      b0_q <= skid_valid_q ? skid_q : in_beat;
+    if (adv && skid_valid) begin
+      b0_q <= skid_beat;
     end
   end
 
@@ -593,7 +592,7 @@ module car_setup_front
 
   assign events_o = events_q;
 
-  assign busy_o = skid_valid_q
+  assign busy_o = skid_held
                 | b0_valid_q
                 | b1_valid_q
                 | b2_valid_q
@@ -608,9 +607,6 @@ module car_setup_front
   `CAR_ASSERT(slot_free_owed_a, slot_free_i |-> slot_count_q != '0)
   `CAR_ASSERT(slot_take_free_a, slot_take |-> !slots_full)
   `CAR_ASSERT(push_not_full_a, !(tok_push_o && tok_full_i))
-  `CAR_ASSERT(skid_only_when_stalled_a, skid_valid_q |-> !$past(adv))
-  `CAR_ASSERT(ready_is_skid_free_a, rst_ni && $past(rst_ni) |-> (ready_q == !skid_valid_q))
-  `CAR_ASSERT_KNOWN(ready_known_a, s_axis_tready_o)
   `CAR_ASSERT_KNOWN(edge_valid_known_a, edge_valid_o)
   `CAR_ASSERT_KNOWN(push_known_a, tok_push_o)
   `CAR_ASSERT_KNOWN(events_known_a, events_o)

@@ -3,7 +3,7 @@
 # edge and vertex submodules are the same in both trees, and they become black boxes once the
 # simulation has set the initial values, because it cannot run a black box.
 [gold]
-read_slang --keep-hierarchy -D SYNTHESIS -I ../../../rtl ../../../rtl/car_pkg.sv ../../../rtl/car_setup_weight_pkg.sv ../../../rtl/car_setup_weight_csa.sv ../../../rtl/car_setup_weight_cpa.sv ../../../rtl/car_setup_vertex.sv ../../../rtl/car_packet_parse.sv ../../../rtl/car_setup_edge.sv ../../../rtl/car_setup_front.sv --top car_setup_front
+read_slang --keep-hierarchy -D SYNTHESIS -I ../../../rtl ../../../rtl/car_pkg.sv ../../../rtl/car_skid.sv ../../../rtl/car_setup_weight_pkg.sv ../../../rtl/car_setup_weight_csa.sv ../../../rtl/car_setup_weight_cpa.sv ../../../rtl/car_setup_vertex.sv ../../../rtl/car_packet_parse.sv ../../../rtl/car_setup_edge.sv ../../../rtl/car_setup_front.sv --top car_setup_front
 hierarchy -top car_setup_front
 prep -top car_setup_front
 opt_dff
@@ -12,7 +12,7 @@ blackbox car_setup_edge$car_setup_front.u_edge car_setup_vertex$car_setup_front.
 async2sync
 
 [gate]
-read_slang --keep-hierarchy -D SYNTHESIS -I rtl rtl/car_pkg.sv rtl/car_setup_weight_pkg.sv rtl/car_setup_weight_csa.sv rtl/car_setup_weight_cpa.sv rtl/car_setup_vertex.sv rtl/car_packet_parse.sv rtl/car_setup_edge.sv rtl/car_setup_front.sv --top car_setup_front
+read_slang --keep-hierarchy -D SYNTHESIS -I rtl rtl/car_pkg.sv rtl/car_skid.sv rtl/car_setup_weight_pkg.sv rtl/car_setup_weight_csa.sv rtl/car_setup_weight_cpa.sv rtl/car_setup_vertex.sv rtl/car_packet_parse.sv rtl/car_setup_edge.sv rtl/car_setup_front.sv --top car_setup_front
 hierarchy -top car_setup_front
 prep -top car_setup_front
 opt_dff

@@ -3,6 +3,7 @@
 ../../../rtl/car_bin_pkg.sv
 ../../../rtl/car_ram_1r1w.sv
 ../../../rtl/car_fifo.sv
+../../../rtl/car_skid.sv
 ../../../rtl/car_setup_vertex.sv
 ../../../rtl/car_packet_parse.sv
 ../../../rtl/car_setup_weight_csa.sv

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/car_pkg.sv
+../../../rtl/car_skid.sv
 ../../../rtl/car_setup_vertex.sv
 ../../../rtl/car_packet_parse.sv
 ../../../rtl/car_setup_weight_csa.sv

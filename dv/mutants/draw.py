@@ -29,7 +29,7 @@ UNITS = {
              "unit:bary"),
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
     "regs": (["car_regs.sv", "car_apb_access.sv", "car_event_regs.sv"], "top:regs"),
-    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
+    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv", "car_skid.sv"], None),
     "bin_front": (["car_bin_front.sv", "car_bin_front_pkg.sv", "car_bin_front_box.sv",
                    "car_bin_front_corner.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
     "bin_walk": (["car_bin_walk.sv", "car_bin_walk_pkg.sv", "car_bin_walk_prep.sv"], "unit:bin_walk"),
@@ -66,6 +66,7 @@ FILE_TESTS = {
     "car_delay.sv": "unit:bary",
     "car_fifo.sv": "unit:fifo",
     "car_ram_1r1w.sv": "unit:ram",
+    "car_skid.sv": "unit:setup_front",
 }
 
 CONTROL_WORDS = re.compile(

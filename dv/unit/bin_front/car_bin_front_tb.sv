@@ -590,6 +590,19 @@ module car_bin_front_tb;
     end
   endtask
 
+  // The same, and every pass the frame opens records the frame's grid and configuration
+  task automatic run_model_frame();
+    int pass_mark;
+    pass_mark = exp_pass_q.size();
+    run_model();
+    for (int i = pass_mark; i < exp_pass_q.size(); i++) begin
+      if (!exp_pass_q[i].close) begin
+        open_grid_q.push_back(cur_grid);
+        open_cfg_q.push_back(cur_cfg);
+      end
+    end
+  endtask
+
   // DRIVER
   int  in_gap_pct = 0;
   int  drive_pos = 0;
@@ -831,18 +844,7 @@ module car_bin_front_tb;
     cfg      = cur_cfg;
     grid     = cur_grid;
     push_frame(items, mesh);
-    begin
-      int pass_mark;
-      pass_mark = exp_pass_q.size();
-      run_model();
-      // every pass opened by this frame records the frame's grid and configuration
-      for (int i = pass_mark; i < exp_pass_q.size(); i++) begin
-        if (!exp_pass_q[i].close) begin
-          open_grid_q.push_back(cur_grid);
-          open_cfg_q.push_back(cur_cfg);
-        end
-      end
-    end
+    run_model_frame();
     driving = 1;
   endtask
 
@@ -913,17 +915,7 @@ module car_bin_front_tb;
       push_beat(vertex_beat(x0, y0 + 256 * 20, 0), 1'b0, 1'b0, 1'b1);
     end
     push_frame_end();
-    begin
-      int pass_mark;
-      pass_mark = exp_pass_q.size();
-      run_model();
-      for (int i = pass_mark; i < exp_pass_q.size(); i++) begin
-        if (!exp_pass_q[i].close) begin
-          open_grid_q.push_back(cur_grid);
-          open_cfg_q.push_back(cur_cfg);
-        end
-      end
-    end
+    run_model_frame();
     tri_before = tris_out;
     start_cycle = cycle;
     driving = 1;

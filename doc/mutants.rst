@@ -9,7 +9,7 @@ product.
 The table
 ---------
 
-The table holds 60 live rows, 32 of them in control logic. ``dv/mutants/draw.py`` collects the
+The table holds 61 live rows, 33 of them in control logic. ``dv/mutants/draw.py`` collects the
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
@@ -64,7 +64,7 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``, ``car_packet_parse``
      - ``unit:setup_front``
      - setup
-     - M08, M15, M32
+     - M08, M32, S6
      - M16, M19, M20, M22, M34, M35, M39, S3
    * - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
      - ``unit:setup_weight``
@@ -137,6 +137,11 @@ exercises that file. The table lists the live rows of each file group.
      - shared
      - M44
      - M45
+   * - ``car_skid``
+     - ``unit:setup_front``
+     - shared
+     - S7
+     - none
    * - ``car_bin_front``, ``car_bin_front_pkg``, ``car_bin_front_box``, ``car_bin_front_corner``,
        ``car_bin_front_pass``
      - ``unit:bin_front``
@@ -297,6 +302,14 @@ Draws
      - ``draw.py --units bin_walk --control 0 --data 1 --seed 63 --prefix S``
      - in place of M59, whose text changed with the helpers that moved to ``car_bin_walk_pkg.sv``;
        to be numbered on when the table is merged
+   * - S6
+     - ``draw.py --units setup --files car_setup_front.sv,car_packet_parse.sv,car_setup_edge.sv``
+       ``--control 1 --data 0 --seed 65 --prefix S``
+     - in place of M15, whose line moved to ``car_skid.sv``; to be numbered on when the table is
+       merged
+   * - S7
+     - ``draw.py --units shared --files car_skid.sv --control 1 --data 0 --seed 67 --prefix S``
+     - ``car_skid`` had no row; to be numbered on when the table is merged
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -307,7 +320,8 @@ registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_ap
 the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of M73 and
 M74, and ``car_event_regs`` joined it the same way ahead of S1. ``car_packet_parse`` joined the
 ``setup`` unit, with the ``setup_front`` testbench as its test, ahead of S3, and the new files of
-the binner's front end and bin walk joined their units ahead of S4 and S5. Each draw from M40 on was committed before its rows were run.
+the binner's front end and bin walk joined their units ahead of S4 and S5, and ``car_skid`` joined
+the ``shared`` unit, with the ``setup_front`` testbench as its test, ahead of S6 and S7. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -357,6 +371,9 @@ Retired rows
    * - M59
      - ``car_bin_walk.sv``
      - line gone, the step add became ``car_bin_split_add`` of ``car_bin_walk_pkg.sv``
+   * - M15
+     - ``car_setup_front.sv``
+     - line gone, the skid and its valid moved to ``car_skid.sv``
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -419,8 +436,14 @@ retired, and M73 and M74 were drawn in their place. The four rows in the registe
 M69 and M71) were then run with ``dv/mutants/run.sh M73 M74 M69 M71`` (under their draw ids), and all four were killed.
 The held triangle entry of the list took M60's line, so M60 was retired and M75 drawn in its
 place; M75 and M72 were run with ``run.sh`` and both were killed.
-So 60 live rows stand: 55
-killed, 4 proved equivalent and 1 waived. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
+When the sticky errors and counters, the packet framing and the input skid moved to shared
+modules and the binner's front end and bin walk were split, M15, M23, M57, M59, M69 and M74 lost
+their lines and were retired, and S1 to S7 were drawn (S7 for ``car_skid``, which had no row).
+Each was run with ``make mutants MUTANTS="..."`` together with the rows left in the files that
+moved (M08, M56, M58, M71, M73, S3), and all were killed, while M20 and M32 were proved again.
+So 61 live rows stand: 56
+killed, 4 proved equivalent and 1 waived. The figures of the whole run below are from before
+these changes. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
 (load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
 most of it M32. An earlier run of the same proofs under a lighter load took 7 minutes.
@@ -507,12 +530,6 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - walk step on ``hit_q``
      - ``unit:coarse``
      - killed (assertion)
-   * - M15
-     - setup
-     - control
-     - ``b0_valid_q`` resets to one
-     - ``unit:setup_front``
-     - killed (assertion)
    * - M16
      - setup
      - data
@@ -541,12 +558,6 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - setup
      - data
      - edge stage enable with ``||``
-     - ``unit:setup_front``
-     - killed
-   * - M23
-     - setup
-     - data
-     - ID consumed on the wrong beat
      - ``unit:setup_front``
      - killed
    * - M26
@@ -705,22 +716,10 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - token taken only when the job queue is full
      - ``unit:bin_front``
      - killed (watchdog)
-   * - M57
-     - bin_front
-     - data
-     - bin box width two short
-     - ``unit:bin_front``
-     - killed (assertion)
    * - M58
      - bin_walk
      - control
      - triangle item test inverted
-     - ``unit:bin_walk``
-     - killed
-   * - M59
-     - bin_walk
-     - data
-     - downward step with carry-in
      - ``unit:bin_walk``
      - killed
    * - M75
@@ -771,12 +770,6 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - pass open taken for both banks
      - ``bin:frames``
      - killed (an assertion of the bank)
-   * - M69
-     - bin_regs
-     - data
-     - error clear inverted
-     - ``bin:regs``
-     - killed
    * - M71
      - bin_regs
      - control
@@ -789,11 +782,47 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - ready flop resets to one
      - ``top:regs``
      - killed
-   * - M74
+   * - S1
      - regs
      - data
-     - error clear inverted
+     - held flags kept only where a new event sets them
      - ``top:regs``
+     - killed (assertion)
+   * - S2
+     - bin_regs
+     - data
+     - capacity check always fails
+     - ``bin:regs``
+     - killed (watchdog)
+   * - S3
+     - setup
+     - data
+     - later beats of a packet take primitive IDs too
+     - ``unit:setup_front``
+     - killed (assertion)
+   * - S4
+     - bin_front
+     - data
+     - bin box height two short
+     - ``unit:bin_front``
+     - killed (watchdog)
+   * - S5
+     - bin_walk
+     - data
+     - a step down from the lower neighbour one too large
+     - ``unit:bin_walk``
+     - killed
+   * - S6
+     - setup
+     - control
+     - every vertex beat counts as malformed
+     - ``unit:setup_front``
+     - killed
+   * - S7
+     - shared
+     - control
+     - skid register resets full
+     - ``unit:setup_front``
      - killed (assertion)
 
 Every live row but the waived M48 is killed or proved, and each file group of the units

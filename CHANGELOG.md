@@ -4,8 +4,9 @@
 
 ### Changed
 
-- The setup front end and the binner's front end share one packet parser (`car_packet_parse`)
-  and one segmented adder (`car_segment_add`), and the two register files one block of sticky
+- The setup front end and the binner's front end share one packet parser (`car_packet_parse`),
+  one segmented adder (`car_segment_add`) and, with the bin walk, one input skid (`car_skid`),
+  and the two register files one block of sticky
   errors, interrupt enables and counters (`car_event_regs`). The binner's front end and bin walk
   are split along their stages into files under 600 lines of logic.
 

@@ -109,7 +109,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
-| mutation run, 60 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 55 killed, 4 proved equivalent, 1 waived (a simulation-only check) | every row killed, proved or waived (at most two) | `make mutants` |
+| mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
@@ -278,8 +278,9 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
   equivalence check of it has been run.
-- `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the segmented
-  adder (`car_segment_add`) and the error and counter block (`car_event_regs`) with the binner,
+- `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
+  (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
+  (`car_event_regs`) with the binner,
   and `car_setup_edge` masks its multiplier selects for a random start state. Their layout,
   equivalence and DRC figures above were measured on the RTL before these changes, and the two
   units have not been laid out again.

@@ -2,6 +2,7 @@
 car_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
+car_skid.sv
 car_apb_access.sv
 car_event_regs.sv
 car_fp_mul.sv
@@ -11,6 +12,7 @@ car_recip_table.sv
 car_recip.sv
 car_regs.sv
 car_setup_vertex.sv
+car_packet_parse.sv
 car_setup_edge.sv
 car_setup_front.sv
 car_setup_weight_pkg.sv

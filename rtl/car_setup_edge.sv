@@ -35,8 +35,6 @@ module car_setup_edge
   localparam int unsigned BoxW = CarFixW - CarSubpixBits;
   localparam int unsigned TileExp = CarTileShift + CarSubpixBits;  // tile origin is 2048 tx
   localparam int unsigned Window = 3;  // closest spacing of two triangles, in stages
-  localparam int unsigned AddSegW = 8;
-  localparam int unsigned AddSegs = (CarEdgeW + AddSegW - 1) / AddSegW;
   localparam int unsigned ProductRows = 5;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
   localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
@@ -115,35 +113,9 @@ module car_setup_edge
     return out;
   endfunction
 
-  // Parallel-prefix sum, since a plain adder of this width is mapped as a ripple chain
-  // Add in 8-bit segments with a carry lookahead across them. Synthesis turned a carry select
-  // into a chain through every segment, so each segment gives its generate and propagate.
   function automatic logic [CarEdgeW-1:0] segment_add(logic [CarEdgeW-1:0] a,
                                                       logic [CarEdgeW-1:0] b);
-    logic [AddSegs*AddSegW-1:0] a_pad;
-    logic [AddSegs*AddSegW-1:0] b_pad;
-    logic [       CarEdgeW-1:0] sum;
-    logic [        AddSegW-1:0] sum_seg;
-    logic [          AddSegs:0] carry;
-    logic [          AddSegW:0] sum_zero;
-    logic                       propagate;
-    a_pad    = (AddSegs * AddSegW)'(a);
-    b_pad    = (AddSegs * AddSegW)'(b);
-    carry[0] = 1'b0;
-    for (int g = 0; g < AddSegs; g++) begin
-      sum_zero   = {1'b0, a_pad[g*AddSegW+:AddSegW]} + {1'b0, b_pad[g*AddSegW+:AddSegW]};
-      propagate  = &(a_pad[g*AddSegW+:AddSegW] ^ b_pad[g*AddSegW+:AddSegW]);
-      carry[g+1] = sum_zero[AddSegW] | (propagate & carry[g]);
-    end
-    for (int g = 0; g < AddSegs; g++) begin
-      sum_seg = a_pad[g*AddSegW+:AddSegW] + b_pad[g*AddSegW+:AddSegW] + AddSegW'(carry[g]);
-      for (int i = 0; i < AddSegW; i++) begin
-        if (g * AddSegW + i < CarEdgeW) begin
-          sum[g*AddSegW+i] = sum_seg[i];
-        end
-      end
-    end
-    return sum;
+    return CarEdgeW'(car_segment_add(CarSegAddW'(a), CarSegAddW'(b)));
   endfunction
 
   // Negate when flip is set, as an XOR and an add of flip in segments. A plain negate of 50 bits
@@ -189,6 +161,19 @@ module car_setup_edge
   function automatic clip_t min_clip(clip_t a, clip_t b);
     return (a < b) ? a : b;
   endfunction
+
+  // MULTIPLIER SELECTS
+  // Stages 0 and 1, 2 and 3, 4 and 5 share their operand selects and never hold two triangles
+  // at once. The later stage of each pair is masked by the earlier, which changes nothing after
+  // reset but keeps the unique selects one-hot on the random state a simulation starts from.
+  logic [5:0] select;
+
+  always_comb begin
+    select = stage_i[5:0];
+    for (int pair = 0; pair < 3; pair++) begin
+      select[2*pair+1] = stage_i[2*pair+1] && !stage_i[2*pair];
+    end
+  end
 
   // VERTICES, STAGES 0 TO 2
   car_fix_t [2:0] x_q;
@@ -249,11 +234,11 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[0]: begin
+      select[0]: begin
         op_d[0] = '{a: x_q[2], b: y_q[0]};
         op_d[1] = '{a: x_q[0], b: y_q[2]};
       end
-      stage_i[1]: begin
+      select[1]: begin
         op_d[0] = '{a: x_q[0], b: y_q[1]};
         op_d[1] = '{a: x_q[1], b: y_q[0]};
       end
@@ -345,11 +330,11 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[2]: begin
+      select[2]: begin
         e_alpha_d = alpha_q[1];
         e_beta_d  = beta_q[1];
       end
-      stage_i[3]: begin
+      select[3]: begin
         e_alpha_d = alpha_q[2];
         e_beta_d  = beta_q[2];
       end
@@ -378,9 +363,9 @@ module car_setup_edge
 
   always_comb begin
     unique case (1'b1)
-      stage_i[4]: e_gamma = mid_q.gamma[1];
-      stage_i[5]: e_gamma = mid_q.gamma[2];
-      default:    e_gamma = mid_q.gamma[0];
+      select[4]: e_gamma = mid_q.gamma[1];
+      select[5]: e_gamma = mid_q.gamma[2];
+      default:   e_gamma = mid_q.gamma[0];
     endcase
   end
 
@@ -466,6 +451,7 @@ module car_setup_edge
     `CAR_ASSERT(triangle_spacing_a, $onehot0(stage_i[s+:Window]))
   end
 
+  `CAR_ASSERT_INIT(edge_fits_adder_a, CarEdgeW <= CarSegAddW)
   `CAR_ASSERT(entry_spacing_a, entry_i |-> !(|stage_i[Window-2:0]))
   `CAR_ASSERT(cull_inputs_known_a, stage_i[6] |-> !$isunknown({area_zero_o, area_neg_o, empty_o}))
   `CAR_ASSERT(result_known_a, stage_i[7] |-> !$isunknown({alpha_o, beta_o, gamma_o, e_o, area2_o}))

@@ -14,6 +14,7 @@ RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 # Unit, its files, and the test that must catch a fault in it
 UNITS = {
     "setup": (["car_setup.sv", "car_setup_front.sv", "car_setup_vertex.sv", "car_setup_edge.sv",
+               "car_packet_parse.sv",
                "car_setup_weight.sv", "car_setup_weight_mul.sv", "car_setup_weight_csa.sv",
                "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv", "car_setup_weight_terms.sv",
                "car_setup_weight_conv.sv", "car_setup_weight_sums.sv", "car_setup_weight_diff.sv",
@@ -28,9 +29,10 @@ UNITS = {
              "unit:bary"),
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
     "regs": (["car_regs.sv", "car_apb_access.sv", "car_event_regs.sv"], "top:regs"),
-    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
-    "bin_front": (["car_bin_front.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
-    "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),
+    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv", "car_skid.sv"], None),
+    "bin_front": (["car_bin_front.sv", "car_bin_front_pkg.sv", "car_bin_front_box.sv",
+                   "car_bin_front_corner.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
+    "bin_walk": (["car_bin_walk.sv", "car_bin_walk_pkg.sv", "car_bin_walk_prep.sv"], "unit:bin_walk"),
     "bin_list": (["car_bin_list.sv", "car_bin_list_lines.sv", "car_bin_list_out.sv"], "unit:bin_list"),
     "bin_replay": (["car_bin_replay.sv", "car_bin_replay_pkg.sv", "car_bin_replay_decode.sv",
                     "car_bin_replay_emit.sv", "car_bin_replay_out.sv"], "unit:bin_replay"),
@@ -44,6 +46,7 @@ FILE_TESTS = {
     "car_setup_front.sv": "unit:setup_front",
     "car_setup_vertex.sv": "unit:setup_front",
     "car_setup_edge.sv": "unit:setup_front",
+    "car_packet_parse.sv": "unit:setup_front",
     "car_setup.sv": "top:smoke",
     "car_setup_weight.sv": "unit:setup_weight",
     "car_setup_weight_mul.sv": "unit:setup_weight",
@@ -63,6 +66,7 @@ FILE_TESTS = {
     "car_delay.sv": "unit:bary",
     "car_fifo.sv": "unit:fifo",
     "car_ram_1r1w.sv": "unit:ram",
+    "car_skid.sv": "unit:setup_front",
 }
 
 CONTROL_WORDS = re.compile(

@@ -57,7 +57,8 @@ if {$rams eq "macros"} {
   set_layout_estimate -figures {pin_trees 4}
 }
 
-synthesize -effort medium -goal $goal
+# removed.txt lists every register bit of the RTL with its fate (kept, unread, constant, merged)
+synthesize -effort medium -goal $goal -removed $out/removed.txt
 
 report_wns -max
 report_tns -max

@@ -14,9 +14,7 @@ module car_bary_pixel
     input  logic      [CarOffW:0] x_i,          // position from the quad origin, in subpixels
     input  logic      [CarOffW:0] y_i,
     input  car_fp_t               inv_area2_i,
-    input  car_fp_t               z0_i,
-    input  car_fp_t               dz1_i,
-    input  car_fp_t               dz2_i,
+    input  car_fp_t   [      2:0] z_i,
     output logic                  valid_o,
     output car_fp_t   [      2:0] b_o,
     output car_fp_t               inv_s_o,
@@ -39,6 +37,9 @@ module car_bary_pixel
   localparam int unsigned DepthAt = ScreenAt + CarFmulLat + 2 * CarFaddLat;
   localparam int unsigned SelectAt = (DepthAt > PerspAt) ? DepthAt : PerspAt;
   localparam int unsigned Latency = SelectAt + 1;
+  localparam int unsigned FpExpMsb = CarFpW - 2;
+  localparam int unsigned FpExpLsb = 23;
+  localparam car_fp_t FpMaxFinite = 32'h7f7f_ffff;
 
   // EXACT WEIGHTED AND EDGE TERMS
   logic      [2:0] ahat_valid;
@@ -221,96 +222,72 @@ module car_bary_pixel
   end
 
   // DEPTH
-  logic          terms_late_valid;
-  logic          depth_one_valid;
-  logic          depth_two_valid;
-  logic          two_late_valid;
-  logic          z0_late_valid;
-  logic          partial_valid;
+  // Each vertex's share e_i z_i is formed on its own, because the differences z_i - z_0 can leave
+  // the FP32 range. At a covered position every e_i lies in [0, 1], so no share or partial sum
+  // leaves the range of the z values.
+  logic          z_late_valid;
+  logic    [2:0] share_valid;
+  logic          pair_valid;
+  logic          last_late_valid;
   logic          depth_valid;
-  car_fp_t [2:0] depth_terms;  // z0, dz1, dz2
-  car_fp_t [2:0] depth_terms_late;
-  car_fp_t       depth_one;
-  car_fp_t       depth_two;
-  car_fp_t       depth_two_late;
-  car_fp_t       z0_late;
-  car_fp_t       depth_partial;
+  car_fp_t [2:0] z_late;
+  car_fp_t [2:0] share;
+  car_fp_t       share_last;
+  car_fp_t       pair;
   car_fp_t       depth;
 
-  assign depth_terms = {dz2_i, dz1_i, z0_i};
-
   car_delay #(
-      .Width ($bits(depth_terms)),
+      .Width ($bits(z_i)),
       .Cycles(ScreenAt)
-  ) u_depth_delay (
+  ) u_z_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .d_i    (depth_terms),
-      .valid_o(terms_late_valid),
-      .q_o    (depth_terms_late)
+      .d_i    (z_i),
+      .valid_o(z_late_valid),
+      .q_o    (z_late)
   );
 
-  car_fp_mul u_depth_mul1 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(screen_valid[1]),
-      .a_i    (screen[1]),
-      .b_i    (depth_terms_late[1]),
-      .valid_o(depth_one_valid),
-      .p_o    (depth_one)
-  );
+  for (genvar i = 0; i < 3; i++) begin : gen_share
+    car_fp_mul u_mul (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(screen_valid[i]),
+        .a_i    (screen[i]),
+        .b_i    (z_late[i]),
+        .valid_o(share_valid[i]),
+        .p_o    (share[i])
+    );
+  end
 
-  car_fp_mul u_depth_mul2 (
+  car_fp_add u_pair_add (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(screen_valid[2]),
-      .a_i    (screen[2]),
-      .b_i    (depth_terms_late[2]),
-      .valid_o(depth_two_valid),
-      .p_o    (depth_two)
-  );
-
-  car_delay #(
-      .Width ($bits(car_fp_t)),
-      .Cycles(CarFmulLat)
-  ) u_z0_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(terms_late_valid),
-      .d_i    (depth_terms_late[0]),
-      .valid_o(z0_late_valid),
-      .q_o    (z0_late)
-  );
-
-  car_fp_add u_depth_add1 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(depth_one_valid),
-      .a_i    (z0_late),
-      .b_i    (depth_one),
-      .valid_o(partial_valid),
-      .s_o    (depth_partial)
+      .valid_i(share_valid[0]),
+      .a_i    (share[0]),
+      .b_i    (share[1]),
+      .valid_o(pair_valid),
+      .s_o    (pair)
   );
 
   car_delay #(
       .Width ($bits(car_fp_t)),
       .Cycles(CarFaddLat)
-  ) u_two_delay (
+  ) u_share_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(depth_two_valid),
-      .d_i    (depth_two),
-      .valid_o(two_late_valid),
-      .q_o    (depth_two_late)
+      .valid_i(share_valid[2]),
+      .d_i    (share[2]),
+      .valid_o(last_late_valid),
+      .q_o    (share_last)
   );
 
-  car_fp_add u_depth_add2 (
+  car_fp_add u_depth_add (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(partial_valid),
-      .a_i    (depth_partial),
-      .b_i    (depth_two_late),
+      .valid_i(pair_valid),
+      .a_i    (pair),
+      .b_i    (share_last),
       .valid_o(depth_valid),
       .s_o    (depth)
   );
@@ -387,6 +364,18 @@ module car_bary_pixel
       .q_o    (positive_late)
   );
 
+  // A helper pixel extrapolates, and a share there can overflow. An infinity leaves as the
+  // largest finite value of its sign, and the NaN of two opposite infinities as zero.
+  function automatic car_fp_t depth_finite(car_fp_t value);
+    if (value[FpExpMsb:FpExpLsb] != '1) begin
+      return value;
+    end
+    if (value[FpExpLsb-1:0] != '0) begin
+      return CarFpZero;
+    end
+    return {value[CarFpW-1], FpMaxFinite[CarFpW-2:0]};
+  endfunction
+
   logic          out_valid_q;
   car_fp_t [2:0] b_q;
   car_fp_t       inv_s_q;
@@ -404,7 +393,7 @@ module car_bary_pixel
     if (depth_late_valid) begin
       b_q     <= positive_late ? persp_late : screen_late;
       inv_s_q <= positive_late ? inv_sum_late : CarFpZero;
-      depth_q <= depth_late;
+      depth_q <= depth_finite(depth_late);
     end
   end
 
@@ -426,12 +415,12 @@ module car_bary_pixel
   `CAR_ASSERT(term_valid_agree_a, {ahat_valid, edge_valid} == {6{ahat_valid[0]}})
   `CAR_ASSERT(convert_valid_agree_a, {ahat_fp_valid, edge_fp_valid} == {6{area_late_valid}})
   `CAR_ASSERT(product_valid_agree_a,
-              (persp_valid == {3{persp_valid[0]}}) && (screen_valid == {3{terms_late_valid}}))
+              (persp_valid == {3{persp_valid[0]}}) && (screen_valid == {3{z_late_valid}}))
   `CAR_ASSERT(persp_operands_agree_a, ahat_late_valid == inv_sum_valid)
-  `CAR_ASSERT(
-      depth_operands_agree_a,
-      {z0_late_valid, depth_two_valid} == {2{depth_one_valid}} && two_late_valid == partial_valid)
+  `CAR_ASSERT(depth_operands_agree_a,
+              (share_valid == {3{share_valid[0]}}) && (last_late_valid == pair_valid))
   `CAR_ASSERT(select_valid_agree_a, meet_valid == {5{depth_late_valid}})
   `CAR_ASSERT(results_known_a, valid_o |-> !$isunknown({b_o, inv_s_o, depth_o}))
+  `CAR_ASSERT(depth_finite_a, valid_o |-> (depth_o[FpExpMsb:FpExpLsb] != '1))
 
 endmodule

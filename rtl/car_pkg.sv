@@ -346,9 +346,7 @@ package car_pkg;
     car_ab_t [2:0]   alpha;
     car_ab_t [2:0]   beta;
     car_fp_t         inv_area2;  // 1/(2A)
-    car_fp_t         z0;
-    car_fp_t         dz1;        // z1 - z0
-    car_fp_t         dz2;        // z2 - z0
+    car_fp_t [2:0]   z;          // denormals flushed
     car_prim_id_t    prim_id;
     logic            front;
   } car_bary_slot_t;

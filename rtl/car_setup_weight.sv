@@ -34,6 +34,7 @@ module car_setup_weight
   localparam int unsigned StLod = StConvOut + Phases;  // all FP32 terms and deriv_exp ready
   localparam int unsigned StGradOut = StLod + CswOpLat + CarFmulLat + CarFaddLat;
   localparam int unsigned StSub = 1;  // after the anchor index
+  localparam int unsigned SubPhases = CarUvSets;  // one uv set a stage
   localparam int unsigned StSubOut = StSub + CswOpLat + CarFaddLat;
   localparam int unsigned StRecipOut = CarI2fLat + CarRecipLat;
 
@@ -42,7 +43,7 @@ module car_setup_weight
   endfunction
 
   localparam int unsigned StLast = max2(
-      max2(StGradOut + Phases, StQOut + 1), max2(StRecipOut + 1, StSubOut + Phases)
+      max2(StGradOut + Phases, StQOut + 1), max2(StRecipOut + 1, StSubOut + SubPhases)
   );
   localparam int unsigned Stages = StLast + 1;
 
@@ -283,7 +284,7 @@ module car_setup_weight
         term_tag   = tag_q[StTerm+p];
         term_phase = phase_t'(p);
       end
-      if (prim[StSub+p]) begin
+      if ((p < SubPhases) && prim[StSub+p]) begin
         sub_issue = en;
         sub_tag   = tag_q[StSub+p];
         sub_phase = phase_t'(p);
@@ -454,7 +455,7 @@ module car_setup_weight
 
   assign recip_valid = inv_area2_valid;
 
-  // UV AND DEPTH DIFFERENCES
+  // UV DIFFERENCES
   csw_vertex_set_t            entry_vertex;
   car_fp_t  [  CarUvSets-1:0] sub_un;
   car_fp_t  [  CarUvSets-1:0] sub_vn;
@@ -464,7 +465,7 @@ module car_setup_weight
   car_fp_t  [CswSubUnits-1:0] sub_diff;
   csw_exp_t                   diff_exp;
 
-  assign entry_vertex = '{z: head.z, u0: head.u0, v0: head.v0, u1: head.u1, v1: head.v1};
+  assign entry_vertex = '{u0: head.u0, v0: head.v0, u1: head.u1, v1: head.v1};
 
   car_setup_weight_diff #(
       .CtxW(CtxW)
@@ -600,9 +601,7 @@ module car_setup_weight
     bary_d.alpha     = last.item.alpha;
     bary_d.beta      = last.item.beta;
     bary_d.inv_area2 = last.inv_area2;
-    bary_d.z0        = last.item.z[0];
-    bary_d.dz1       = last.dz1;
-    bary_d.dz2       = last.dz2;
+    bary_d.z         = last.item.z;
     bary_d.prim_id   = last.item.prim_id;
     bary_d.front     = last.item.front;
 

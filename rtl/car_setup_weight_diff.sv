@@ -1,4 +1,4 @@
-// Vertex values of the triangles in stages 1 to 3, and their uv and depth differences.
+// Vertex uv values of the triangles in stages 1 and 2, and their uv differences.
 module car_setup_weight_diff
   import car_pkg::*;
   import car_setup_weight_pkg::*;
@@ -11,7 +11,7 @@ module car_setup_weight_diff
     input  logic                                  load_i,
     input  logic                                  load_sel_i,
     input  csw_vertex_set_t                       vertex_i,
-    // phase 0 takes set 0, phase 1 set 1 and phase 2 the two depth deltas
+    // phase 0 takes set 0 and phase 1 set 1
     input  logic                                  issue_i,
     input  logic            [     CtxW-1:0]       tag_i,
     input  logic            [CswPhaseW-1:0]       phase_i,
@@ -31,7 +31,7 @@ module car_setup_weight_diff
   localparam int unsigned FpSignBit = CarFpW - 1;
 
   // VERTEX VALUES
-  // Read in stages 1 to 3 only. Triangles are at least three stages apart and the context index
+  // Read in stages 1 and 2 only. Triangles are at least three stages apart and the context index
   // counts up by one, so two buffers chosen by its low bit never hold a value still to be read.
   csw_vertex_set_t vertex_q[2];
   csw_vertex_set_t vertex_set;
@@ -45,15 +45,19 @@ module car_setup_weight_diff
   assign vertex_set = vertex_q[tag_i[0]];
 
   // OPERANDS
+  // Units 0 and 1 subtract u at the anchor, units 2 and 3 v at the anchor, so each pair shares
+  // one base register.
   car_fp_t     [CswSubUnits-1:0] sub_a_d;
-  car_fp_t     [CswSubUnits-1:0] sub_b_d;
+  car_fp_t     [            1:0] sub_base_d;
+  car_fp_t     [            2:0] set_u;
+  car_fp_t     [            2:0] set_v;
   logic                          sub_on_d;  // the set of this phase is enabled
   logic                          sub_valid_q;
   logic        [     CtxW-1:0]   sub_tag_q;
   logic        [CswPhaseW-1:0]   sub_phase_q;
   logic                          sub_on_q;
   car_fp_t     [CswSubUnits-1:0] sub_a_q;
-  car_fp_t     [CswSubUnits-1:0] sub_b_q;
+  car_fp_t     [            1:0] sub_base_q;
   csw_vertex_t                   sub_n;
   csw_vertex_t                   sub_j;
   csw_vertex_t                   sub_k;
@@ -68,39 +72,14 @@ module car_setup_weight_diff
   assign vn_o  = '{csw_pick(vertex_set.v1, sub_n), csw_pick(vertex_set.v0, sub_n)};
 
   always_comb begin
-    sub_a_d  = '0;
-    sub_b_d  = '0;
-    sub_on_d = 1'b0;
-    unique case (phase_i)
-      CswPhaseW'(0): begin
-        sub_a_d[0] = csw_pick(vertex_set.u0, sub_j);
-        sub_b_d[0] = csw_pick(vertex_set.u0, sub_n);
-        sub_a_d[1] = csw_pick(vertex_set.u0, sub_k);
-        sub_b_d[1] = csw_pick(vertex_set.u0, sub_n);
-        sub_a_d[2] = csw_pick(vertex_set.v0, sub_j);
-        sub_b_d[2] = csw_pick(vertex_set.v0, sub_n);
-        sub_a_d[3] = csw_pick(vertex_set.v0, sub_k);
-        sub_b_d[3] = csw_pick(vertex_set.v0, sub_n);
-        sub_on_d   = nuv_i != '0;
-      end
-      CswPhaseW'(1): begin
-        sub_a_d[0] = csw_pick(vertex_set.u1, sub_j);
-        sub_b_d[0] = csw_pick(vertex_set.u1, sub_n);
-        sub_a_d[1] = csw_pick(vertex_set.u1, sub_k);
-        sub_b_d[1] = csw_pick(vertex_set.u1, sub_n);
-        sub_a_d[2] = csw_pick(vertex_set.v1, sub_j);
-        sub_b_d[2] = csw_pick(vertex_set.v1, sub_n);
-        sub_a_d[3] = csw_pick(vertex_set.v1, sub_k);
-        sub_b_d[3] = csw_pick(vertex_set.v1, sub_n);
-        sub_on_d   = nuv_i == 2'd2;
-      end
-      default: begin
-        sub_a_d[0] = vertex_set.z[1];
-        sub_b_d[0] = vertex_set.z[0];
-        sub_a_d[1] = vertex_set.z[2];
-        sub_b_d[1] = vertex_set.z[0];
-      end
-    endcase
+    set_u      = phase_i[0] ? vertex_set.u1 : vertex_set.u0;
+    set_v      = phase_i[0] ? vertex_set.v1 : vertex_set.v0;
+    sub_a_d[0] = csw_pick(set_u, sub_j);
+    sub_a_d[1] = csw_pick(set_u, sub_k);
+    sub_a_d[2] = csw_pick(set_v, sub_j);
+    sub_a_d[3] = csw_pick(set_v, sub_k);
+    sub_base_d = '{csw_pick(set_v, sub_n), csw_pick(set_u, sub_n)};
+    sub_on_d   = phase_i[0] ? (nuv_i == 2'd2) : (nuv_i != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +96,7 @@ module car_setup_weight_diff
       sub_phase_q <= phase_i;
       sub_on_q    <= sub_on_d;
       sub_a_q     <= sub_a_d;
-      sub_b_q     <= sub_b_d;
+      sub_base_q  <= sub_base_d;
     end
   end
 
@@ -125,7 +104,7 @@ module car_setup_weight_diff
   for (genvar u = 0; u < CswSubUnits; u++) begin : g_sub
     car_fp_t b_neg;
 
-    assign b_neg = {~sub_b_q[u][FpSignBit], sub_b_q[u][FpSignBit-1:0]};
+    assign b_neg = {~sub_base_q[u/2][FpSignBit], sub_base_q[u/2][FpSignBit-1:0]};
 
     car_fp_add u_add (
         .clk_i  (clk_i),
@@ -168,5 +147,6 @@ module car_setup_weight_diff
 
   // ASSERTIONS
   `CAR_ASSERT(diff_tag_a, sub_diff_valid == {CswSubUnits{diff_tag_valid}})
+  `CAR_ASSERT(sub_phase_a, issue_i |-> (phase_i < CswPhaseW'(CarUvSets)))
 
 endmodule

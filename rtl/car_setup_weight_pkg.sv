@@ -40,7 +40,6 @@ package car_setup_weight_pkg;
 
   // Vertex values read only by the difference units
   typedef struct packed {
-    car_fp_t [2:0] z;
     car_fp_t [2:0] u0;
     car_fp_t [2:0] v0;
     car_fp_t [2:0] u1;
@@ -60,8 +59,6 @@ package car_setup_weight_pkg;
     car_fp_t                                qx;
     car_fp_t                                qy;
     car_fp_t                                inv_area2;
-    car_fp_t                                dz1;
-    car_fp_t                                dz2;
     car_fp_t [CarUvSets-1:0][1:0]           du;         // [set][0 for j, 1 for k]
     car_fp_t [CarUvSets-1:0][1:0]           dv;
   } csw_ctx_t;

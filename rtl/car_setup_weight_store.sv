@@ -49,7 +49,7 @@ module car_setup_weight_store
     input  logic                                            recip_valid_i,
     input  logic            [     CtxW-1:0]                 recip_tag_i,
     input  car_fp_t                                         inv_area2_i,
-    // uv and depth differences
+    // uv differences
     input  logic                                            diff_valid_i,
     input  logic            [     CtxW-1:0]                 diff_tag_i,
     input  logic            [CswPhaseW-1:0]                 diff_phase_i,
@@ -116,10 +116,6 @@ module car_setup_weight_store
             ctx_q[c].du[s] <= {diff_i[1], diff_i[0]};
             ctx_q[c].dv[s] <= {diff_i[3], diff_i[2]};
           end
-        end
-        if (diff_phase_i == phase_t'(CarUvSets)) begin
-          ctx_q[c].dz1 <= diff_i[0];
-          ctx_q[c].dz2 <= diff_i[1];
         end
       end
     end

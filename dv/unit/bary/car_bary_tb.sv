@@ -123,6 +123,7 @@ module car_bary_tb;
   int unsigned             quads_checked;
   int unsigned             pixels_checked;
   int unsigned             fallback_pixels;
+  int unsigned             wide_z_pixels;    // covered, with z_1 - z_0 or z_2 - z_0 beyond FP32
   int unsigned             tokens_checked;
   int unsigned             ends_checked;
   real                     worst_bary;
@@ -149,6 +150,7 @@ module car_bary_tb;
     real       largest;
     int        shift;
     car_fp_t   zf;
+    bit        top_z;
     // Vertices spread around a point of the quad, so that most quads are partly covered
     size_bits = 8 + ($urandom % 16);
     center_x = big_t'($urandom % 512);
@@ -191,9 +193,11 @@ module car_bary_tb;
     for (int i = 0; i < 3; i++) begin
       t.weight[i] = big_t'(longint'($floor(t.weight_true[i] * (2.0 ** shift))));
     end
+    // One triangle in four takes z near the top of the FP32 range, where z_i - z_0 can overflow
+    top_z = ($urandom % 4) == 0;
     for (int i = 0; i < 3; i++) begin
       zf = $urandom;
-      zf[30:23] = 8'd100 + 8'($urandom % 40);
+      zf[30:23] = top_z ? 8'd248 + 8'($urandom % 7) : 8'd100 + 8'($urandom % 40);
       t.z[i] = fp_value(zf);
     end
     return t;
@@ -208,9 +212,7 @@ module car_bary_tb;
       s.beta[i]   = car_ab_t'(t.beta[i]);
     end
     s.inv_area2 = t.inv_area2;
-    s.z0        = to_fp(t.z[0]);
-    s.dz1       = to_fp(t.z[1] - t.z[0]);
-    s.dz2       = to_fp(t.z[2] - t.z[0]);
+    for (int i = 0; i < 3; i++) s.z[i] = to_fp(t.z[i]);
     s.prim_id   = id;
     s.front     = front;
     return s;
@@ -299,6 +301,10 @@ module car_bary_tb;
             + ev[2] / e.triangle.area2 * (e.triangle.z[2] - e.triangle.z[0]);
       z_max = 0.0;
       for (int i = 0; i < 3; i++) if (abs_real(e.triangle.z[i]) > z_max) z_max = abs_real(e.triangle.z[i]);
+      if ((abs_real(e.triangle.z[1] - e.triangle.z[0]) >= 2.0 ** 128)
+          || (abs_real(e.triangle.z[2] - e.triangle.z[0]) >= 2.0 ** 128)) begin
+        wide_z_pixels++;
+      end
       err = abs_real(fp_value(user.depth[p]) - z_ref) / z_max;
       if (err > worst_depth) worst_depth = err;
       if (err > DepthBound) fail($sformatf("depth relative error %g", err));
@@ -491,12 +497,13 @@ module car_bary_tb;
 
     $display("bary: %0d quads, %0d covered pixels, %0d fallback pixels, %0d tokens, %0d ends",
              quads_checked, pixels_checked, fallback_pixels, tokens_checked, ends_checked);
+    $display("bary: %0d covered pixels with a depth difference beyond FP32", wide_z_pixels);
     $display("bary: worst barycentric error %g, worst depth error %g of max |z|, %0d errors",
              worst_bary, worst_depth, errors);
     if (expected.size() != 0) fail("items still outstanding");
     if (busy) fail("busy after the drain");
     if ((errors != 0) || (pixels_checked == 0) || (fallback_pixels == 0) || (tokens_checked == 0)
-        || (ends_checked == 0)) begin
+        || (ends_checked == 0) || (wide_z_pixels == 0)) begin
       $fatal(1, "bary: FAILED");
     end
     $display("TEST PASSED");

@@ -351,7 +351,7 @@ module car_setup_weight_tb;
     // Bary slot
     check(b.alpha == r.alpha && b.beta == r.beta, "slot alpha beta");
     check(b.prim_id == r.prim_id && b.front == r.front, "slot id front");
-    check(b.z0 == r.z[0], "slot z0");
+    check(b.z[0] == r.z[0], "slot z0");
     // The reciprocal sees 2A after its own rounding to FP32, so the bound against the exact
     // 1/(2A) is that rounding plus the reciprocal's 1 ulp.
     want = 1.0 / fp_to_real(int_to_fp(r.area2));
@@ -361,10 +361,8 @@ module car_setup_weight_tb;
     if (abs_real(fp_to_real(b.inv_area2) - want) > ulp32(want)) begin
       recip_over_one_ulp++;
     end
-    want = fp_to_real(r.z[1]) - fp_to_real(r.z[0]);
-    check_close(b.dz1, want, 0.5 * ulp32(want) + pow2(-126), "dz1");
-    want = fp_to_real(r.z[2]) - fp_to_real(r.z[0]);
-    check_close(b.dz2, want, 0.5 * ulp32(want) + pow2(-126), "dz2");
+    check(b.z[1] == r.z[1], "slot z1");
+    check(b.z[2] == r.z[2], "slot z2");
 
     // Lod slot
     n = model_near(r);

@@ -23,6 +23,8 @@ car_setup_weight_sums.sv
 car_setup_weight_diff.sv
 car_setup_weight_lanes.sv
 car_setup_weight_store.sv
+car_setup_weight_entry.sv
+car_setup_weight_out.sv
 car_setup_weight.sv
 car_setup.sv
 car_coarse_pkg.sv

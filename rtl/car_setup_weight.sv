@@ -86,17 +86,11 @@ module car_setup_weight
     return value;
   endfunction
 
-  localparam int unsigned GapW = 2;
-  localparam logic [GapW-1:0] PrimGap = 2'd2;  // cycles of ready low after a triangle
-
-  // INPUT SKID AND INTERVAL
-  logic                        skid_valid_q;
-  car_edge_rec_t               skid_q;
-  logic           [  GapW-1:0] gap_q;
-  logic                        accept;
-  logic                        head_valid;
-  car_edge_rec_t               head;
-  logic                        head_blocked;
+  // ENTRY
+  logic                        entry_held;
+  // verilator lint_off UNUSEDSIGNAL
+  csw_entry_t                  head;        // its kind is read by the entry alone
+  // verilator lint_on UNUSEDSIGNAL
   logic                        load;
   logic                        load_prim;
   logic                        en;
@@ -123,58 +117,24 @@ module car_setup_weight
   csw_work_t                   last_work;
   // verilator lint_on UNUSEDSIGNAL
 
-  // OUTPUT REGISTERS
-  logic                        tri_valid_q;
-  car_tri_t                    tri_q;
-  car_tri_t                    tri_d;
-  logic                        slot_we_q;
-  car_slot_t                   slot_idx_q;
-  car_bary_slot_t              bary_q;
-  car_bary_slot_t              bary_d;
-  car_lod_slot_t               lod_q;
-  car_lod_slot_t               lod_d;
-
   // A stalled output holds every stage. Shared units run on and write their results into the
   // context, which the triangle reads once it reaches the stage that needs them.
-  assign en           = !tri_valid_q || tri_ready_i;
-  assign prim         = valid_q & prim_q;
+  assign en   = !tri_valid_o || tri_ready_i;
+  assign prim = valid_q & prim_q;
 
-  // ENTRY
-  assign edge_ready_o = !skid_valid_q && (gap_q == '0);
-  assign accept       = edge_valid_i && edge_ready_o;
-  assign head_valid   = skid_valid_q || accept;
-  assign head         = skid_valid_q ? skid_q : edge_i;
-
-  // Hold a triangle back while either of the two stages ahead holds one, which keeps the
-  // three-stage windows of the shared units free after a stall.
-  assign head_blocked = (head.kind == CarItemPrim) && (prim[0] || prim[1]);
-  assign load         = en && head_valid && !head_blocked;
-  assign load_prim    = load && (head.kind == CarItemPrim);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-      gap_q        <= '0;
-    end else begin
-      if (skid_valid_q) begin
-        skid_valid_q <= !load;
-      end else begin
-        skid_valid_q <= accept && !load;
-      end
-
-      if (accept && (edge_i.kind == CarItemPrim)) begin
-        gap_q <= PrimGap;
-      end else if (gap_q != '0) begin
-        gap_q <= gap_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!skid_valid_q && accept) begin
-      skid_q <= edge_i;
-    end
-  end
+  car_setup_weight_entry u_entry (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .edge_valid_i(edge_valid_i),
+      .edge_ready_o(edge_ready_o),
+      .edge_i      (edge_i),
+      .en_i        (en),
+      .ahead_i     (prim[0] || prim[1]),
+      .head_o      (head),
+      .load_o      (load),
+      .load_prim_o (load_prim),
+      .held_o      (entry_held)
+  );
 
   // STAGE ADVANCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,27 +162,27 @@ module car_setup_weight
     end
   end
 
-  // STAGE 0 COPIES
-  car_fp_t   [2:0] entry_w_q;
-  car_edge_t       entry_area2_q;
+  // STAGE 0 COPY OF 2A
+  car_edge_t entry_area2_q;
 
   always_ff @(posedge clk_i) begin
     if (load_prim) begin
-      entry_w_q     <= head.w;
       entry_area2_q <= head.area2;
     end
   end
 
   // ANCHOR VERTEX
-  csw_vertex_t anchor_d;
-  logic        anchor_we;
+  // The compare reads the stage 0 w held by the w product block.
+  car_fp_t     [2:0] entry_w;
+  csw_vertex_t       anchor_d;
+  logic              anchor_we;
 
   assign anchor_we = en && prim[0];
 
   always_comb begin
-    if ((entry_w_q[0] <= entry_w_q[1]) && (entry_w_q[0] <= entry_w_q[2])) begin
+    if ((entry_w[0] <= entry_w[1]) && (entry_w[0] <= entry_w[2])) begin
       anchor_d = csw_vertex_t'(0);
-    end else if (entry_w_q[1] <= entry_w_q[2]) begin
+    end else if (entry_w[1] <= entry_w[2]) begin
       anchor_d = csw_vertex_t'(1);
     end else begin
       anchor_d = csw_vertex_t'(2);
@@ -240,6 +200,7 @@ module car_setup_weight
       .rst_ni (rst_ni),
       .valid_i(load_prim),
       .w_i    (head.w),
+      .w_o    (entry_w),
       .valid_o(wprod_valid),
       .wprod_o(wprod)
   );
@@ -465,7 +426,7 @@ module car_setup_weight
   car_fp_t  [CswSubUnits-1:0] sub_diff;
   csw_exp_t                   diff_exp;
 
-  assign entry_vertex = '{u0: head.u0, v0: head.v0, u1: head.u1, v1: head.v1};
+  assign entry_vertex = head.uv;
 
   car_setup_weight_diff #(
       .CtxW(CtxW)
@@ -479,7 +440,7 @@ module car_setup_weight
       .tag_i     (sub_tag),
       .phase_i   (sub_phase),
       .anchor_i  (sub_ctx.anchor),
-      .nuv_i     (sub_ctx.item.draw.nuv),
+      .nuv_i     (sub_ctx.item.nuv),
       .un_o      (sub_un),
       .vn_o      (sub_vn),
       .valid_o   (diff_valid),
@@ -524,7 +485,7 @@ module car_setup_weight
       .clk_i        (clk_i),
       .load_i       (load_prim),
       .load_tag_i   (alloc_q),
-      .item_i       (head),
+      .item_i       (head.item),
       .anchor_we_i  (anchor_we),
       .anchor_tag_i (tag_q[0]),
       .anchor_i     (anchor_d),
@@ -575,91 +536,24 @@ module car_setup_weight
   assign last      = ctx_at(ctx_q, tag_q[StLast]);
   assign last_work = work_at(work_q, tag_q[StLast]);
 
-  always_comb begin
-    tri_d      = '0;
-    tri_d.kind = CarItemToken;
-    if (prim[StLast]) begin
-      tri_d.kind     = CarItemPrim;
-      tri_d.slot     = last.item.slot;
-      tri_d.e        = last.item.e;
-      tri_d.ahat     = last.ahat;
-      tri_d.alpha    = last.item.alpha;
-      tri_d.beta     = last.item.beta;
-      tri_d.walpha   = last.walpha;
-      tri_d.wbeta    = last.wbeta;
-      tri_d.top_left = last.item.top_left;
-      tri_d.tiles    = last.item.tiles;
-      tri_d.clip     = last.item.clip;
-      tri_d.msaa4x   = last.item.msaa4x;
-      tri_d.pattern  = last.item.pattern;
-      tri_d.sbox     = last.item.sbox;
-      tri_d.nuv      = last.item.draw.nuv;
-    end
+  car_setup_weight_out u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (en),
+      .valid_i    (valid_q[StLast]),
+      .prim_i     (prim[StLast]),
+      .ctx_i      (last),
+      .work_i     (last_work),
+      .tri_valid_o(tri_valid_o),
+      .tri_ready_i(tri_ready_i),
+      .tri_o      (tri_o),
+      .slot_we_o  (slot_we_o),
+      .slot_idx_o (slot_idx_o),
+      .bary_slot_o(bary_slot_o),
+      .lod_slot_o (lod_slot_o)
+  );
 
-    bary_d.walpha    = last.walpha;
-    bary_d.wbeta     = last.wbeta;
-    bary_d.alpha     = last.item.alpha;
-    bary_d.beta      = last.item.beta;
-    bary_d.inv_area2 = last.inv_area2;
-    bary_d.z         = last.item.z;
-    bary_d.prim_id   = last.item.prim_id;
-    bary_d.front     = last.item.front;
-
-    lod_d            = '0;
-    lod_d.qx         = last.qx;
-    lod_d.qy         = last.qy;
-    lod_d.near       = last.anchor;
-    lod_d.deriv_quad = last.item.draw.deriv_quad;
-    lod_d.nuv        = last.item.draw.nuv;
-    for (int unsigned s = 0; s < CarUvSets; s++) begin
-      if (s < 32'(last.item.draw.nuv)) begin
-        lod_d.set[s].un = last.un[s];
-        lod_d.set[s].vn = last.vn[s];
-        lod_d.set[s].du_j = last.du[s][0];
-        lod_d.set[s].du_k = last.du[s][1];
-        lod_d.set[s].dv_j = last.dv[s][0];
-        lod_d.set[s].dv_k = last.dv[s][1];
-        lod_d.set[s].gx_u = last_work.grad[s][0];
-        lod_d.set[s].gy_u = last_work.grad[s][1];
-        lod_d.set[s].gx_v = last_work.grad[s][2];
-        lod_d.set[s].gy_v = last_work.grad[s][3];
-        lod_d.set[s].tex = last.item.draw.tex[s];
-
-        lod_d.set[s].deriv_exp = last.deriv_exp[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tri_valid_q <= 1'b0;
-      slot_we_q   <= 1'b0;
-    end else begin
-      if (en) begin
-        tri_valid_q <= valid_q[StLast];
-      end
-      slot_we_q <= en && prim[StLast];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en && valid_q[StLast]) begin
-      tri_q <= tri_d;
-    end
-    if (en && prim[StLast]) begin
-      slot_idx_q <= last.item.slot;
-      bary_q     <= bary_d;
-      lod_q      <= lod_d;
-    end
-  end
-
-  assign tri_valid_o = tri_valid_q;
-  assign tri_o       = tri_q;
-  assign slot_we_o   = slot_we_q;
-  assign slot_idx_o  = slot_idx_q;
-  assign bary_slot_o = bary_q;
-  assign lod_slot_o  = lod_q;
-  assign busy_o      = skid_valid_q || (|valid_q) || tri_valid_q;
+  assign busy_o = entry_held || (|valid_q) || tri_valid_o;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -677,6 +571,23 @@ module car_setup_weight
     return CheckW'(ahat) == rhs;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // W gamma is formed by this check alone, so gamma is kept beside the skid buffer and the
+  // contexts in simulation only.
+  car_gamma_t [2:0] skid_gamma_q;
+  car_gamma_t [2:0] head_gamma;
+  car_gamma_t [2:0] gamma_q    [Contexts];
+
+  assign head_gamma = entry_held ? skid_gamma_q : edge_i.gamma;
+
+  always_ff @(posedge clk_i) begin
+    if (edge_valid_i && edge_ready_o) begin
+      skid_gamma_q <= edge_i.gamma;
+    end
+    if (load_prim) begin
+      gamma_q[alloc_q] <= head_gamma;
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   csw_ctx_t  prod_ctx;
@@ -699,7 +610,7 @@ module car_setup_weight
           wbeta_prod,
           ahat_prod,
           prod_work.wprod[p],
-          prod_ctx.item.gamma[p],
+          gamma_q[prod_tag][p],
           prod_ctx.item.tiles
         );
       end
@@ -726,33 +637,15 @@ module car_setup_weight
   end
 `endif
 
-  logic prim_accept;
-  logic out_prim;
-
-  assign prim_accept = accept && (edge_i.kind == CarItemPrim);
-  assign out_prim    = tri_valid_o && (tri_o.kind == CarItemPrim);
-
   // ASSERTIONS
   `CAR_ASSERT_INIT(contexts_a, (Phases * Contexts >= Stages) && (Contexts % 2 == 0))
   `CAR_ASSERT_INIT(
       work_entries_a,
       (StLod + Phases * WorkEntries > StLast) && (StSub + Phases * WorkEntries > StLod) && (StTerm + Phases * WorkEntries > StLod + Phases - 1))
-  `CAR_ASSERT_KNOWN(edge_ready_known_a, edge_ready_o)
-  `CAR_ASSERT_KNOWN(tri_valid_known_a, tri_valid_o)
-  `CAR_ASSERT_KNOWN(slot_we_known_a, slot_we_o)
-  `CAR_ASSERT(tri_known_a, tri_valid_o |-> !$isunknown(tri_o))
-  `CAR_ASSERT(slot_known_a, slot_we_o |-> !$isunknown({slot_idx_o, bary_slot_o, lod_slot_o}))
-  `CAR_ASSERT(edge_hold_a, edge_valid_i && !edge_ready_o |=> edge_valid_i && $stable(edge_i))
-  `CAR_ASSERT(edge_kind_a, edge_valid_i |-> edge_i.kind inside {CarItemPrim, CarItemToken})
-  `CAR_ASSERT(tri_hold_a, tri_valid_o && !tri_ready_i |=> tri_valid_o && $stable(tri_o))
-  `CAR_ASSERT(prim_interval_a, prim_accept |=> !edge_ready_o ##1 !edge_ready_o)
   `CAR_ASSERT(prim_spacing_a, spacing_ok)
   `CAR_ASSERT(context_unique_a, tags_ok)
   `CAR_ASSERT(ahat_cross_a, walpha_valid |-> ahat_ok)
-  `CAR_ASSERT(slot_write_a, slot_we_o |-> out_prim && (slot_idx_o == tri_o.slot))
   `CAR_ASSERT(wprod_tag_a, wprod_valid == wprod_tag_valid)
   `CAR_ASSERT(recip_tag_a, inv_area2_valid == recip_tag_valid)
-  `CAR_COVER(out_stall_c, tri_valid_o && !tri_ready_i)
-  `CAR_COVER(entry_blocked_c, en && head_valid && head_blocked)
 
 endmodule

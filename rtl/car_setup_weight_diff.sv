@@ -54,7 +54,7 @@ module car_setup_weight_diff
   logic                          sub_on_d;  // the set of this phase is enabled
   logic                          sub_valid_q;
   logic        [     CtxW-1:0]   sub_tag_q;
-  logic        [CswPhaseW-1:0]   sub_phase_q;
+  logic                          sub_set_q;  // uv set of the phase
   logic                          sub_on_q;
   car_fp_t     [CswSubUnits-1:0] sub_a_q;
   car_fp_t     [            1:0] sub_base_q;
@@ -93,7 +93,7 @@ module car_setup_weight_diff
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
       sub_tag_q   <= tag_i;
-      sub_phase_q <= phase_i;
+      sub_set_q   <= phase_i[0];
       sub_on_q    <= sub_on_d;
       sub_a_q     <= sub_a_d;
       sub_base_q  <= sub_base_d;
@@ -117,19 +117,22 @@ module car_setup_weight_diff
     );
   end
 
+  logic diff_set;
+
   car_delay #(
-      .Width (CtxW + CswPhaseW + 1),
+      .Width (CtxW + 2),
       .Cycles(CarFaddLat)
   ) u_diff_tag (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(sub_valid_q),
-      .d_i    ({sub_tag_q, sub_phase_q, sub_on_q}),
+      .d_i    ({sub_tag_q, sub_set_q, sub_on_q}),
       .valid_o(diff_tag_valid),
-      .q_o    ({tag_o, phase_o, diff_on})
+      .q_o    ({tag_o, diff_set, diff_on})
   );
 
   assign valid_o = sub_diff_valid[0];
+  assign phase_o = CswPhaseW'(diff_set);
 
   // Largest difference exponent of the set, zero for a disabled set
   always_comb begin

@@ -46,9 +46,38 @@ package car_setup_weight_pkg;
     car_fp_t [2:0] v1;
   } csw_vertex_set_t;
 
+  // Fields of the edge record that are read after the entry stage
+  typedef struct packed {
+    car_slot_t                    slot;
+    car_prim_id_t                 prim_id;
+    logic                         front;
+    car_ab_t [2:0]                alpha;
+    car_ab_t [2:0]                beta;
+    car_edge_t [2:0]              e;
+    logic [2:0]                   top_left;
+    car_tile_box_t                tiles;
+    car_pix_box_t                 clip;
+    logic                         msaa4x;
+    car_offset_t [CarSamples-1:0] pattern;
+    car_sbox_t                    sbox;
+    car_tex_size_t [1:0]          tex;
+    logic [1:0]                   nuv;
+    logic                         deriv_quad;
+    car_fp_t [2:0]                z;
+  } csw_item_t;
+
+  // Edge record as the entry keeps it, without gamma and the draw bits that setup has used
+  typedef struct packed {
+    logic            prim;   // a triangle, else a token
+    csw_item_t       item;
+    car_edge_t       area2;
+    car_fp_t [2:0]   w;
+    csw_vertex_set_t uv;
+  } csw_entry_t;
+
   // Context of one triangle in flight, written as its results arrive
   typedef struct packed {
-    car_edge_rec_t                          item;
+    csw_item_t                              item;
     csw_vertex_t                            anchor;     // vertex with the smallest w
     car_fp_t [CarUvSets-1:0]                un;         // u and v at the anchor
     car_fp_t [CarUvSets-1:0]                vn;
@@ -72,6 +101,33 @@ package car_setup_weight_pkg;
     csw_exp_t [CarUvSets-1:0]              diff_exp;   // largest exponent of du and dv, per set
     car_fp_t [CarUvSets-1:0][CswGrads-1:0] grad;       // [set][gx_u, gy_u, gx_v, gy_v]
   } csw_work_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic csw_entry_t csw_entry_of(car_edge_rec_t rec);
+    csw_entry_t entry;
+    entry.prim            = rec.kind == CarItemPrim;
+    entry.item.slot       = rec.slot;
+    entry.item.prim_id    = rec.prim_id;
+    entry.item.front      = rec.front;
+    entry.item.alpha      = rec.alpha;
+    entry.item.beta       = rec.beta;
+    entry.item.e          = rec.e;
+    entry.item.top_left   = rec.top_left;
+    entry.item.tiles      = rec.tiles;
+    entry.item.clip       = rec.clip;
+    entry.item.msaa4x     = rec.msaa4x;
+    entry.item.pattern    = rec.pattern;
+    entry.item.sbox       = rec.sbox;
+    entry.item.tex        = rec.draw.tex;
+    entry.item.nuv        = rec.draw.nuv;
+    entry.item.deriv_quad = rec.draw.deriv_quad;
+    entry.item.z          = rec.z;
+    entry.area2           = rec.area2;
+    entry.w               = rec.w;
+    entry.uv              = '{u0: rec.u0, v0: rec.v0, u1: rec.u1, v1: rec.v1};
+    return entry;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // VERTEX AND EXPONENT HELPERS
   // Vertex n of three, with the unused index 3 reading vertex 0

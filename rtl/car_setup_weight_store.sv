@@ -11,7 +11,7 @@ module car_setup_weight_store
     // entry
     input  logic                                            load_i,
     input  logic            [     CtxW-1:0]                 load_tag_i,
-    input  car_edge_rec_t                                   item_i,
+    input  csw_item_t                                       item_i,
     input  logic                                            anchor_we_i,
     input  logic            [     CtxW-1:0]                 anchor_tag_i,
     input  csw_vertex_t                                     anchor_i,

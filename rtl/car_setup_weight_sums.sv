@@ -27,10 +27,10 @@ module car_setup_weight_sums
   logic        [CswWSumW-1:0]               qy_carry;
   logic                                     sum_valid_q;
   logic        [    CtxW-1:0]               sum_tag_q;
-  logic        [CswWSumW-1:0]               qx_sum_q;
-  logic        [CswWSumW-1:0]               qx_carry_q;
-  logic        [CswWSumW-1:0]               qy_sum_q;
-  logic        [CswWSumW-1:0]               qy_carry_q;
+  logic        [ CarWabW-1:0]               qx_sum_q;
+  logic        [ CarWabW-1:0]               qx_carry_q;  // carry bits CarWabW to 1
+  logic        [ CarWabW-1:0]               qy_sum_q;
+  logic        [ CarWabW-1:0]               qy_carry_q;
   logic                                     qx_int_valid;
   logic                                     qy_int_valid;
   logic signed [CswWSumW-1:0]               qx_int;
@@ -40,6 +40,9 @@ module car_setup_weight_sums
   logic                                     qy_fp_valid;
 
   // COMPRESSION
+  // The rows are sign-extended W terms, so the top bits of the sum repeat its bit CarWabW - 1
+  // and those of the carry its bit CarWabW, and the carry's bit 0 is zero. Only the bits that
+  // differ are registered.
   for (genvar i = 0; i < 3; i++) begin : g_qrows
     assign qx_rows[i] = CswWSumW'(walpha_i[i]);
     assign qy_rows[i] = CswWSumW'(wbeta_i[i]);
@@ -74,10 +77,10 @@ module car_setup_weight_sums
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
       sum_tag_q  <= tag_i;
-      qx_sum_q   <= qx_sum;
-      qx_carry_q <= qx_carry;
-      qy_sum_q   <= qy_sum;
-      qy_carry_q <= qy_carry;
+      qx_sum_q   <= qx_sum[CarWabW-1:0];
+      qx_carry_q <= qx_carry[CarWabW:1];
+      qy_sum_q   <= qy_sum[CarWabW-1:0];
+      qy_carry_q <= qy_carry[CarWabW:1];
     end
   end
 
@@ -88,8 +91,8 @@ module car_setup_weight_sums
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(sum_valid_q),
-      .a_i    (qx_sum_q),
-      .b_i    (qx_carry_q),
+      .a_i    (CswWSumW'($signed(qx_sum_q))),
+      .b_i    ({qx_carry_q[CarWabW-1], qx_carry_q, 1'b0}),
       .valid_o(qx_int_valid),
       .s_o    (qx_int)
   );
@@ -100,8 +103,8 @@ module car_setup_weight_sums
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(sum_valid_q),
-      .a_i    (qy_sum_q),
-      .b_i    (qy_carry_q),
+      .a_i    (CswWSumW'($signed(qy_sum_q))),
+      .b_i    ({qy_carry_q[CarWabW-1], qy_carry_q, 1'b0}),
       .valid_o(qy_int_valid),
       .s_o    (qy_int)
   );
@@ -144,5 +147,11 @@ module car_setup_weight_sums
 
   // ASSERTIONS
   `CAR_ASSERT(q_tag_a, {qx_fp_valid, qy_fp_valid} == {2{q_tag_valid}})
+  `CAR_ASSERT(dropped_bits_a,
+              issue_i |-> (qx_sum[CswWSumW-1:CarWabW] == {2{qx_sum[CarWabW-1]}})
+                          && (qy_sum[CswWSumW-1:CarWabW] == {2{qy_sum[CarWabW-1]}})
+                          && (qx_carry[CswWSumW-1] == qx_carry[CarWabW])
+                          && (qy_carry[CswWSumW-1] == qy_carry[CarWabW])
+                          && !qx_carry[0] && !qy_carry[0])
 
 endmodule

@@ -7,6 +7,7 @@ module car_setup_weight_wprod
     input  logic             rst_ni,
     input  logic             valid_i,  // a triangle enters stage 0
     input  car_fp_t    [2:0] w_i,      // w of the entering triangle
+    output car_fp_t    [2:0] w_o,      // w of the triangle in stage 0
     output logic             valid_o,
     output car_wprod_t [2:0] wprod_o   // stage CswMulLat
 );
@@ -22,17 +23,18 @@ module car_setup_weight_wprod
   typedef logic [CswExpSumW-1:0] exp_sum_t;
   typedef logic [ShiftW-1:0] shift_t;
 
-  // STAGE 0 COPY OF W
-  // Private copies of the stage 0 exponents and mantissas, one pair of mantissas per multiplier,
-  // keep the multiplier inputs off the record's fan-out.
-  logic [        2:0][CswExpW-1:0] exp_q;
-  logic [        2:0][CswManW-1:0] man_a_q;
-  logic [        2:0][CswManW-1:0] man_b_q;
+  // STAGE 0 W
+  // One register holds w for the multipliers and the anchor compare. Copies of it would be
+  // merged by synthesis.
+  car_fp_t [        2:0]              w_q;
+  logic    [        2:0][CswExpW-1:0] w_exp;
+  logic    [        2:0][CswManW-1:0] man_a;
+  logic    [        2:0][CswManW-1:0] man_b;
 
   // VALID
   // Bit s marks a triangle in the registers loaded s cycles after entry.
-  logic [CswMulLat:0]              valid_q;
-  logic [        2:0]              mul_valid;
+  logic    [CswMulLat:0]              valid_q;
+  logic    [        2:0]              mul_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,13 +46,17 @@ module car_setup_weight_wprod
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      for (int unsigned i = 0; i < 3; i++) begin
-        exp_q[i]   <= w_i[i][CarFpW-2-:CswExpW];
-        man_a_q[i] <= {1'b1, w_i[(i+1)%3][FracW-1:0]};
-        man_b_q[i] <= {1'b1, w_i[(i+2)%3][FracW-1:0]};
-      end
+      w_q <= w_i;
     end
   end
+
+  for (genvar i = 0; i < 3; i++) begin : g_w
+    assign w_exp[i] = w_q[i][CarFpW-2-:CswExpW];
+    assign man_a[i] = {1'b1, w_q[(i+1)%3][FracW-1:0]};
+    assign man_b[i] = {1'b1, w_q[(i+2)%3][FracW-1:0]};
+  end
+
+  assign w_o = w_q;
 
   // EXPONENT SUMS
   // The biases stay in, since only differences of the sums are used.
@@ -58,7 +64,7 @@ module car_setup_weight_wprod
   exp_sum_t [2:0] exp_sum_q [CswMulLat-1];
 
   for (genvar i = 0; i < 3; i++) begin : g_exp
-    assign exp_sum_d[i] = CswExpSumW'(exp_q[(i+1)%3]) + CswExpSumW'(exp_q[(i+2)%3]);
+    assign exp_sum_d[i] = CswExpSumW'(w_exp[(i+1)%3]) + CswExpSumW'(w_exp[(i+2)%3]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -87,9 +93,9 @@ module car_setup_weight_wprod
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (valid_q[0]),
-        .a_i     (man_a_q[i]),
-        .a_part_i({ManChunks{man_a_q[i]}}),
-        .b_i     (man_b_q[i]),
+        .a_i     (man_a[i]),
+        .a_part_i({ManChunks{man_a[i]}}),
+        .b_i     (man_b[i]),
         .valid_o (mul_valid[i]),
         .p_o     (product[i])
     );

@@ -17,5 +17,7 @@
 ../../../rtl/car_setup_weight_diff.sv
 ../../../rtl/car_setup_weight_lanes.sv
 ../../../rtl/car_setup_weight_store.sv
+../../../rtl/car_setup_weight_entry.sv
+../../../rtl/car_setup_weight_out.sv
 ../../../rtl/car_setup_weight.sv
 car_setup_weight_tb.sv

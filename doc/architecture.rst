@@ -158,7 +158,8 @@ values and the slot's W alpha, W beta, alpha and beta. Each A-hat_i is converted
 own, and so is the exact sum S, so the small barycentric near an edge keeps its full relative
 precision and 1/S is at the true scale of the weighted terms. Four ``car_recip`` instances give
 1/S, and b_i = FP32(A-hat_i) times 1/S. Where S <= 0, b_i = FP32(E_i) times 1/(2A) and 1/S is
-sent to lod as zero. Depth is z0 + e1 dz1 + e2 dz2 with e_i = FP32(E_i) times 1/(2A). Bary
+sent to lod as zero. Depth is (e0 z0 + e1 z1) + e2 z2 with e_i = FP32(E_i) times 1/(2A), which
+cannot overflow at a covered position, and an infinity at a helper pixel is saturated. Bary
 writes the quad beat, or the token beat from the token FIFO head, into the quad queue, and
 passes b, 1/S and the slot to lod. The weighted terms step per subpixel, so a derivative per pixel
 carries a further factor of 256, which lod applies as an exponent add.

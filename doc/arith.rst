@@ -172,11 +172,24 @@ the same adder.
    * - 26
      - FP32(A-hat_i) * recip(FP32(S))
    * - 28
-     - depth, (z0 + e1 dz1) + e2 dz2
+     - depth, (e0 z0 + e1 z1) + e2 z2
    * - 29
      - b_i and 1/S selected on S > 0, registered
 
 The depth is the later of the two results, so the barycentrics wait two cycles for it.
+
+We form the depth from the three shares e_i z_i rather than as z0 + e1 (z1 - z0) + e2 (z2 - z0).
+With z near the top of the FP32 range a difference z_i - z_0 can exceed it, and the old form then
+sent an infinity at covered pixels whose exact depth is finite. At a covered position every e_i
+lies in [0, 1] and the three sum to one, so no share and no partial sum exceeds max \|z_i\| by
+more than the rounding of e_i. Only where that rounding lifts a share of a z_i at the top of the
+range past the largest finite value can a share become infinite. The other two shares are then
+within a few ulps of zero, and the exact depth is within those few ulps of the largest value.
+
+The output register saturates the depth. An infinity leaves as the largest finite value of its
+sign and a NaN as zero. A NaN needs two opposite infinite shares, which happens only at a helper
+pixel, where the e_i extrapolate and no bound applies. The assertion ``depth_finite_a`` checks
+that no infinity or NaN leaves a pixel datapath.
 
 A valid bit, reset, travels with each quad through every block and delay line of the pixel
 datapath, and the control fields travel beside their own valid bit in a ``car_delay`` line.
@@ -196,9 +209,12 @@ at most 4 * 2^-24, because the w products differ by at most the w ratio of 2^16 
 smallest keeps 24 bits. Because 0 <= b_i <= 1 there, the absolute error stays below 2^-21,
 and the implied b0 = 1 - b1 - b2 below twice that, a margin of more than 2^2 to the
 specification's 2^-18. Each A-hat_i is converted on its own, so a small barycentric near an
-edge keeps its full relative precision. The depth error is set by the rounding of e_i, dz_i and the two adds, and
-stays within about 2^-21 of max \|z_i\| when the depth differences are not themselves
-rounded far from their exact values.
+edge keeps its full relative precision. The depth error at a covered pixel is set by the
+relative error of each e_i (the conversion of E_i, 1.5 ulp of 1/(2A) and the product, about
+5 * 2^-24), the rounding of each share and of the two adds. Since the shares sum to at most
+max \|z_i\| in magnitude, the error stays within about 2^-21 of max \|z_i\|, a margin of
+about 2^3 to the specification's 2^-18, with no condition on the differences between the z
+values.
 
 Verification
 ------------
@@ -223,8 +239,11 @@ Verification
    * - ``make unit UNIT=bary``
      - 3,000 random triangles with w ratios up to 2^16 and 1 to 4 quads each, tokens and end
        items, against a double model of b, implied b0, depth and 1/S, including the
-       screen-space fallback
-     - 0 errors, worst barycentric error 1.6e-7, worst depth error 1.6e-7 of max \|z_i\|
+       screen-space fallback; one triangle in four has z with exponent fields of 248 to 254,
+       where z_1 - z_0 or z_2 - z_0 can leave the FP32 range, and the run fails unless some
+       covered pixel has such a difference
+     - 0 errors, worst barycentric error 1.5e-7, worst depth error 1.3e-7 of max \|z_i\|,
+       411 covered pixels with a difference beyond FP32
 
 Each also checks that ``valid_o`` follows ``valid_i`` by exactly the latency and that every
 operand sent comes out. All three also run under Verilator (``make vunit``). The bounds in the bary testbench are the

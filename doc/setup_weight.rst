@@ -22,11 +22,16 @@ Files
    * - file
      - contents
    * - ``car_setup_weight_pkg.sv``
-     - context ``csw_ctx_t``, working values ``csw_work_t``, vertex values, local widths, the
-       edge phases, the depths of the integer units and the vertex and exponent helpers
+     - context ``csw_ctx_t``, kept edge fields ``csw_item_t``, entry record ``csw_entry_t``,
+       working values ``csw_work_t``, vertex values, local widths, the edge phases, the depths of
+       the integer units and the vertex and exponent helpers
    * - ``car_setup_weight.sv``
-     - entry, schedule, issue of the shared units, W products and 2A reciprocal, stage advance,
-       outputs and checks
+     - schedule, stage advance, issue of the shared units, W products and 2A reciprocal, store
+       reads and checks
+   * - ``car_setup_weight_entry.sv``
+     - skid buffer, triangle interval and admission to stage 0
+   * - ``car_setup_weight_out.sv``
+     - last stage: ``tri_o``, both slot records and the slot write
    * - ``car_setup_weight_terms.sv``
      - the per-chunk copies of W and the W alpha, W beta and W E multipliers
    * - ``car_setup_weight_conv.sv``
@@ -34,7 +39,7 @@ Files
    * - ``car_setup_weight_sums.sv``
      - the sums of W alpha and W beta, added and converted to qx and qy
    * - ``car_setup_weight_diff.sv``
-     - the vertex values of stages 1 to 3 and the uv and depth differences
+     - the uv values of stages 1 and 2 and the uv differences
    * - ``car_setup_weight_lanes.sv``
      - the scaled W terms and the three derivative lanes
    * - ``car_setup_weight_store.sv``
@@ -49,7 +54,8 @@ Files
      - registered carry-select adder in 16-bit segments
 
 They go into ``rtl/car.f`` after ``car_recip.sv`` and before ``car_setup.sv``, in the order pkg,
-csa, cpa, mul, wprod, terms, conv, sums, diff, lanes, store, then ``car_setup_weight.sv``. The
+csa, cpa, mul, wprod, terms, conv, sums, diff, lanes, store, entry, out, then
+``car_setup_weight.sv``. The
 tag delay lines are ``car_delay``. The stores reach the top as packed arrays, and the top keeps the
 read multiplexers (``ctx_at``, ``work_at``), so each shared unit gets only the fields it uses.
 The vertex and exponent helpers shared by the files are in the package.
@@ -70,8 +76,8 @@ add 5, int2fp 4 and reciprocal 11.
      - work
    * - 0
      - anchor index (smallest w), three 24x24 mantissa products start, 2A to FP32 starts
-   * - 1 to 3
-     - operands of the four FP32 subtracts for uv and depth differences, one phase a stage
+   * - 1 and 2
+     - operands of the four FP32 subtracts for the uv differences, one set a stage
    * - 2
      - common shift of the block normalization, from the exponent sums
    * - 3
@@ -98,11 +104,15 @@ The derivative lanes start once all three FP32 terms are in the context, so they
 by the anchor. Phase p, lane l forms value 3p + l of the eight constants, in the order gx_u,
 gy_u, gx_v, gy_v of set 0, then of set 1. The last slot of phase 2 is idle.
 
-The subtracts work by phase: set 0 (du_j, du_k, dv_j, dv_k), then set 1, then dz1 and dz2 on
-two of the four units. Differences of a disabled set are computed from whatever the edge record
-holds, give that set a deriv_exp of zero and are replaced by zero when the slot record is
-assembled.
-Phase 0 also writes u and v at the anchor of both sets into the context.
+The subtracts work set 0 (du_j, du_k, dv_j, dv_k) in phase 0 and set 1 in phase 1. Units 0 and 1
+subtract u at the anchor and units 2 and 3 v at the anchor, so each pair reads one base register.
+Differences of a disabled set are computed from whatever the edge record holds, give that set a
+deriv_exp of zero and are replaced by zero when the slot record is assembled. Phase 0 also writes
+u and v at the anchor of both sets into the context.
+
+Depth needs no difference here. z_1 - z_0 and z_2 - z_0 can leave the FP32 range when the z values
+lie near its top, so the three z values go into the bary slot record unchanged and ``car_bary``
+forms the depth from the shares e_i z_i (Arithmetic, section Barycentrics and depth).
 
 Context store
 -------------
@@ -118,8 +128,8 @@ We keep three stores, sized by how long their values are needed:
      - index
    * - ``ctx_q``
      - 10
-     - edge record, anchor and anchor uv, W alpha, W beta, A-hat, deriv_exp per set, qx, qy,
-       1/(2A), dz, du and dv
+     - edge fields read after entry (``csw_item_t``), anchor and anchor uv, W alpha, W beta,
+       A-hat, deriv_exp per set, qx, qy, 1/(2A), du and dv
      - context index
    * - ``work_q``
      - 5
@@ -127,15 +137,33 @@ We keep three stores, sized by how long their values are needed:
      - context index modulo 5
    * - ``vertex_q``
      - 2
-     - z, u and v of the three vertices
+     - u and v of the three vertices
      - low bit of the context index
 
 The entry takes the next context index for every triangle. Triangles are at least three stages
 apart, so at most ten are in the 30 stages, and when a new triangle takes an index the triangle
 ten ahead is at the last stage or beyond. Working values are written no earlier than the issue of
 their first unit and read at most fifteen stages later, so five entries are enough. The vertex
-values are read only in stages 1 to 3. Each bound is checked at elaboration from the stage
+values are read only in stages 1 and 2. Each bound is checked at elaboration from the stage
 numbers.
+
+Only fields that a later stage reads are stored. The entry turns the edge record into
+``csw_entry_t``, which keeps the item kind as one bit and drops gamma, the cull mode, the winding
+bit and the draw's copy of msaa4x. The front end has already applied the last three, and W gamma
+is formed only by the A-hat check, so gamma is kept in simulation only, beside the skid buffer and
+per context. The context then holds ``csw_item_t``, the fields read after stage 0, and w, 2A and
+the uv values stay in the registers of the stages that read them.
+
+``make synth SYNTH_TOP=car_setup`` writes ``removed.txt`` with the fate of every register bit of
+the RTL. Before this change it listed 8,302 bits that nothing reads or that are constant by the
+text, 7,440 of them in ``ctx_q`` and 149 in the skid buffer, and 99 more that are constant from
+any state, mostly the top bits of partial products. Copies that synthesis merged included the
+stage 0 w beside the w product operands (93 and 69 bits) and the second base operand of each
+pair of subtracts (64 bits). After it, no register of the files of this stage is unread,
+constant or such a copy. The bits left in the list lie in the shared blocks (``car_fp_add``,
+``car_fp_mul``, ``car_int2fp``, ``car_recip`` and the last valid bit of each tag delay line), 88
+unread or constant, and in ``car_setup_front`` and ``car_setup_edge`` (506 unread, 8 constant).
+``ctx_q`` keeps all of its 18,190 bits.
 
 Neither ``ctx_q`` nor ``work_q`` has a power-of-two size, so every read compares its index with
 each entry and ORs the entries it selects. An index without an entry reads zero, where an indexed
@@ -182,15 +210,20 @@ chain wherever its estimate shows slack, so the integer stages hold no product w
 and no add wider than a 16-bit segment with its select chain.
 
 A multiplier has three stages. The first forms partial products of the unsigned operand and the
-bit pattern of the signed one, 8x8 for both the weighted terms and the mantissa products. With
+bit pattern of the signed one, 8x8 for both the weighted terms and the mantissa products. Each
+partial product register is as wide as its product, so the narrow top chunk of a 25-bit alpha
+(one bit) or a 50-bit E (two bits) leaves no constant bits. With
 12x12 products the first stage of the W E multiplier missed the clock by 125 ps under the
 balanced goal. A negative signed operand b adds (~a + 1) shifted by its width, carried as two extra rows. The
-second stage reduces all rows with 3:2 compressors to a sum and a carry vector. The third adds
+second stage reduces all rows with 3:2 compressors to a sum and a carry vector. The carry
+register holds only the bits that the tree can set, found at elaboration by following the
+lowest and highest bit of every row through the compressor levels, and ``carry_bits_a`` checks
+that the others are zero. The third adds
 them in 16-bit segments that each compute both carry-ins, and the segment carries only select.
 
-The mantissa multipliers take their operands from private copies of the stage 0 w, loaded as the
-item enters, one pair per multiplier. This keeps them off the fan-out of the context store and
-of the anchor compare.
+The mantissa multipliers and the anchor compare read one register of the stage 0 w in the w
+product block, loaded as the item enters. w is not kept in the context store. Separate copies
+for the multipliers were merged into one register by synthesis.
 
 The three weighted-term multipliers take W from their own copies, one for every 8-bit chunk of
 alpha, beta or E (4, 4 and 7 copies of 40 bits). A copy is loaded as zero when its chunk is zero,
@@ -209,7 +242,8 @@ set. It shifts each 48-bit product right by its base and by that one more bit, g
 a total shift of 48 or more.
 
 The sums of W alpha and W beta for qx and qy are compressed in their own stage and added in the
-next, so CswSumLat is 2.
+next, so CswSumLat is 2. The rows are sign-extended 65-bit terms, so the compressor register
+keeps 65 bits of the sum and bits 65 to 1 of the carry, and the adder extends them again.
 
 W gamma has no reader after the tile-origin A-hat is formed, so it is not built in hardware. The
 A-hat cross-check forms it in simulation only, in the cycle the three products of an edge arrive.
@@ -291,7 +325,7 @@ Number formats
      - 90 bits signed, W times E, exact
    * - sums for qx and qy
      - 67 bits signed, exact, then FP32, sent without scaling
-   * - 1/(2A), dz, du, dv, gx, gy
+   * - 1/(2A), du, dv, gx, gy
      - FP32 from the shared FP32 units (round to nearest even, denormals flushed)
 
 Derivative exponent offset
@@ -389,6 +423,11 @@ Checks in the RTL
      - store sizes cover the stage numbers (elaboration)
    * - ``slot_write_a``
      - a slot write goes with a triangle on ``tri_o`` and its slot
+   * - ``carry_bits_a``, ``dropped_bits_a``
+     - the carry and sum bits that the multipliers and the qx, qy compressors do not register
+       are zero or repeat a kept bit
+   * - ``sub_phase_a``
+     - the subtracts are issued for the two uv phases only
    * - known checks
      - handshake outputs always, ``tri_o`` while valid, slot data while written
 
@@ -398,8 +437,8 @@ Unit test
 ``make unit UNIT=setup_weight`` and ``make vunit UNIT=setup_weight`` run
 ``dv/unit/setup_weight``. The testbench builds random oriented triangles from snapped positions
 with consistent alpha, beta, gamma and E, and checks against its own model: W products and the
-nine terms exactly, A-hat exactly, the anchor, inv_area2, dz, du, dv, gx, gy, qx and qy within the
-tolerances in the table, deriv_exp of each set exactly, the zeroed disabled sets, every
+nine terms exactly, A-hat exactly, the anchor, the three z values bit for bit, inv_area2, du, dv,
+gx, gy, qx and qy within the tolerances in the table, deriv_exp of each set exactly, the zeroed disabled sets, every
 pass-through field, order, and a slot write no later than the first valid cycle of its triangle.
 The model forms each set's deriv_exp from the exact FP32 rounding of each W term and of that
 set's uv differences. qx and qy are compared unscaled, and gx and gy after multiplying by
@@ -417,7 +456,8 @@ A directed phase sends eight 30 to 60 pixel triangles with w = (1, 2^16, 2^16), 
 differences near 2^-106 and the other with u = (0, 2^127, -2^126), in either order and in both
 derivative modes. A single offset for the triangle would be about 58 there and would flush the
 small set's constants, which the gx and gy bounds catch. The plusarg ``+seed=N`` picks another
-stimulus.
+stimulus. At the default seed the run makes 188,759 checks, the same count before and after the
+entry and the last stage moved into files of their own.
 
 .. list-table::
    :header-rows: 1
@@ -426,8 +466,8 @@ stimulus.
      - bound in the testbench
    * - inv_area2
      - 1 ulp of 1/FP32(2A), and 1.5 ulp of the exact 1/(2A)
-   * - dz1, dz2
-     - half an ulp of the real difference
+   * - z0, z1, z2
+     - bit for bit
    * - du, dv, qx, qy
      - 2^-23 relative
    * - gx, gy

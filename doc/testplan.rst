@@ -536,11 +536,6 @@ Not covered
 Known issues
 ------------
 
-- ``depth_range`` fails. With z near 3e38, where z_1 - z_0 or z_2 - z_0 is beyond the FP32
-  range, the design sends a depth of +inf or -inf at covered pixels whose exact depth is finite,
-  and with all three z of one sign near 3.4e38 it sends an infinite depth at helper pixels. The
-  specification bounds depth relative to the largest \|z\| with no limit on z, and requires every
-  value to be finite.
 - Under Verilator (``make vtop``), whose flops start from random values, ``SIM_SEED=7``, 8 and 11
   stop ``smoke`` at time 0, before the first reset, on a unique-case assertion with multiple
   matches in ``car_setup_edge``. Seeds 1 to 6, 9, 10 and 12 pass. The simulator's runs are not

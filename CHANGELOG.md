@@ -1,5 +1,19 @@
 # Changelog
 
+## Unreleased
+
+### Fixed
+
+- Depth no longer overflows where z_1 - z_0 or z_2 - z_0 lies beyond the FP32 range: `car_bary`
+  forms it from the shares e_i z_i and saturates an infinity at a helper pixel, and setup passes
+  z through instead of the differences (`depth_range` passes).
+
+### Changed
+
+- The setup weighting stage stores only the fields that later stages read and no copy or
+  constant register, and its entry and last stage are files of their own
+  (`doc/setup_weight.rst`).
+
 ## 1.0
 
 First release of the rasterizer, `car_top`. The measured figures, each with the make target that

@@ -228,11 +228,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   at the quad packer of `car_fine` and by 23.8 ps at F of `car_coarse` (`doc/synthesis.rst`).
 - `inv_area2` from setup is within 1.5 ulp of the exact 1/(2A), not 1 ulp, in about 2% of
   triangles (`doc/setup_weight.rst`). The barycentric bound holds with a wide margin.
-- Depth overflows near the top of the FP32 range. With z near 3e38 and a difference z_1 - z_0 or
-  z_2 - z_0 beyond the FP32 range, covered pixels get a depth of +inf or -inf where the exact
-  depth is finite, and with three z of one sign near 3.4e38 helper pixels get an infinite depth.
-  The interface specification bounds depth by the largest |z| and allows no infinity
-  (`depth_range`, a known failure).
 - For the triangle-in, malformed, rejected and culled counters the cycle in which a count lands
   cannot be seen at the ports, so the counter-read collision test sweeps every offset from 0 to 64
   cycles after the input beat and checks the outcome, not the cycle.

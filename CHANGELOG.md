@@ -10,11 +10,19 @@
   errors, interrupt enables and counters (`car_event_regs`). The binner's front end and bin walk
   are split along their stages into files under 600 lines of logic.
 
+- The setup weighting stage stores only the fields that later stages read and no copy or
+  constant register, and its entry and last stage are files of their own
+  (`doc/setup_weight.rst`).
+
 ### Fixed
 
 - Under Verilator with a random start state a `unique case` check in `car_setup_edge` could stop
   a run at time 0, before the first reset. The later stage of each multiplier pair is now masked
   by the earlier one in the selects.
+
+- Depth no longer overflows where z_1 - z_0 or z_2 - z_0 lies beyond the FP32 range: `car_bary`
+  forms it from the shares e_i z_i and saturates an infinity at a helper pixel, and setup passes
+  z through instead of the differences (`depth_range` passes).
 
 ## 1.0
 

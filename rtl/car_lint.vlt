@@ -34,3 +34,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay.sv" -match "*'grid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay.sv" -match "*'bank_pass_i'*"
 // Field readers of the replay's items take the whole data word.
 lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay_pkg.sv" -match "*'data'*"
+// The texture package defines every width and default of the texture unit; not every unit uses each one.
+lint_off -rule UNUSEDPARAM -file "*/car_tex_pkg.sv"
+// The filter's control record travels whole; the stages after the pixel sum read only part of it.
+lint_off -rule UNUSEDSIGNAL -file "*/car_tex_filter.sv" -match "*'s11_ctl_q'*"

@@ -9,3 +9,6 @@ car_event_regs.sv
 car_fp_add.sv
 car_fp_mul.sv
 car_int2fp.sv
+car_setup_weight_csa.sv
+car_tex_srgb_table.sv
+car_tex_filter.sv

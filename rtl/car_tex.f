@@ -12,3 +12,4 @@ car_int2fp.sv
 car_setup_weight_csa.sv
 car_tex_srgb_table.sv
 car_tex_filter.sv
+car_tex_regs.sv

@@ -50,8 +50,9 @@ formal:
 	$(call formal_cmd,car_bin_axi_rd.sby,)
 	$(call formal_cmd,car_bin_axi_wr.sby,)
 
-# Model checks of the binner's protocols and the texture cache, not run in CI. Every model in model/ runs in a folder
-# of its own under $(BUILD)/model and must end without an error within five minutes.
+# Model checks of the binner's protocols and the texture cache, not run in CI. Every model in
+# model/ runs in a folder of its own under $(BUILD)/model and must end without an error within
+# five minutes.
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 
 model: $(addprefix model-,$(MODELS))

@@ -2,7 +2,9 @@
 car_pkg.sv
 car_ram_1r1w.sv
 car_fifo.sv
+car_skid.sv
 car_apb_access.sv
+car_event_regs.sv
 car_fp_mul.sv
 car_fp_add.sv
 car_int2fp.sv
@@ -10,6 +12,7 @@ car_recip_table.sv
 car_recip.sv
 car_regs.sv
 car_setup_vertex.sv
+car_packet_parse.sv
 car_setup_edge.sv
 car_setup_front.sv
 car_setup_weight_pkg.sv
@@ -23,6 +26,8 @@ car_setup_weight_sums.sv
 car_setup_weight_diff.sv
 car_setup_weight_lanes.sv
 car_setup_weight_store.sv
+car_setup_weight_entry.sv
+car_setup_weight_out.sv
 car_setup_weight.sv
 car_setup.sv
 car_coarse_pkg.sv

@@ -17,6 +17,9 @@ car_tex_lod.sv
 car_tex_probe_coef_table.sv
 car_tex_probe.sv
 car_tex_addr.sv
+car_tex_tag.sv
+car_tex_fill.sv
+car_tex_data.sv
 car_tex_srgb_table.sv
 car_tex_filter.sv
 car_tex_regs.sv

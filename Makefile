@@ -7,6 +7,8 @@ RTL_F   := rtl/car.f
 TOP     := car_top
 BIN_RTL_F := rtl/car_bin.f
 BIN_TOP   := car_bin_top
+TEX_RTL_F := rtl/car_tex.f
+TEX_TOP   := car_tex_top
 TB_F    := dv/tb/files.f
 TB_TOP  := car_tb
 UNIT    ?= coarse
@@ -29,10 +31,15 @@ lint:
 	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
 	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),)
 	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS)
+	$(call vl_lint,$(TEX_RTL_F),$(TEX_TOP),$(LINT_WAIVERS))
+	$(call vl_lint,$(TEX_RTL_F),$(TEX_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
+	$(call slang_lint,$(TEX_RTL_F),$(TEX_TOP),)
+	$(call slang_lint,$(TEX_RTL_F),$(TEX_TOP),-DSYNTHESIS)
 
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
 	$(call elab_cmd,$(BIN_TOP),$(BIN_RTL_F))
+	$(call elab_cmd,$(TEX_TOP),$(TEX_RTL_F))
 
 test:
 	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)

@@ -23,3 +23,4 @@ car_tex_data.sv
 car_tex_srgb_table.sv
 car_tex_filter.sv
 car_tex_regs.sv
+car_tex_top.sv

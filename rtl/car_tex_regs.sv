@@ -31,10 +31,10 @@ module car_tex_regs
   localparam int unsigned SettleW = $clog2(HoldSettle + 1);
   localparam int unsigned Steps = CarTexSlots * CarTexLevels;
   localparam int unsigned StepW = $clog2(Steps);
-  localparam int unsigned FlushCycles = 3;  // level pipeline depth after the last step
+  localparam int unsigned FlushCycles = 4;  // level pipeline and check stage after the last step
   localparam int unsigned BlocksW = CarTexBprW + 1;  // blocks per row of an unchecked size
   localparam int unsigned ProductW = 2 * BlocksW;
-  localparam int unsigned RunW = ProductW + CarTexLevelW;  // sum of every level, unchecked
+  localparam int unsigned RunW = ProductW;  // sum of every level, below 2^28 for any size field
   localparam int unsigned EndW = CarTexAddrW + 1;
 
   // Descriptor word 3
@@ -188,7 +188,7 @@ module car_tex_regs
   logic [SettleW-1:0] settle_q;
   logic [  StepW-1:0] step_q;
   logic               issuing_q;
-  logic [        1:0] flush_q;
+  logic [        2:0] flush_q;
   logic               step_last;
   logic               copy;
 
@@ -227,7 +227,7 @@ module car_tex_regs
         SeqCopy: begin
           step_q    <= '0;
           issuing_q <= commit_q;
-          flush_q   <= 2'(FlushCycles);
+          flush_q   <= 3'(FlushCycles);
           seq_q     <= commit_q ? SeqLevels : SeqInvalidate;
         end
         SeqLevels: begin
@@ -283,33 +283,43 @@ module car_tex_regs
   end
 
   // LEVEL TABLE
-  // Step s works on slot s mod 8 and level s / 8, so one slot's running offset is read again
-  // only eight cycles after it was written, well past the three-stage pipeline.
-  logic                 [ CarTexSlotW-1:0]                   step_slot;
-  logic                 [CarTexLevelW-1:0]                   step_level;
-  logic                                                      step_valid;
-  logic                 [ CarTexSizeW-1:0]                   level_width;
-  logic                 [ CarTexSizeW-1:0]                   level_height;
+  // Step s works on slot s mod 8 and level s / 8. A slot's running offset is read one stage after
+  // its step is issued and written three stages later, so eight steps apart it is always current.
+  logic                 [  CarTexSlotW-1:0]                   step_slot;
+  logic                 [ CarTexLevelW-1:0]                   step_level;
+  logic                                                       step_valid;
+  logic                 [  CarTexSizeW-1:0]                   level_width;
+  logic                 [  CarTexSizeW-1:0]                   level_height;
 
-  logic                                                      p1_valid_q;
-  logic                 [ CarTexSlotW-1:0]                   p1_slot_q;
-  logic                 [CarTexLevelW-1:0]                   p1_level_q;
-  logic                 [     BlocksW-1:0]                   p1_bx_q;
-  logic                 [     BlocksW-1:0]                   p1_by_q;
-  logic                 [             2:0]                   p1_shift_q;
+  logic                                                       p1_valid_q;
+  logic                 [  CarTexSlotW-1:0]                   p1_slot_q;
+  logic                 [ CarTexLevelW-1:0]                   p1_level_q;
+  logic                 [      BlocksW-1:0]                   p1_bx_q;
+  logic                 [      BlocksW-1:0]                   p1_by_q;
+  logic                 [              2:0]                   p1_shift_q;
 
-  logic                                                      p2_valid_q;
-  logic                 [ CarTexSlotW-1:0]                   p2_slot_q;
-  logic                 [CarTexLevelW-1:0]                   p2_level_q;
-  logic                 [  CarTexBprW-1:0]                   p2_bpr_q;
-  logic                 [    ProductW-1:0]                   p2_product_q;
-  logic                 [             2:0]                   p2_shift_q;
+  logic                                                       p2_valid_q;
+  logic                 [  CarTexSlotW-1:0]                   p2_slot_q;
+  logic                 [ CarTexLevelW-1:0]                   p2_level_q;
+  logic                 [   CarTexBprW-1:0]                   p2_bpr_q;
+  logic                 [     ProductW-1:0]                   p2_product_q;
+  logic                 [              2:0]                   p2_shift_q;
+  logic                 [         RunW-1:0]                   p2_run_q;
+  logic                                                       p2_last_q;
 
-  logic                 [    ProductW-1:0]                   level_units;
-  logic                 [        RunW-1:0]                   run_next;
-  logic                 [ CarTexSlots-1:0][        RunW-1:0] run_q;
-  logic                 [ CarTexSlots-1:0][        RunW-1:0] end_q;
-  car_tex_level_entry_t [ CarTexSlots-1:0][CarTexLevels-1:0] levels_q;
+  logic                                                       p3_valid_q;
+  logic                 [  CarTexSlotW-1:0]                   p3_slot_q;
+  logic                 [ CarTexLevelW-1:0]                   p3_level_q;
+  logic                 [   CarTexBprW-1:0]                   p3_bpr_q;
+  logic                 [CarTexOffsetW-1:0]                   p3_offset_q;
+  logic                 [         RunW-1:0]                   p3_next_q;
+  logic                                                       p3_last_q;
+
+  logic                 [     ProductW-1:0]                   level_units;
+  logic                                                       units_round;
+  logic                 [  CarTexSlots-1:0][        RunW-1:0] run_q;
+  logic                 [  CarTexSlots-1:0][        RunW-1:0] end_q;
+  car_tex_level_entry_t [  CarTexSlots-1:0][CarTexLevels-1:0] levels_q;
 
   assign step_slot  = step_q[CarTexSlotW-1:0];
   assign step_level = step_q[StepW-1:CarTexSlotW];
@@ -329,9 +339,11 @@ module car_tex_regs
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
     end else begin
       p1_valid_q <= step_valid;
       p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
     end
   end
 
@@ -349,19 +361,37 @@ module car_tex_regs
       p2_bpr_q     <= CarTexBprW'(p1_bx_q);
       p2_product_q <= p1_bx_q * p1_by_q;
       p2_shift_q   <= p1_shift_q;
+      p2_run_q     <= run_q[p1_slot_q];
+      p2_last_q    <= (p1_level_q + 1'b1 == committed_q[p1_slot_q].control.levels);
+    end
+    if (p2_valid_q) begin
+      p3_slot_q <= p2_slot_q;
+      p3_level_q <= p2_level_q;
+      p3_bpr_q <= p2_bpr_q;
+      p3_offset_q <= CarTexOffsetW'(p2_run_q);
+      p3_next_q <= p2_run_q + RunW'(level_units) + RunW'(units_round);
+      p3_last_q <= p2_last_q;
     end
   end
 
-  // Blocks of K bytes in 64-byte units, rounded up
+  // Blocks of K bytes in 64-byte units, rounded up: the dropped bits become the carry into the
+  // running sum, so the stage has one carry chain.
   always_comb begin
     unique case (p2_shift_q)
-      3'd6:    level_units = p2_product_q;
-      3'd5:    level_units = (p2_product_q + ProductW'(1)) >> 1;
-      default: level_units = (p2_product_q + ProductW'(3)) >> 2;
+      3'd6: begin
+        level_units = p2_product_q;
+        units_round = 1'b0;
+      end
+      3'd5: begin
+        level_units = p2_product_q >> 1;
+        units_round = p2_product_q[0];
+      end
+      default: begin
+        level_units = p2_product_q >> 2;
+        units_round = |p2_product_q[1:0];
+      end
     endcase
   end
-
-  assign run_next = run_q[p2_slot_q] + RunW'(level_units);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,12 +401,12 @@ module car_tex_regs
     end else if (copy) begin
       run_q <= '0;
       end_q <= '0;
-    end else if (p2_valid_q) begin
-      run_q[p2_slot_q] <= run_next;
-      levels_q[p2_slot_q][p2_level_q].offset <= CarTexOffsetW'(run_q[p2_slot_q]);
-      levels_q[p2_slot_q][p2_level_q].bpr    <= p2_bpr_q;
-      if (p2_level_q + 1'b1 == committed_q[p2_slot_q].control.levels) begin
-        end_q[p2_slot_q] <= run_next;
+    end else if (p3_valid_q) begin
+      run_q[p3_slot_q] <= p3_next_q;
+      levels_q[p3_slot_q][p3_level_q].offset <= p3_offset_q;
+      levels_q[p3_slot_q][p3_level_q].bpr    <= p3_bpr_q;
+      if (p3_last_q) begin
+        end_q[p3_slot_q] <= p3_next_q;
       end
     end
   end
@@ -487,31 +517,42 @@ module car_tex_regs
   end
 
   // ERRORS, INTERRUPT AND COUNTERS
-  logic [ CarTexErrBits-1:0]             err_set;
-  logic [ CarTexErrBits-1:0]             err;
-  logic [ CarTexErrBits-1:0]             irq_en;
-  logic                                  err_write;
-  logic                                  irq_en_write;
-  logic [CarTexCounters-1:0][       0:0] count_step;
-  logic [CarTexCounters-1:0][CountW-1:0] count;
+  logic            [ CarTexErrBits-1:0]             err_set;
+  logic            [ CarTexErrBits-1:0]             err;
+  logic            [ CarTexErrBits-1:0]             irq_en;
+  logic                                             err_write;
+  logic                                             irq_en_write;
+  logic            [CarTexCounters-1:0][       0:0] count_step;
+  logic            [CarTexCounters-1:0][CountW-1:0] count;
 
-  assign err_set[CarTexErrMalformed] = events_i.malformed;
-  assign err_set[CarTexErrInvalid]   = events_i.invalid;
+  // The pulses come from deep inside the other units, so they are registered before they count.
+  car_tex_events_t                                  events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_i;
+    end
+  end
+
+  assign err_set[CarTexErrMalformed] = events_q.malformed;
+  assign err_set[CarTexErrInvalid]   = events_q.invalid;
   assign err_set[CarTexErrDesc]      = desc_error_event;
-  assign err_set[CarTexErrMemory]    = events_i.mem_error;
+  assign err_set[CarTexErrMemory]    = events_q.mem_error;
   assign err_write                   = wr && (addr == CarTexRegErr);
   assign irq_en_write                = wr && (addr == CarTexRegIrqEn);
 
   // In the order of the counter registers
-  assign count_step[0]               = events_i.request;
-  assign count_step[1]               = events_i.probe;
-  assign count_step[2]               = events_i.lookup;
-  assign count_step[3]               = events_i.miss;
-  assign count_step[4]               = events_i.fill_beat;
-  assign count_step[5]               = events_i.stall_set;
-  assign count_step[6]               = events_i.malformed;
-  assign count_step[7]               = events_i.invalid;
-  assign count_step[8]               = events_i.mem_error;
+  assign count_step[0]               = events_q.request;
+  assign count_step[1]               = events_q.probe;
+  assign count_step[2]               = events_q.lookup;
+  assign count_step[3]               = events_q.miss;
+  assign count_step[4]               = events_q.fill_beat;
+  assign count_step[5]               = events_q.stall_set;
+  assign count_step[6]               = events_q.malformed;
+  assign count_step[7]               = events_q.invalid;
+  assign count_step[8]               = events_q.mem_error;
 
   car_event_regs #(
       .ErrBits (CarTexErrBits),

@@ -809,8 +809,9 @@ Collisions
 - Two probes in a row that miss on the same line: the line is allocated and fetched once, and
   both read it.
 - A probe that hits a line whose fill is in flight: a hit; it reads the line after the fill.
-- A release, a fill and an allocation of one line in one cycle: the allocation sees the line's
-  count after the release.
+- A release, a fill and an allocation of one line in one cycle: a hit on the line sees its
+  count after the release, but the victim choice sees the count before it, so a line whose count
+  returns to zero can be replaced from the next cycle on.
 - A set whose every way has waiting probes: the lookup waits, and ``CNT_STALL_SET`` counts each
   cycle, until a way's count returns to zero. Nothing of the waiting probe takes effect until all
   its lookups can.

@@ -18,6 +18,31 @@ def fields(key):
     return result
 
 
+# Blocks: title, file-name prefix of its RTL, and the test-list kinds that run it (a unit line
+# runs it when its target starts with the prefix's stem). The rasterizer holds every other file.
+BLOCKS = (
+    ("rasterizer", "", ("top", "macro", "sys")),
+    ("binner", "car_bin_", ("bin", "sys")),
+    ("texture", "car_tex_", ("tex", "texsys")),
+)
+
+
+def expected_blocks(path):
+    if path is None:
+        return {"rasterizer", "binner"}
+    expected = set()
+    with open(path) as handle:
+        for line in handle:
+            field = line.split()
+            if not field or field[0].startswith("#") or len(field) < 3:
+                continue
+            for title, prefix, kinds in BLOCKS:
+                stem = prefix[len("car_"):]
+                if field[1] in kinds or (field[1] == "unit" and stem and field[2].startswith(stem)):
+                    expected.add(title)
+    return expected
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data", nargs="+")
@@ -25,6 +50,7 @@ def main():
     parser.add_argument("--rtl", default="rtl/")
     parser.add_argument("--exclusions", default=None)
     parser.add_argument("--missed", default=None, help="file that lists every point not hit")
+    parser.add_argument("--list", default=None, help="test list, which tells the blocks expected")
     args = parser.parse_args()
 
     # Excluded lines: "file:line reason", every one with its reason
@@ -71,10 +97,14 @@ def main():
         print("coverage: no RTL points found in the data")
         return 1
 
-    # The binner's own files are judged apart from the rasterizer's, which include the modules
-    # that both blocks share.
+    # Each block's own files are judged apart. The rasterizer's include the modules that the
+    # blocks share.
     def block(name):
-        return "binner" if name.split("/")[-1].startswith("car_bin_") else "rasterizer"
+        base = name.split("/")[-1]
+        for title, prefix, _ in BLOCKS:
+            if prefix and base.startswith(prefix):
+                return title
+        return "rasterizer"
 
     per_file = collections.defaultdict(lambda: [0, 0])
     totals = collections.defaultdict(lambda: [0, 0])
@@ -102,15 +132,24 @@ def main():
         print(f"COVERAGE {kind} covered={covered} total={total} pct={share:.2f}")
         if total == 0 or share < args.require:
             status = 1
-    for name in sorted({key[0] for key in block_totals}):
+    expected = expected_blocks(args.list)
+    for title, _, _ in BLOCKS:
+        present = any(key[0] == title for key in block_totals)
+        if not present:
+            if title in expected:
+                print(f"coverage: block {title} has no data, though the test list runs it")
+                status = 1
+            continue
         for kind in ("line", "branch"):
-            covered, total = block_totals[(name, kind)]
+            covered, total = block_totals[(title, kind)]
             share = 100.0 * covered / total if total else 0.0
-            print(f"COVERAGE {name} {kind} covered={covered} total={total} pct={share:.2f}")
+            print(f"COVERAGE {title} {kind} covered={covered} total={total} pct={share:.2f}")
             if total == 0 or share < args.require:
                 status = 1
+        covered, total = block_totals[(title, "cover")]
+        print(f"COVERAGE {title} cover covered={covered} total={total}")
 
-    # Cover points of the test plan: every one must be hit
+    # Cover points of the test plans: every one must be hit
     covered, total = totals["cover"]
     print(f"COVERAGE cover covered={covered} total={total}")
     if total == 0 or covered < total:

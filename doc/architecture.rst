@@ -158,7 +158,8 @@ values and the slot's W alpha, W beta, alpha and beta. Each A-hat_i is converted
 own, and so is the exact sum S, so the small barycentric near an edge keeps its full relative
 precision and 1/S is at the true scale of the weighted terms. Four ``car_recip`` instances give
 1/S, and b_i = FP32(A-hat_i) times 1/S. Where S <= 0, b_i = FP32(E_i) times 1/(2A) and 1/S is
-sent to lod as zero. Depth is z0 + e1 dz1 + e2 dz2 with e_i = FP32(E_i) times 1/(2A). Bary
+sent to lod as zero. Depth is (e0 z0 + e1 z1) + e2 z2 with e_i = FP32(E_i) times 1/(2A), which
+cannot overflow at a covered position, and an infinity at a helper pixel is saturated. Bary
 writes the quad beat, or the token beat from the token FIFO head, into the quad queue, and
 passes b, 1/S and the slot to lod. The weighted terms step per subpixel, so a derivative per pixel
 carries a further factor of 256, which lod applies as an exponent add.
@@ -189,10 +190,18 @@ car_regs
 APB4 slave with staging and committed sets, sticky error flags, interrupt enable, status and
 counters, as ``interface.rst`` gives them. The committed set feeds setup, which snapshots it at
 each token. The access decode and the response come from ``car_apb_access``, and a write merges
-its byte lanes with ``car_apb_merge`` of ``car_pkg``. The binner's ``car_bin_regs`` uses both.
+its byte lanes with ``car_apb_merge`` of ``car_pkg``. The sticky error flags, their interrupt
+enables and the event counters are ``car_event_regs``, so a register file keeps only its decode,
+its own registers and the read mux. The binner's ``car_bin_regs`` uses all three.
 
 Shared blocks
 -------------
+
+- ``car_event_regs``: sticky error flags, one interrupt enable a flag and free-running event
+  counters, with the number of flags and counters, the counter width and the width of a
+  counter's step as parameters. A write to the error register clears the flags whose bits are
+  ones in the written lanes, and an event in the same cycle wins over the clear. The interrupt
+  output is registered, one cycle after the flags.
 
 - ``car_ram_1r1w``: one write port, one synchronous read port with one cycle of latency. A read
   and a write of the same address in one cycle is not allowed and is asserted against. Contents

@@ -1,59 +1,98 @@
 #!/usr/bin/env bash
-# Line and branch coverage: every test of the regression list rebuilt under Verilator with coverage on.
+# Line and branch coverage: every test of the list run under Verilator with coverage on, each
+# testbench built once.
 # Usage: tools/coverage.sh LIST BUILD_DIR
 set -u
-source "$(dirname "$0")/testlist.sh"
-list=$1
-out=$2
-jobs=${REGRESS_JOBS:-$(nproc)}
-mkdir -p "$out/data"
-status=0
+tools=$(cd "$(dirname "$0")" && pwd)
+source "$tools/testlist.sh"
 
-# The model self-tests exercise no RTL, so coverage leaves them out.
-build_one() {
-  local kind=$1 target=$2 flist top dir="$out/build_unit_$2" opt=-O1
-  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
+# BUILD
+# Verilates one testbench and compiles it. Files above COVERAGE_BIG_KB (a testbench's initial
+# block with every test inlined, one coroutine of several hundred thousand lines) are compiled
+# unoptimized, because optimized they take a quarter of an hour; the rest at COVERAGE_OPT.
+build_bench() {
+  local kind=$1 target=$2 dir=$3 flist top dut scenario seedarg model big start=$SECONDS
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
-  if testlist_scenario "$kind"; then
-    dir="$out/build_$kind"
-    opt=-O0
-  fi
-  [ -x "$dir/V$top" ] && return 0
-  # The whole-block model is one very large function, which only compiles in time unoptimized.
-  verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-    -j 2 --output-split 20000 -CFLAGS "$opt" -F "$flist" --top-module "$top" -Mdir "$dir" \
-    >"$dir.log" 2>&1 || { echo "coverage build failed: $kind $target"; return 1; }
+  rm -rf "$dir"
+  verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+    -Wno-style -j 2 --output-split 20000 -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1 ||
+    { echo "coverage build failed: $kind $target (see $dir.log)"; return 1; }
+  big=$(find "$dir" -maxdepth 1 -name '*.cpp' -size +"${COVERAGE_BIG_KB:-8192}"k -printf '%f\n' | sed 's/\.cpp$/.o/')
+  for object in $big; do echo "$object: OPT_FAST = -O0"; done >"$dir/unoptimized.mk"
+  local parallel=-j${COVERAGE_BUILD_JOBS:-2}
+  [[ "${MAKEFLAGS:-}" == *jobserver* ]] && parallel=""
+  make -C "$dir" -f "V$top.mk" -f unoptimized.mk $parallel OPT_FAST="${COVERAGE_OPT:--O1}" OPT_SLOW=-O0 \
+    OPT_GLOBAL=-O1 >>"$dir.log" 2>&1 || { echo "coverage build failed: $kind $target (see $dir.log)"; return 1; }
+  printf 'built  %-32s %4ds\n' "$kind $target" $((SECONDS - start))
 }
 
-run_one() {
-  local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
-  local flist top dir="$out/build_unit_$3" args=""
-  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
-  testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
-  if testlist_scenario "$kind"; then
-    dir="$out/build_$kind"
+# RUN
+run_test() {
+  local name=$1 kind=$2 target=$3 seed=$4 known=$5 dir=$6
+  shift 6
+  local flist top dut scenario seedarg model args="" start=$SECONDS rc took
+  testlist_bench "$kind" "$target" || { echo "ran $name 0s rc=unknown kind $kind"; return; }
+  if [ "$scenario" = 1 ]; then
     args="+TEST=$target"
     # Long tests are cut down. A list line that needs its full size to reach its case gives its
     # own +SCALE, which comes first on the command line and so wins.
     case "$target" in perf_*) ;; *) args="$args +SCALE=${COVERAGE_SCALE:-30}" ;; esac
   fi
-  timeout "${COVERAGE_TIMEOUT:-2400}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$out/data/$name.dat" $extra $args >"$out/$name.log" 2>&1
-  local rc=$?
-  if [ "$known" = known ]; then echo "ran $name rc=$rc known"; else echo "ran $name rc=$rc"; fi
+  [ "$seedarg" = 1 ] && args="$args +SEED=$seed"
+  timeout "${COVERAGE_TIMEOUT:-1200}" "$dir/V$top" +verilator+quiet +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/data/$name.dat" "$@" $args >"$out/$name.log" 2>&1
+  rc=$?
+  took=$((SECONDS - start))
+  if [ "$known" = known ]; then echo "ran $name ${took}s rc=$rc known"; else echo "ran $name ${took}s rc=$rc"; fi
 }
-export -f run_one build_one testlist_bench testlist_scenario
-export out
+
+case "${1:-}" in
+  --build) build_bench "$2" "$3" "$4"; exit ;;
+  --run) out=$2; shift 2; run_test "$@"; exit ;;
+esac
+
+list=$1
+out=$2
+jobs=${REGRESS_JOBS:-$(nproc)}
+rm -rf "$out/data" "$out/runs"
+mkdir -p "$out/data" "$out/runs"
+status=0
 
 testlist_entries "$list" >"$out/tests.txt" || exit 1
 
-# Each distinct testbench is built once, several at a time
-awk '{print $2, $3}' "$out/tests.txt" | sort -u |
-  awk '$1 ~ /^(top|macro|bin|sys)$/ {print $1, "all"; next} {print}' | sort -u |
-  xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
+# PLAN
+# One make rule a testbench and one a test, which waits only for its own testbench. Scenario
+# benches are built first and their tests run longest kind first, so the long tests do not start
+# last. The model self-tests exercise no RTL and are left out.
+while read -r name kind target seed known extra; do
+  testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; exit 1; }
+  [ "$model" = 1 ] && continue
+  if [ "$scenario" = 1 ]; then bench=$kind; rank=0; else bench=unit_$target; rank=1; fi
+  echo "$rank $bench $kind $target $top $name $seed $known $extra"
+done <"$out/tests.txt" | sort -s -k1,1n >"$out/plan.txt"
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |
-  tee "$out/runs.txt"
+{
+  echo "all: $(awk -v out="$out" '{printf " %s/runs/%s", out, $6}' "$out/plan.txt")"
+  awk -v out="$out" -v tools="$tools" '!seen[$2]++ {
+    printf "%s/build_%s/V%s:\n\t+@%s/coverage.sh --build %s %s %s/build_%s\n", out, $2, $5, tools, $3, $4, out, $2 }' \
+    "$out/plan.txt"
+  awk -v out="$out" -v tools="$tools" '{
+    extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
+    printf "%s/runs/%s: %s/build_%s/V%s\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
+      out, $6, out, $2, $5, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6 }' "$out/plan.txt"
+} >"$out/coverage.mk"
+
+# A jobserver from an enclosing make is shared; otherwise this run has its own
+if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+  make -k --no-print-directory -f "$out/coverage.mk" all
+else
+  make -k --no-print-directory -j "$jobs" -f "$out/coverage.mk" all
+fi
+
+# RESULTS
+awk '{print $6}' "$out/plan.txt" | while read -r name; do
+  if [ -s "$out/runs/$name" ]; then cat "$out/runs/$name"; else echo "ran $name 0s rc=not run"; fi
+done >"$out/runs.txt"
 
 # A test that fails under coverage is a failure too, unless the list marks it as a known failure
 if grep -v ' rc=0$' "$out/runs.txt" | grep -v ' known$' | grep -q .; then
@@ -66,6 +105,10 @@ if grep -v ' rc=0 known$' "$out/runs.txt" | grep -q ' known$'; then
   grep -v ' rc=0 known$' "$out/runs.txt" | grep ' known$'
 fi
 
+if [ "${COVERAGE_REPORT:-on}" = off ]; then
+  echo "coverage: report left out (COVERAGE_REPORT=off), $(grep -c ' rc=0' "$out/runs.txt") of $(wc -l <"$out/runs.txt") runs passed"
+  exit $status
+fi
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --missed "$out/missed.txt" \
-  "$out"/data/*.dat || status=1
+  --list "$list" "$out"/data/*.dat || status=1
 exit $status

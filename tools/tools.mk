@@ -49,6 +49,10 @@ tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \
 # Line and branch coverage of every regression test under Verilator
 coverage_cmd = tools/coverage.sh $(1) $(2)
 
+# The long tests under Verilator with coverage on, at full size and with no time limit. Their
+# coverage is not judged, since they are a handful of tests.
+coverage_long_cmd = COVERAGE_SCALE=100 COVERAGE_TIMEOUT=0 COVERAGE_REPORT=off tools/coverage.sh $(1) $(2)
+
 # LAYOUT
 # The stock flow's make on the router. $(1) work folder, $(2) module
 PNR_CORES ?= 4

@@ -13,7 +13,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop bin vbin sys vsys clean synth tools-check coverage formal mutants model
+.PHONY: all lint test elab unit vunit top vtop bin vbin sys vsys clean synth tools-check coverage formal mutants model long
 
 all: lint test elab
 
@@ -34,21 +34,32 @@ elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
 	$(call elab_cmd,$(BIN_TOP),$(BIN_RTL_F))
 
+# The test and coverage runners share the jobserver of a parallel make
 test:
-	$(call regress_cmd,dv/regress.list,$(BUILD)/regress)
+	+$(call regress_cmd,dv/regress.list,$(BUILD)/regress)
 
 coverage:
-	$(call coverage_cmd,dv/regress.list,$(BUILD)/coverage)
+	+$(call coverage_cmd,dv/regress.list,$(BUILD)/coverage)
+
+# Tests too long for CI, run before a release and after a change to the RTL they cover: under the
+# simulator, then under Verilator at full size with no time limit
+long:
+	+$(call regress_cmd,dv/long.list,$(BUILD)/long); sim=$$?; \
+	$(call coverage_long_cmd,dv/long.list,$(BUILD)/long_verilator) && [ $$sim -eq 0 ]
 
 # Deliberate test bugs, each applied to a copy under build/mutants/
 mutants:
 	dv/mutants/run.sh $(MUTANTS); run=$$?; dv/mutants/equiv/prove.sh $(MUTANTS) && [ $$run -eq 0 ]
 
-formal:
-	$(call formal_cmd,car_fifo.sby,)
-	$(call formal_cmd,car_order.sby,)
-	$(call formal_cmd,car_bin_axi_rd.sby,)
-	$(call formal_cmd,car_bin_axi_wr.sby,)
+# One target a job file, so that a parallel make runs them side by side
+FORMAL_JOBS := car_fifo car_order car_bin_axi_rd car_bin_axi_wr car_bin_ring
+
+.PHONY: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
+	$(call formal_cmd,$*.sby,)
 
 # Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
 # of its own under $(BUILD)/model and must end without an error within five minutes.

@@ -58,7 +58,7 @@ FORMAL_JOBS := car_fifo car_order car_bin_axi_rd car_bin_axi_wr car_bin_ring
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 
-formal-%:
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	$(call formal_cmd,$*.sby,)
 
 # Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder

@@ -120,7 +120,6 @@ module car_bin_ring_formal
     if (rst_ni && started_q) begin
       assert (32'(dut.u_pass.ring_used_q) + head_sent == in_stages + in_jobs);
       assert (32'(dut.u_pass.ring_used_q) <= Bound);
-      assert (!dut.ring_stall);
       assert (5'(dut.ring_wptr_q - dut.u_pass.ring_raddr_q) == 5'(dut.u_pass.ring_used_q));
 
       // Queue state, as the FIFO's own proof states it

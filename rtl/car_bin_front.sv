@@ -49,6 +49,8 @@ module car_bin_front
   localparam int unsigned StageOut = Stages - 1;
   localparam int unsigned ClipW = 17;
   localparam int unsigned RingW = $clog2(RingDepth);
+  // A full job queue of records, and a word a stage but for a record's other two at the last
+  localparam int unsigned RingWords = CarBinRecBeats * JobDepth + Stages + CarBinRecBeats - 1;
   localparam int unsigned BeatIndexW = 2;
 
   typedef logic signed [ClipW-1:0] clip_t;
@@ -91,7 +93,6 @@ module car_bin_front
   endfunction
 
   logic adv;  // the whole pipeline moves on
-  logic ring_stall;
 
   // FRAME COPY
   // The first beat of a frame takes the configuration. After a frame end the input waits until
@@ -323,17 +324,17 @@ module car_bin_front
 
   // BEAT RING WRITE
   // Vertex beats go in at the free end as they arrive and join the ring only when their
-  // triangle is kept. A token joins at once.
+  // triangle is kept. A token joins at once. The ring never fills, so it stalls nothing: it
+  // holds the words of the job queue and of the stages, at most RingWords, and has room for a
+  // packet beyond them (formal/car_bin_ring.sby).
   logic             ring_we;
   logic [RingW-1:0] ring_waddr;
   logic [RingW-1:0] ring_wptr_q;
   logic [1:0]       ring_commit;
-  logic             ring_space;
 
   assign ring_we     = adv && (is_token || (is_vertex && !pkt_damaged));
   assign ring_waddr  = ring_wptr_q + (is_token ? RingW'(0) : RingW'(pkt_index));
   assign ring_commit = !adv ? 2'd0 : is_token ? 2'd1 : tri_keep ? 2'(CarBinRecBeats) : 2'd0;
-  assign ring_stall  = (is_token || is_vertex) && !ring_space;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,7 +486,7 @@ module car_bin_front
   logic pass_busy;
 
   assign item_valid      = stage_valid_q[StageOut];
-  assign adv             = (!item_valid && !ring_stall) || take;
+  assign adv             = !item_valid || take;
   assign frame_end_taken = take && (stage_kind_q[StageOut] == KindFrameEnd);
 
   car_bin_front_pass #(
@@ -502,13 +503,11 @@ module car_bin_front
       .item_skip_i     (item_valid && stage_kind_q[StageOut] == KindSkip),
       .item_i          (out_tri),
       .item_bins_i     (out_bins),
-      .stall_i         (ring_stall),
       .take_o          (take),
       .ring_we_i       (ring_we),
       .ring_waddr_i    (ring_waddr),
       .ring_wdata_i    (b2_data_q),
       .ring_commit_i   (ring_commit),
-      .ring_space_o    (ring_space),
       .bank_free_i     (bank_free_i),
       .pass_open_o     (pass_open_o),
       .pass_close_o    (pass_close_o),
@@ -562,12 +561,11 @@ module car_bin_front
                 | (|events_q);
 
   // ASSERTIONS
-  `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= 16)
+  `CAR_ASSERT_INIT(ring_depth_a, RingDepth >= RingWords + CarBinRecBeats)
   `CAR_ASSERT_INIT(corner_fits_adder_a, CarBinEdgeW <= CarSegAddW)
   `CAR_ASSERT(frame_copy_drained_a, accept && frame_start_q |->
               !(|stage_valid_q) && !b0_valid_q && !b1_valid_q && !b2_valid_q && !skid_held)
   `CAR_ASSERT(config_ok_at_copy_a, accept && frame_start_q |-> cfg_ok_i)
-  `CAR_ASSERT(ring_write_only_when_moving_a, ring_we |-> !ring_stall)
   `CAR_ASSERT(edge_pairs_apart_a, !(stage_tri[0] && stage_tri[1]) && !(stage_tri[2] && stage_tri[3]) &&
                                  !(stage_tri[4] && stage_tri[5]))
   `CAR_ASSERT(tile_x_matches_box_a, stage_tri[StageEdge] |->
@@ -588,7 +586,6 @@ module car_bin_front
   `CAR_COVER(frame_end_in_packet_c, adv && is_frame_end && pkt_open)
   `CAR_COVER(input_refused_c, s_axis_tvalid_i && !s_axis_tready_o)
   `CAR_COVER(config_wait_c, s_axis_tvalid_i && !skid_held && frame_start_q && !cfg_ok_i)
-  `CAR_COVER(ring_full_c, ring_stall)
   `CAR_COVER(off_grid_cull_c, stage_tri[StageCull] && box_empty && !area_zero)
 
 endmodule

@@ -21,7 +21,6 @@ module car_bin_front_pass
     input  logic                    item_skip_i,  // culled triangle, its record beats are dropped
     input  car_bin_tri_t            item_i,  // geometry and primitive ID of a triangle
     input  car_bin_num_t            item_bins_i,  // bins of its bin box
-    input  logic                    stall_i,  // the item may not be taken this cycle
     output logic                    take_o,
 
     // Beat ring, written by the parser
@@ -29,7 +28,6 @@ module car_bin_front_pass
     input  logic [RingW-1:0]        ring_waddr_i,
     input  logic [CarAxisDataW-1:0] ring_wdata_i,
     input  logic [1:0]              ring_commit_i,  // words that joined the ring, 0, 1 or 3
-    output logic                    ring_space_o,  // room for a whole packet
 
     // Banks and passes
     input  logic [1:0]              bank_free_i,
@@ -210,7 +208,7 @@ module car_bin_front_pass
     skip_take  = 1'b0;
     overflow   = 1'b0;
     end_frame  = 1'b0;
-    if (state_q == StateRun && !stall_i) begin
+    if (state_q == StateRun) begin
       if (item_skip_i) begin
         skip_take = !job_full;
       end else if (need_pass && !open_q) begin
@@ -451,8 +449,6 @@ module car_bin_front_pass
       .rdata_o(ring_rdata)
   );
 
-  assign ring_space_o = 32'(ring_used_q) + 3 <= RingDepth;
-
   // WRITER
   // A beat leaves the ring into the RAM's output register, which holds it while the write port
   // waits, so the output beat needs no register of its own.
@@ -555,7 +551,6 @@ module car_bin_front_pass
   `CAR_ASSERT_INIT(ring_depth_a, (RingDepth >= 8) && ((1 << RingW) == RingDepth))
   `CAR_ASSERT(one_item_a, $onehot0({item_tri_i, item_token_i, item_frame_end_i, item_skip_i}))
   `CAR_ASSERT(take_needs_item_a, take_o |-> (item_tri_i || item_token_i || item_frame_end_i || item_skip_i))
-  `CAR_ASSERT(take_not_stalled_a, take_o |-> !stall_i)
   `CAR_ASSERT(open_free_bank_a, pass_open_o |-> bank_free_i[pass_bank_o])
   `CAR_ASSERT(open_close_apart_a, !(pass_open_o && pass_close_o))
   `CAR_ASSERT(no_admit_at_end_a, !(admit && end_send))
@@ -573,7 +568,7 @@ module car_bin_front_pass
   `CAR_ASSERT(walk_no_overwrite_a, walk_load |-> walk_free)
   `CAR_ASSERT(tri_hold_a, tri_valid_o && !tri_ready_i |=> tri_valid_o && $stable(tri_o))
   `CAR_ASSERT(wr_hold_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
-  `CAR_ASSERT(ring_no_overflow_a, 32'(ring_used_q) <= RingDepth)
+  `CAR_ASSERT(ring_room_a, 32'(ring_used_q) + CarBinRecBeats <= RingDepth)
   `CAR_ASSERT(ring_no_underflow_a, 32'(ring_free) <= 32'(ring_used_q))
   `CAR_ASSERT(rec_within_cap_a, open_q && state_q == StateRun |-> rec_q <= region.rec_cap)
   `CAR_ASSERT(tok_within_cap_a, open_q && state_q == StateRun |-> tok_q <= tok_count_t'(region.tok_cap))

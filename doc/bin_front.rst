@@ -16,8 +16,7 @@ them, and ``car_bin_front_corner.sv`` the edge values at the first bin's corner 
 9. ``car_bin_front_pkg.sv`` holds the records they pass. ``car_bin_front_pass.sv`` holds pass
 control, the chunk reservations, the beat ring and the record and token writer. Every stage up to pass control moves on one enable (``adv``), as in
 the rasterizer's setup front end, which is low only while pass control cannot take the item at
-the end of the stages, or while the parser has a beat and the beat ring has no room for a whole
-packet.
+the end of the stages.
 
 .. list-table::
    :header-rows: 1
@@ -83,8 +82,12 @@ Records must hold the vertex beats as received, so B2 writes every vertex beat o
 packet and every token into a ring of 32 beats (``car_ram_1r1w``, 32 x 256 bits). Vertex beats go
 in at the free end as they arrive and join the ring when their triangle passes rejection. A token
 joins at once. A culled triangle's beats are dropped in ring order by a skip job, so the ring
-stays a FIFO. The ring holds every item between B2 and the writer, so the parser waits only when
-fewer than three words are free.
+stays a FIFO. The ring holds the words of every item between B2 and the writer: at most three
+for each of the four jobs and 13 in the 11 stages, since a triangle's last beat follows two
+empty stages, so 25 in all (``RingWords``). With 32 words a whole packet always has room, and
+the ring never stalls the parser. ``formal/car_bin_ring.sby`` proves the bound, and the depth
+must be at least ``RingWords`` plus a packet. 32 is also the word count of the register-file
+macro that holds the ring, so a ring cut to 28 words would save nothing.
 
 Pass control gives the writer one job per record, token, token 0 and skip, through a
 ``car_fifo`` of four jobs. The writer reads one ring word a cycle into the RAM's output register,

@@ -247,14 +247,14 @@ three ways at the one seed tried, the model's ``CNT_RD_ERR`` two above the desig
 
 ``commit_checking`` reaches the cover point ``commit_while_checking_c`` (a commit during the
 three-cycle configuration check) with commits two edges apart, as the coverage run of that line
-alone shows, so its exclusion is removed. ``ring_full`` does not reach ``ring_full_c`` (the front
-end's record and token ring full). In every round the input stopped after at most 32 accepted
-beats, 35 when only AW was held and W beats could drain into the memory, also when they were ten
-records and two tokens in a row and when overflows opened passes, and the coverage run of the
-line leaves the point unhit. We read this as the input being held by a count of the ring's space
-taken at the input, ahead of the beats still in the front end, which cannot be seen at the
-ports. The specification says only that the input stalls once the front end's pipeline is full,
-so it neither requires nor rules out a full ring, and the point stays excluded.
+alone shows, so its exclusion is removed. ``ring_full`` never saw the front end's record and
+token ring full. In every round the input stopped after at most 32 accepted beats, 35 when only
+AW was held and W beats could drain into the memory, also when they were ten records and two
+tokens in a row and when overflows opened passes. The proof ``formal/car_bin_ring.sby`` shows why:
+the ring holds at most 25 words, the job queue's and the stages', and the pipeline stops before
+the ring does. The ring's stall and its cover point ``ring_full_c`` were therefore removed from
+the RTL, and so was the exclusion (``doc/formal.rst``). ``ring_full`` stays as the test of the
+input held back by a held write port.
 
 ``commit_checking`` passed under the simulator at its seed 416, at 1001 to 1005 and with bursty
 memory, and under Verilator (the coverage build) at 416, 1001 and 1002. ``ring_full`` passed

@@ -39,6 +39,10 @@ Harnesses
      - ``car_bin_axi_wr_formal``
      - ``car_bin_axi_wr``
      - 2 and 4 outstanding bursts a bank
+   * - ``formal/car_bin_ring.sby``
+     - ``car_bin_ring_formal``
+     - ``car_bin_front`` with ``car_bin_front_pass``
+     - the block's sizes: a 32-word ring, a job queue of 4, 11 stages
 
 ``car_order`` takes its queue depths as parameters (``QqDepth``, ``UvqDepth``), which default to
 the package depths ``CarQuadQDepth`` and ``CarUvQDepth`` (64). The count widths follow from the
@@ -145,6 +149,18 @@ that every response finds a bank tag, and that the tags of each bank in the ring
 The per-bank limit is a parameter (``Outstanding``), proved at 2 and 4. The induction needs the
 queues' own invariants, which the harness asserts as the FIFO's proof states them.
 
+``car_bin_ring_formal`` drives ``car_bin_front`` with free inputs on every port and proves that
+its beat ring never holds more than 25 words, so a whole packet always finds room and the ring
+needs no stall. The job file cuts the arithmetic that decides rejection, culling and whether a
+triangle or token fits its pass (``cutpoint`` on ``tri_invalid``, ``tri_guard``, ``cull``,
+``out_bins`` and the room flags of pass control), so those decisions are free in every cycle and
+the proof covers every outcome of them. The induction closes in four steps with an exact count:
+the ring's used words plus the beats the head record has sent equal three words for every kept
+or culled triangle and one for every token in the stages and in the job queue. With that, the two
+empty stages behind each triangle, the job queue's own invariants and the ring pointers'
+distance, the bound follows: four records in the queue and 13 words in the 11 stages. A copy of
+the RTL whose skip job frees two words instead of three fails the induction.
+
 Internal invariants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -187,6 +203,9 @@ from ``formal/`` and write their work folders under ``build/formal/``. ``make fo
    sby -f --prefix ../build/formal/car_order car_order.sby
    sby -f --prefix ../build/formal/car_bin_axi_rd car_bin_axi_rd.sby
    sby -f --prefix ../build/formal/car_bin_axi_wr car_bin_axi_wr.sby
+   sby -f --prefix ../build/formal/car_bin_ring car_bin_ring.sby
+
+``make -j`` runs the job files side by side, one target each (``make formal-car_bin_ring``).
 
 ``sby`` returns non-zero when a task fails, times out, ends undecided or leaves a cover statement
 unreached. Every task has a ``timeout`` in its job file, and a timeout counts as a failure.
@@ -284,6 +303,12 @@ loaded machine:
      - 4 a bank
      - ``smtbmc yices``
      - unbounded, k-induction (6 steps)
+     - under 1 min
+     - pass
+   * - ``car_bin_ring.sby``
+     - the block's sizes
+     - ``smtbmc yices``
+     - unbounded, k-induction (4 steps)
      - under 1 min
      - pass
 

@@ -263,12 +263,10 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   frame-end tokens, and passes under the simulator. Under Verilator in `make coverage` it passed
   in the clean-clone run of this commit, but it runs for about 37 of the 40 minutes that the
   coverage target allows a test, so the line stays marked known.
-- Binner: the cover point of the front end's record and token ring full (`ring_full_c`) is
-  excluded from `make coverage` with its reason (`dv/coverage/exclusions.txt`). With the write
-  port held and records and tokens waiting, `binner_ring_full` sees the input stop after at most
-  32 accepted beats, and the ring does not fill in its coverage run. A commit during the
-  three-cycle configuration check (`commit_while_checking_c`) is reached by
-  `binner_commit_checking` and no longer excluded.
+- Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
+  at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
+  reached, were removed with their exclusion. A commit during the three-cycle configuration
+  check (`commit_while_checking_c`) is reached by `binner_commit_checking`.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or

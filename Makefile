@@ -61,8 +61,9 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	$(call formal_cmd,$*.sby,)
 
-# Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
-# of its own under $(BUILD)/model and must end without an error within five minutes.
+# Model checks of the binner's protocols and the texture cache, not run in CI. Every model in
+# model/ runs in a folder of its own under $(BUILD)/model and must end without an error within
+# five minutes.
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 
 model: $(addprefix model-,$(MODELS))

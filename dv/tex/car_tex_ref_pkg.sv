@@ -801,6 +801,13 @@ package car_tex_ref_pkg;
       mem.lines_invalidated();
     endfunction
 
+    // A one written to ERR bits 0 to 2
+    function void clear_err(bit [2:0] bits);
+      if (bits[0]) err_malformed = 1'b0;
+      if (bits[1]) err_invalid = 1'b0;
+      if (bits[2]) err_desc = 1'b0;
+    endfunction
+
     // Expected response of a request, counted; set defaults to the committed one
     function car_tex_ref_rsp respond(car_tex_ref_req req, car_tex_ref_set set = null);
       car_tex_ref_rsp rsp = predict(req, set);

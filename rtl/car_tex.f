@@ -9,3 +9,10 @@ car_event_regs.sv
 car_fp_add.sv
 car_fp_mul.sv
 car_int2fp.sv
+car_tex_in.sv
+car_tex_lod_log2_table.sv
+car_tex_lod_log2.sv
+car_tex_lod.sv
+car_tex_probe_coef_table.sv
+car_tex_probe.sv
+car_tex_addr.sv

@@ -12,7 +12,7 @@ status=0
 # The model self-tests exercise no RTL, so coverage leaves them out.
 build_one() {
   local kind=$1 target=$2 flist top dir="$out/build_unit_$2" opt=-O1
-  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
+  [ "$kind" = ref ] || [ "$kind" = binref ] || [ "$kind" = texref ] && return 0
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"
@@ -28,7 +28,7 @@ build_one() {
 run_one() {
   local name=$1 kind=$2 target=$3 seed=$4 known=$5 extra=$6
   local flist top dir="$out/build_unit_$3" args=""
-  [ "$kind" = ref ] || [ "$kind" = binref ] && return 0
+  [ "$kind" = ref ] || [ "$kind" = binref ] || [ "$kind" = texref ] && return 0
   testlist_bench "$kind" "$target" || { echo "ran $name rc=unknown kind $kind"; return; }
   if testlist_scenario "$kind"; then
     dir="$out/build_$kind"
@@ -49,7 +49,7 @@ testlist_entries "$list" >"$out/tests.txt" || exit 1
 
 # Each distinct testbench is built once, several at a time
 awk '{print $2, $3}' "$out/tests.txt" | sort -u |
-  awk '$1 ~ /^(top|macro|bin|sys)$/ {print $1, "all"; next} {print}' | sort -u |
+  awk '$1 ~ /^(top|macro|bin|sys|tex)$/ {print $1, "all"; next} {print}' | sort -u |
   xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c 'build_one "$0" "$1"' || status=1
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "${*:5}"' <"$out/tests.txt" |

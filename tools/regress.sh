@@ -18,7 +18,7 @@ run_one() {
     args="+TEST=$target --two-state=random:$seed"
     for module in $dut; do args="$args --two-state-module $module"; done
   fi
-  if [ "$kind" = sys ]; then
+  if [ "$kind" = sys ] || [ "$kind" = tex ]; then
     args="$args +SEED=$seed"
   fi
   local start=$SECONDS

@@ -3,7 +3,7 @@
 testlist_entries() {
   awk '
     /^[[:space:]]*(#|$)/ { next }
-    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|binref|sys)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|binref|sys|tex|texref)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
     { print }
     END { exit bad }' "$1"
 }
@@ -18,6 +18,8 @@ testlist_bench() {
     bin)  flist="dv/bin/files.f"; top="car_bin_tb" ;;
     binref) flist="dv/bin/$2.f"; top="car_bin_ref_$2_tb" ;;
     sys)  flist="dv/sys/files.f"; top="car_sys_tb" ;;
+    tex)  flist="dv/tex/files.f"; top="car_tex_tb" ;;
+    texref) flist="dv/tex/$2.f"; top="car_tex_ref_$2_tb" ;;
     *)    return 1 ;;
   esac
 }
@@ -28,6 +30,7 @@ testlist_scenario() {
     top|macro) dut=car_top ;;
     bin)       dut=car_bin_top ;;
     sys)       dut="car_top car_bin_top" ;;
+    tex)       dut=car_tex_top ;;
     *)         return 1 ;;
   esac
 }

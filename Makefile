@@ -13,7 +13,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop bin vbin sys vsys clean synth tools-check coverage formal mutants model
+.PHONY: all lint test elab unit vunit top vtop bin vbin tex vtex sys vsys clean synth tools-check coverage formal mutants model
 
 all: lint test elab
 
@@ -88,6 +88,17 @@ vbin:
 	mkdir -p $(BUILD)/vl_bin
 	$(call vl_build,$(BIN_TB_F),car_bin_tb,$(BUILD)/vl_bin)
 	$(call vl_run,$(BUILD)/vl_bin,car_bin_tb,+TEST=$(TEST) $(PLUSARGS))
+
+# One texture unit test
+TEX_TB_F := dv/tex/files.f
+
+tex:
+	$(call sim_run,$(TEX_TB_F),car_tex_tb,+TEST=$(TEST) $(PLUSARGS))
+
+vtex:
+	mkdir -p $(BUILD)/vl_tex
+	$(call vl_build,$(TEX_TB_F),car_tex_tb,$(BUILD)/vl_tex)
+	$(call vl_run,$(BUILD)/vl_tex,car_tex_tb,+TEST=$(TEST) $(PLUSARGS))
 
 # One system test: the binner into the tiled rasterizer, against a second rasterizer in immediate mode
 SYS_F   := dv/sys/files.f

@@ -1,8 +1,3 @@
-// TEXTURE UNIT TESTS
-// Included in car_tex_tb. Every test stages its textures, sends its requests and returns; the
-// testbench then drains the unit, checks every response against the model as it arrives, and
-// checks the counters, flags and the test's own cover goals at the end.
-
 // COVER POINTS
 int unsigned cov_passes2;       // probes with two passes at a repeat edge
 int unsigned cov_passes4;

@@ -409,7 +409,7 @@ module car_tex_ref_selftest_tb;
     model.mem.write_byte(40'h20_0000 + 32 + 2 * 5 + 1, 8'h34);
     check_hex(d.texel(model.mem, 0, 5, 1), 32'hff00_3412, "RG8 texel (5, 1) in block (1, 0)");
 
-    // T4: R8 texels 0 and 254, bilinear magnification at fraction 144/256
+    // R8 texels 0 and 254, bilinear magnification at fraction 144/256
     d = make_desc(40'h30_0000, 2, 1, FmtR8, 1);
     d.wrap[0] = WrapEdge;
     d.wrap[1] = WrapEdge;
@@ -425,16 +425,16 @@ module car_tex_ref_selftest_tb;
     beat[63:32] = 32'h3f00_0000;   // 0.5
     req.beats.push_back(beat);
     rsp = model.respond(req);
-    check_int(rsp.pixel[0].probe[0].frac_x, 144, "T4 fraction");
-    check_int(rsp.pixel[0].sum[0] >> 20, 587502, "T4 V");
-    check_hex(rsp.data[15:0], 16'h387b, "T4 red");
-    check_hex(rsp.data[31:16], 16'h0000, "T4 green");
-    check_hex(rsp.data[63:48], 16'h3c00, "T4 alpha");
-    check_hex(rsp.user, {2'b00, 4'b0000, 4'b0001, 16'hbeef}, "T4 tuser");
-    check_int(rsp.probes, 1, "T4 probes");
-    check_int(rsp.lookups, 1, "T4 lookups");
+    check_int(rsp.pixel[0].probe[0].frac_x, 144, "R8 bilinear fraction");
+    check_int(rsp.pixel[0].sum[0] >> 20, 587502, "R8 bilinear V");
+    check_hex(rsp.data[15:0], 16'h387b, "R8 bilinear red");
+    check_hex(rsp.data[31:16], 16'h0000, "R8 bilinear green");
+    check_hex(rsp.data[63:48], 16'h3c00, "R8 bilinear alpha");
+    check_hex(rsp.user, {2'b00, 4'b0000, 4'b0001, 16'hbeef}, "R8 bilinear tuser");
+    check_int(rsp.probes, 1, "R8 bilinear probes");
+    check_int(rsp.lookups, 1, "R8 bilinear lookups");
 
-    // T3: explicit gradients, W = 256, A = 16, Px = 16 + 2^-18 texels, Py = 8
+    // Explicit gradients, W = 256, A = 16, Px = 16 + 2^-18 texels, Py = 8
     d = make_desc(40'h40_0000, 256, 256, FmtRgba8, 9);
     d.aniso = 16;
     d.encode();
@@ -451,14 +451,14 @@ module car_tex_ref_selftest_tb;
     beat[255:224] = 32'h3d00_0000;  // 8 / 256
     req.beats.push_back(beat);
     rsp = model.respond(req);
-    check_int(rsp.pixel[3].qx, 2048, "T3 Qx");
-    check_int(rsp.pixel[3].qy, 1536, "T3 Qy");
-    check_int(rsp.pixel[3].probes_n, 2, "T3 N");
-    check_int(rsp.pixel[3].lod, 768, "T3 LOD");
-    check_int(rsp.pixel[3].level_count, 1, "T3 one level");
-    check_int(rsp.pixel[3].levels[0], 3, "T3 level");
-    check_int(rsp.probes, 2, "T3 probes");
-    check_hex(rsp.pixel[3].probe[0].u, fp32_add(32'h3e80_0000, fp32_mul(32'hbe80_0000, 32'h3d80_0002)), "T3 probe 0 u");
+    check_int(rsp.pixel[3].qx, 2048, "anisotropic Qx");
+    check_int(rsp.pixel[3].qy, 1536, "anisotropic Qy");
+    check_int(rsp.pixel[3].probes_n, 2, "anisotropic N");
+    check_int(rsp.pixel[3].lod, 768, "anisotropic LOD");
+    check_int(rsp.pixel[3].level_count, 1, "anisotropic one level");
+    check_int(rsp.pixel[3].levels[0], 3, "anisotropic level");
+    check_int(rsp.probes, 2, "anisotropic probes");
+    check_hex(rsp.pixel[3].probe[0].u, fp32_add(32'h3e80_0000, fp32_mul(32'hbe80_0000, 32'h3d80_0002)), "anisotropic probe 0 u");
 
     // Malformed, invalid, empty
     req = make_req(ModeGrad, 4'b1111, 1);

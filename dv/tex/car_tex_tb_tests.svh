@@ -15,7 +15,6 @@ int unsigned cov_invalid;
 int unsigned cov_err_certain;   // pixels with a certain memory error
 int unsigned cov_clamp_min;     // pixels whose LOD is the minimum LOD
 int unsigned cov_clamp_max;
-int unsigned cov_corner4;       // T1 corner probes with four passes
 int unsigned cov_nearest;
 
 function automatic void cover_response(car_tex_expect e);
@@ -1126,10 +1125,10 @@ endtask
 function automatic void check_goal();
   int aniso_levels = 0;
   for (int n = 2; n <= 16; n++) if (cov_aniso[n] > 0) aniso_levels++;
-  $display("TB-COVER passes2=%0d passes4=%0d two_levels=%0d border=%0d aniso_n=%0d mag=%0d min=%0d nearest=%0d srgb=%0d clamp_min=%0d clamp_max=%0d err=%0d malformed=%0d invalid=%0d modes=%0d/%0d/%0d/%0d",
+  $display("TB-COVER passes2=%0d passes4=%0d two_levels=%0d border=%0d aniso_n=%0d mag=%0d min=%0d nearest=%0d srgb=%0d clamp_min=%0d clamp_max=%0d err=%0d malformed=%0d invalid=%0d modes=%0d/%0d/%0d/%0d wraps=%0d/%0d/%0d/%0d",
            cov_passes2, cov_passes4, cov_two_levels, cov_border, aniso_levels, cov_mag, cov_min, cov_nearest, cov_srgb,
            cov_clamp_min, cov_clamp_max, cov_err_certain, cov_malformed, cov_invalid, cov_mode[0], cov_mode[1],
-           cov_mode[2], cov_mode[3]);
+           cov_mode[2], cov_mode[3], cov_wrap[0], cov_wrap[1], cov_wrap[2], cov_wrap[3]);
   case (test_name)
     "magnify": goal(cov_mag > cov_min, "mostly magnification");
     "minify": goal(cov_min > cov_mag && cov_two_levels > 0, "mostly minification, two levels");

@@ -107,6 +107,12 @@ module car_tex_fill
     end
   end
 
+  // Levels run from 0 to 14, so index 15 never comes; it reads the last entry.
+  function automatic logic [$clog2(CarTexLevels)-1:0] level_index(car_tex_level_t level);
+    return (level >= car_tex_level_t'(CarTexLevels)) ? $clog2(CarTexLevels)'(CarTexLevels - 1)
+                                                     : $clog2(CarTexLevels)'(level);
+  endfunction
+
   car_tex_addr_t block_addr;
   assign block_addr = c_level_addr_q + (CarTexAddrW'(c_index_q) << car_tex_block_shift(c_format_q));
 
@@ -118,7 +124,7 @@ module car_tex_fill
       a_by_q     <= miss_i.by;
       a_base_q   <= desc_i[miss_i.slot].base;
       a_format_q <= desc_i[miss_i.slot].format;
-      a_level_q  <= levels_i[miss_i.slot][miss_i.level];
+      a_level_q  <= levels_i[miss_i.slot][level_index(miss_i.level)];
     end
     if (a_move) begin
       b_line_q       <= a_line_q;
@@ -149,24 +155,50 @@ module car_tex_fill
   assign m_axi_arburst_o = CarTexAxiIncr;
 
   // READS IN FLIGHT
-  logic  out_full;
-  logic  out_empty;
-  logic  out_pop;
-  read_t out_head;
+  // A flop ring, so that the head is valid from the cycle after its push. A one-beat read may
+  // return that early, and a queue behind the RAM wrapper can show an empty head then.
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
 
-  car_fifo #(
-      .Width($bits(read_t)),
-      .Depth(OutDepth)
-  ) u_reads (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (m_axi_arvalid_o && m_axi_arready_i),
-      .data_i (ar_read_q),
-      .full_o (out_full),
-      .pop_i  (out_pop),
-      .head_o (out_head),
-      .empty_o(out_empty)
-  );
+  logic                 out_full;
+  logic                 out_empty;
+  logic                 out_push;
+  logic                 out_pop;
+  read_t                out_head;
+  read_t                out_ring_q [OutDepth];
+  logic [OutPtrW-1:0]   out_wptr_q;
+  logic [OutPtrW-1:0]   out_rptr_q;
+  logic [OutPtrW:0]     out_count_q;
+
+  assign out_push  = m_axi_arvalid_o && m_axi_arready_i;
+  assign out_full  = out_count_q == (OutPtrW + 1)'(OutDepth);
+  assign out_empty = out_count_q == '0;
+  assign out_head  = out_ring_q[out_rptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wptr_q  <= '0;
+      out_rptr_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_push) begin
+        out_wptr_q <= out_wptr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rptr_q <= out_rptr_q + 1'b1;
+      end
+      if (out_push && !out_pop) begin
+        out_count_q <= out_count_q + 1'b1;
+      end else if (out_pop && !out_push) begin
+        out_count_q <= out_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_push) begin
+      out_ring_q[out_wptr_q] <= ar_read_q;
+    end
+  end
 
   // READ DATA
   // R beats are taken in every cycle after the first, so the data banks' write port stays the
@@ -293,6 +325,8 @@ module car_tex_fill
               && $stable(m_axi_arlen_o)))
   `CAR_ASSERT(fill_reads_room_a, (m_axi_arvalid_o && m_axi_arready_i) |-> !out_full)
   `CAR_ASSERT(fill_beat_expected_a, m_axi_rvalid_i |-> !out_empty)
+  `CAR_ASSERT(fill_reads_no_underflow_a, out_pop |-> !out_empty)
+  `CAR_ASSERT_INIT(fill_reads_power_of_two_a, OutDepth == (1 << OutPtrW))
   `CAR_ASSERT(fill_last_beat_a, beat |-> (m_axi_rlast_i == line_done))
   `CAR_ASSERT(fill_rready_a, $past(rst_ni) |-> m_axi_rready_o)
   `CAR_ASSERT(fill_addr_aligned_a,

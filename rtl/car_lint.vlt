@@ -38,3 +38,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/car_bin_replay_pkg.sv" -match "*'data'*"
 lint_off -rule UNUSEDPARAM -file "*/car_tex_pkg.sv"
 // The texture log2 takes squared lengths, which are never negative, so the sign bit is not read.
 lint_off -rule UNUSEDSIGNAL -file "*/car_tex_lod_log2.sv" -match "*'value_i'*"
+// The filter's control record travels whole; the stages after the pixel sum read only part of it.
+lint_off -rule UNUSEDSIGNAL -file "*/car_tex_filter.sv" -match "*'s11_ctl_q'*"

@@ -571,6 +571,8 @@ module car_tex_tb;
   endfunction
 
   `include "car_tex_tb_tests.svh"
+  `include "car_tex_tb_accuracy.svh"
+  `include "car_tex_tb_perf.svh"
 
   // TEST SELECTION
   initial begin

@@ -1114,6 +1114,14 @@ task automatic run_test(string name);
     "overhead": test_overhead();
     "regs": test_regs();
     "random": test_random();
+    "accuracy_floor": test_accuracy_floor();
+    "accuracy_random": test_accuracy_random();
+    "accuracy_cases": test_accuracy_cases();
+    "perf_bilinear": test_perf_bilinear();
+    "perf_aniso": test_perf_aniso();
+    "perf_stream": test_perf_stream();
+    "perf_floor": test_perf_floor();
+    "perf_overhead": test_perf_overhead();
     default: begin
       tex_fail($sformatf("unknown test %s", name));
       report();

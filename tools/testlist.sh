@@ -3,7 +3,7 @@
 testlist_entries() {
   awk '
     /^[[:space:]]*(#|$)/ { next }
-    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|binref|sys|tex|texref)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
+    NF < 5 || $2 !~ /^(unit|ref|top|macro|bin|binref|sys|tex|texref|texsys)$/ { print "test list line " NR ": " $0 > "/dev/stderr"; bad = 1; next }
     { print }
     END { exit bad }' "$1"
 }
@@ -20,6 +20,7 @@ testlist_bench() {
     sys)  flist="dv/sys/files.f"; top="car_sys_tb" ;;
     tex)  flist="dv/tex/files.f"; top="car_tex_tb" ;;
     texref) flist="dv/tex/$2.f"; top="car_tex_ref_$2_tb" ;;
+    texsys) flist="dv/texsys/files.f"; top="car_texsys_tb" ;;
     *)    return 1 ;;
   esac
 }
@@ -31,6 +32,7 @@ testlist_scenario() {
     bin)       dut=car_bin_top ;;
     sys)       dut="car_top car_bin_top" ;;
     tex)       dut=car_tex_top ;;
+    texsys)    dut="car_top car_tex_top" ;;
     *)         return 1 ;;
   esac
 }

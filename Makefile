@@ -13,7 +13,7 @@ UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop bin vbin tex vtex sys vsys clean synth tools-check coverage formal mutants model
+.PHONY: all lint test elab unit vunit top vtop bin vbin tex vtex sys vsys texsys vtexsys clean synth tools-check coverage formal mutants model
 
 all: lint test elab
 
@@ -111,6 +111,18 @@ vsys:
 	mkdir -p $(BUILD)/vl_sys
 	$(call vl_build,$(SYS_F),$(SYS_TOP),$(BUILD)/vl_sys)
 	$(call vl_run,$(BUILD)/vl_sys,$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+# One texture system test: the rasterizer's uv beats as requests to the texture unit
+TEXSYS_F   := dv/texsys/files.f
+TEXSYS_TOP := car_texsys_tb
+
+texsys:
+	$(call sim_run,$(TEXSYS_F),$(TEXSYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+vtexsys:
+	mkdir -p $(BUILD)/vl_texsys
+	$(call vl_build,$(TEXSYS_F),$(TEXSYS_TOP),$(BUILD)/vl_texsys)
+	$(call vl_run,$(BUILD)/vl_texsys,$(TEXSYS_TOP),+TEST=$(TEST) $(PLUSARGS))
 
 clean:
 	rm -rf $(BUILD)

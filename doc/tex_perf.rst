@@ -1,0 +1,161 @@
+Texture unit accuracy and performance checks
+============================================
+
+The texture unit's testbench (``car_tex_tb``) checks every response bit for bit against the
+reference model. Two further groups of tests run on the same testbench: the accuracy tests hold
+the model's answers to the double-precision bounds of the interface specification
+(``doc/tex_interface.rst``, section Accuracy), and the performance tests time the unit against
+the rates of the requirements and the costs of the section Timing and order. They are run with
+``make tex TEST=<target>`` and ``make vtex TEST=<target>``, where the target is the test's name
+without ``tex_``.
+
+Double-precision model
+----------------------
+
+The package ``car_tex_dp_pkg`` (``dv/tex/car_tex_dp_pkg.sv``) reads the trace that the bit-exact
+model keeps for every active pixel. It takes the discrete choices from that trace (N, the levels
+and fraction f, the filter, the major axis and the texel indices of every probe) and recomputes in
+double precision, from the sanitized inputs:
+
+- the LOD before the clamps, 0.5 log2(max(Lx, Ly)) - log2(N) plus both biases, with Lx and Ly
+  from the unscaled FP32 derivatives times W and H, against the model's R plus the biases,
+- each probe's position, u + c (du) with c = (2k + 1 - N) / (2N) exactly, wrapped in double
+  precision and times the level's size, less 1/2 for the linear filter, against the model's P on
+  both axes, with the repeat period removed where the two sit on either side of the wrap,
+- each channel as the weighted sum of the model's texels with exact bilinear weights from that
+  position, the level weights from f, the sum over the probes divided by N, and the sRGB curve
+  evaluated exactly, against the model's FP16 result.
+
+The bounds are the specification's: 1/64 for the LOD, 1/256 texel for a position and 2^-8 of full
+scale for a color. A pixel is held to them only inside the specification's range (finite
+coordinates, normal Lx and Ly for the gradient modes, every probe within 2^13 texels of zero on
+its level); the others are counted and not checked.
+
+The model also makes its own choices, with the specification's rules on the double-precision
+values: N from the real log difference against T_n, the filter, the levels and f from the real
+LOD, the texel indices from the floor of the real position, and the major axis where N > 1. A
+pixel counts as equal when every choice matches. The test fails when fewer than 99% of the pixels
+in range are equal. The misses are printed with both values, the first 20 a test. For information
+the summary also gives the share that matches once the specification's own 1/256 grids (the
+floored log2, the C_N table and the rounding of P) are applied to the exact values first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - stimulus
+   * - ``tex_accuracy_cases``
+     - Review row T3: explicit gradients on a 256 x 256 texture with anisotropy 16, a footprint of
+       16 + 2^-18 by 8 texels. The model must give N = 2 and LOD 768, and the double-precision
+       check must report the N of all four pixels as a miss (its D lies just above 512). Row T4:
+       R8 texels 0 and 254, bilinear magnification at 144/256 + 255/65536 of a texel, where the
+       model must take texel 2 with a fraction of 145. Then 500 requests of four independent
+       pixels at random positions and fractions, magnified, on R8, RGBA8, sRGB RGBA8 and RGB565
+       textures with random wrap modes.
+   * - ``tex_accuracy_floor``
+     - 400 quads of a perspective floor at anisotropy 16, trilinear, 256 x 256 with 9 levels, the
+       quad's top row from 0.5 to 40 pixels below the horizon, half implicit and half with the
+       analytic gradients.
+   * - ``tex_accuracy_random``
+     - 600 quads on eight random textures up to 2,048 texels, in all three modes, footprints from
+       1/16 to 256 texels with ratios up to 22.
+   * - ``tex_perf_*``
+     - See below.
+
+Under the literal reading of the 99% figure, ``tex_accuracy_floor`` does not reach it: the model's
+f follows the rounded C_N table and its texel index follows P rounded to 1/256, so both differ
+from the unrounded choice often on an anisotropic trilinear floor (79% equal in a model-only run;
+100% on the specification's grids). The test stays in the list marked known until the
+specification's sentence is settled.
+
+Performance
+-----------
+
+Every performance test offers its requests back to back and keeps the response sink always
+ready. It prints one line in a fixed format, ``perf <name>: <figure> <unit> (target <target>)``,
+and fails when the target is missed.
+
+A run is a list of requests sent after every earlier request has been answered. Its probes are
+counted as the specification's ``CNT_PROBES`` counts them, each probe on each level once, taken
+from the model. The rate of a run is the probes of its requests after the first, divided by the
+cycles from the handshake of the run's first response to that of its last. The first request's
+probes are left out, because its response opens the window, so the rate does not include the
+pipeline's latency.
+
+A resident run follows a run that reads every block the measured run will touch, and fails if
+the memory model sees any read during it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 16 18
+
+   * - test
+     - run
+     - memory
+     - target
+   * - ``tex_perf_bilinear``
+     - 10,000 implicit quads of 0.5 to 1 texel a pixel on a 32 x 32 RGBA8 texture of one level,
+       bilinear, one probe a pixel, resident
+     - 1 to 4 cycles, never stalling
+     - at least 0.95 probes a cycle
+   * - ``tex_perf_aniso``
+     - 3,000 implicit quads on a 32 x 32 RGBA8 texture with 6 levels, trilinear, anisotropy 16,
+       ratios from 1 to 16 and a minor axis of 1.05 to 3.9 texels, so that N runs from 1 to 16 and
+       most pixels take two levels, resident
+     - 1 to 4 cycles, never stalling
+     - at least 0.95 probes a cycle
+   * - ``tex_perf_stream``
+     - 8 rows of 512 implicit quads at one texel a pixel across a 1,024 x 1,024 RGBA8 texture,
+       bilinear, one level, each texel row once, starting cold
+     - 100 cycles, never stalling
+     - at least 0.9 probes a cycle
+   * - ``tex_perf_floor``
+     - 24 rows of 48 implicit quads of a perspective floor in screen order, 1,024 x 1,024 RGBA8
+       with 11 levels, trilinear, anisotropy 16, starting cold
+     - 100 cycles, never stalling
+     - none, the figure is reported
+
+``tex_perf_overhead`` times runs of 64 equal requests on resident textures. A request costs
+max(its beats, its passes) cycles, or one cycle when it has no pass, and the model gives that
+cost for each request. Only a run of equal requests has an exact total, so each run must show
+exactly 63 times the cost from its first response to its last. It prints
+``perf tex_perf_overhead.<run>: <cycles> cycles (target <cycles>)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - run
+     - requests
+     - cost
+   * - ``one_pixel_grad``
+     - explicit gradients, one active pixel, bilinear on one level
+     - 3 (beats)
+   * - ``t5_4x4_corner``
+     - review row T5: a quad at the repeat corner of a 4 x 4 texture, bilinear
+     - 4
+   * - ``corner_5x5``
+     - a quad at the repeat corner of 5 x 5, both axes split by the data banks
+     - 16
+   * - ``corner_20x20``
+     - the same on 20 x 20, both axes split by the tag banks
+     - 16
+   * - ``u_edge_5x5``
+     - a quad at the u repeat edge of 5 x 5, the v position inside
+     - 8
+   * - ``u_edge_12x12``
+     - the same on 12 x 12, split by the tag banks only
+     - 8
+   * - ``corner_25x15``
+     - the repeat corner of 25 x 15
+     - 16
+   * - ``two_levels``
+     - explicit LOD 1.5 on a mipmapped 16 x 16 texture, four pixels on two levels
+     - 8
+   * - ``empty_mask``
+     - a quad with no active pixel
+     - 1
+   * - ``invalid_slot``
+     - a quad addressed to a slot that was never written
+     - 1

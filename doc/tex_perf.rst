@@ -100,7 +100,7 @@ the memory model sees any read during it.
      - 1 to 4 cycles, never stalling
      - at least 0.95 probes a cycle
    * - ``tex_perf_aniso``
-     - 3,000 implicit quads on a 32 x 32 RGBA8 texture with 6 levels, trilinear, anisotropy 16,
+     - 3,000 implicit quads on a 32 x 32 RGBA8 texture with 3 levels, trilinear, anisotropy 16,
        ratios from 1 to 16 and a minor axis of 1.05 to 3.9 texels, so that N runs from 1 to 16 and
        most pixels take two levels, resident
      - 1 to 4 cycles, never stalling

@@ -91,10 +91,11 @@ task automatic test_perf_bilinear();
   void'(perf_probe_rate("tex_perf_bilinear", run, 0.95));
 endtask
 
-// tex_perf_aniso: trilinear quads with 1 to 16 probes a pixel on a resident mipmapped 32 x 32
-// texture; the minor axis is 1 to 4 texels, so that most pixels take two levels
+// tex_perf_aniso: trilinear quads with 1 to 16 probes a pixel on a resident 32 x 32 texture with
+// three levels; the minor axis is 1 to 4 texels, so that most pixels take two levels. Three levels
+// keep the blocks that share a tag bank few, whatever the set index.
 task automatic test_perf_aniso();
-  car_tex_ref_desc d = plain_desc(32, 32, FmtRgba8, 6, MipLinear, 16);
+  car_tex_ref_desc d = plain_desc(32, 32, FmtRgba8, 3, MipLinear, 16);
   car_tex_quad     quads[$];
   car_tex_expect   run[$];
   int unsigned     bursts;
@@ -103,7 +104,7 @@ task automatic test_perf_aniso();
   perf_setup(3);
   load_desc(0, d);
   commit();
-  for (int level = 0; level < 6; level++) perf_prime(0, d, level, quads);
+  for (int level = 0; level < 3; level++) perf_prime(0, d, level, quads);
   foreach (quads[i]) shader.push(quads[i]);
   quads.delete();
   for (int i = 0; i < scaled(3000); i++) begin

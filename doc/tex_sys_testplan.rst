@@ -40,6 +40,9 @@ Testbench
    * - textures
      - Descriptors from the texture testbench's generator with random formats, wraps, filters,
        mip modes, anisotropy, biases and clamps, loaded over APB and committed before the draws.
+       Every other texture is trilinear and every other one anisotropic. The first two are the
+       largest of the test and have no bias or clamp, and the first two draws use them, so that
+       some pixels are minified onto two levels.
    * - scoreboard
      - Each request captured at the texture unit's input is given to the texture reference model
        when its last beat is accepted. Responses must arrive one per request and in order, and
@@ -47,8 +50,9 @@ Testbench
 
 At the end the testbench drains both units and checks ``CNT_REQUESTS``, ``CNT_PROBES`` and
 ``CNT_LOOKUPS`` against the model, ``STATUS`` idle, every forwarded request accepted and answered,
-no quad packet without its uv beat, at least 100 requests, the rasterizer's scoreboard clean and
-the memory model without a violation. Outputs may not be unknown, and a stalled beat of either
+no quad packet without its uv beat, at least 100 requests, at least one pixel on two levels and,
+with implicit requests, at least one pixel with more than one probe, the rasterizer's scoreboard
+clean and the memory model without a violation. Outputs may not be unknown, and a stalled beat of either
 output must stay unchanged. A watchdog fails the test after 20,000 cycles without a handshake
 while work is pending, and at 2,000,000 cycles.
 

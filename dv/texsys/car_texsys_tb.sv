@@ -283,13 +283,27 @@ module car_texsys_tb;
     slots_used = 0;
     foreach (log2_w[i]) begin
       car_tex_ref_desc d = make_desc(alloc, 1 << log2_w[i], 1 << log2_h[i], rng.range(0, 5));
-      if (mip >= 0) begin
-        d.mip        = mip;
+
+      // Every other texture is trilinear when the test leaves the mip mode free
+      if (mip >= 0 || i % 2 == 0) begin
+        d.mip        = mip >= 0 ? mip : MipLinear;
         d.min_linear = 1'b1;
         d.mag_linear = 1'b1;
         d.levels     = d.max_levels();
       end
-      if (aniso > 0) d.aniso = aniso;
+      if (aniso > 0) begin
+        d.aniso = aniso;
+      end else if (i % 2 == 1) begin
+        d.aniso      = rng.range(2, 16);
+        d.min_linear = 1'b1;
+      end
+
+      // The first two textures have no bias or clamp, so that the goals below are reached
+      if (i < 2) begin
+        d.lod_bias = 0;
+        d.min_lod  = -32768;
+        d.max_lod  = 32767;
+      end
       d.encode();
       d.base = alloc.take(64 * d.offset[d.levels]);
       d.encode();
@@ -583,6 +597,8 @@ module car_texsys_tb;
     if (req_count != fwd_requests) tb_fail($sformatf("%0d requests forwarded, %0d accepted", fwd_requests, req_count));
     if (req_count < 100) tb_fail($sformatf("only %0d requests reached the texture unit", req_count));
     if (fwd_quads_no_uv != 0) tb_fail($sformatf("%0d quad packets without a uv beat", fwd_quads_no_uv));
+    if (two_level_pixels == 0) tb_fail("no pixel took two levels");
+    if (aniso_pixels == 0 && fwd_modes[ModeImplicit] > 0) tb_fail("no implicit pixel took more than one probe");
     raster_errors = rast_sb.final_check();
     if (raster_errors != 0) tb_fail($sformatf("rasterizer scoreboard: %0d errors", raster_errors));
     if (mem.errors != 0) tb_fail($sformatf("memory model: %0d errors", mem.errors));

@@ -2,10 +2,15 @@
 // Each test loads its textures, queues its draws and returns; the testbench drains both units and
 // checks the counters at the end.
 
-// Texture sizes for the draws: small, square, wide and tall ones
+// Texture sizes for the draws: small, square, wide and tall ones; the first two are large, so that
+// their draws are minified
 task automatic pick_sizes(int count, int max_log2, ref int log2_w[$], ref int log2_h[$]);
   log2_w.delete();
   log2_h.delete();
+  for (int i = 0; i < 2; i++) begin
+    log2_w.push_back(max_log2 - i);
+    log2_h.push_back(max_log2 - rng.range(0, 2));
+  end
   while (log2_w.size() < count) begin
     int w = rng.range(0, max_log2);
     int h = rng.chance(40) ? w : rng.range(0, max_log2);
@@ -18,9 +23,10 @@ task automatic pick_sizes(int count, int max_log2, ref int log2_w[$], ref int lo
   end
 endtask
 
-function automatic car_tb_draw_t textured_draw();
+// Draws 0 and 1 take slots 0 and 1, later ones a random slot
+function automatic car_tb_draw_t textured_draw(int n);
   car_tb_draw_t draw = draw_default();
-  int           s = rng.range(0, slots_used - 1);
+  int           s = n < 2 ? n : rng.range(0, slots_used - 1);
   draw.msaa4x     = rng.chance(30);
   draw.deriv_quad = rng.chance(50);
   draw.uv_sets    = 2'd1;
@@ -40,7 +46,7 @@ task automatic test_texsys(int mode);
   pick_sizes(8, 11, log2_w, log2_h);
   tex_sizes(log2_w, log2_h, -1, 0);
   for (int n = 0; n < scaled(12); n++) begin
-    front.token(textured_draw());
+    front.token(textured_draw(n));
     case (rng.range(0, 3))
       0: begin
         int x0 = rng.range(0, 700);
@@ -72,7 +78,7 @@ task automatic test_texsys_floor();
   bias_max = 0;
   tex_sizes(log2_w, log2_h, MipLinear, 16);
   for (int n = 0; n < scaled(8); n++) begin
-    car_tb_draw_t draw = textured_draw();
+    car_tb_draw_t draw = textured_draw(n);
     draw.msaa4x = 1'b0;
     front.token(draw);
     floor_plane(front, rng.range(60, 900), rng.range(20, 200), rng.uniform(16.0, 48.0),

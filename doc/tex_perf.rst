@@ -65,9 +65,11 @@ floored log2, the C_N table and the rounding of P) are applied to the exact valu
 
 Under the literal reading of the 99% figure, ``tex_accuracy_floor`` does not reach it: the model's
 f follows the rounded C_N table and its texel index follows P rounded to 1/256, so both differ
-from the unrounded choice often on an anisotropic trilinear floor (79% equal in a model-only run;
-100% on the specification's grids). The test stays in the list marked known until the
-specification's sentence is settled.
+from the unrounded choice often on an anisotropic trilinear floor (about 80% equal; 100% on the
+specification's grids). The texel index alone also brings random scenes near the figure, and
+``tex_accuracy_random`` falls just short of it at its list seed (98.8%). Both tests stay in the
+list marked known until the specification's sentence is settled. The bounds themselves hold in
+every run.
 
 Performance
 -----------

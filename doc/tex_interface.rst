@@ -465,7 +465,8 @@ Registers
      - ``SLOT_OK``
      - RO
      - 0
-     - [7:0] slot s valid in the committed set
+     - [7:0] slot s valid in the committed set; zero from the copy of a commit to the end of its
+       descriptor check
    * - 0x010
      - ``DESC_ERR``
      - RO
@@ -830,9 +831,8 @@ Accuracy
 
 The colors above are the specification, and the reference model matches them bit for bit. A
 second model in double precision bounds this specification's own error. It takes the discrete
-choices (N, the levels and fraction f, the filter, the major axis and the texel indices) from the
-bit-exact model, computes LOD, probe positions and colors in double precision from the
-sanitized inputs, and bounds:
+choices, the level fraction f and the texel indices from the bit-exact model, computes LOD, probe
+positions and colors in double precision from the sanitized inputs, and bounds:
 
 .. list-table::
    :header-rows: 1
@@ -846,7 +846,13 @@ sanitized inputs, and bounds:
    * - color
      - within 2^-8 of full scale
 
-The discrete choices themselves equal double precision's for at least 99% of pixels. The bounds
+The discrete choices are those that move a result by a whole texel or level: N, the major axis
+(where N > 1), magnification against minification, the level or level pair, and the texel that a
+nearest-filter probe takes. Double precision's own choices follow the rules above applied to
+double-precision values (D, the LOD and the texel position without their fixed-point grids). The
+discrete choices of the bit-exact model equal double precision's for at least 99% of pixels. The
+fraction f and the texel indices of a linear probe are not discrete choices, because a step in
+either moves the color only within the bounds above. The bounds
 hold for finite coordinates whose probe positions lie within 2^13 texels of zero on their level
 (|u_k| W_l and |v_k| H_l below 2^13), for gradients whose scaled squared lengths Lx and Ly are
 normal FP32 values, and for textures up to 16,384 texels.

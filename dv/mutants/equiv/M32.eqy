@@ -9,6 +9,7 @@ prep -top car_setup_front
 opt_dff
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w
 blackbox car_setup_edge$car_setup_front.u_edge car_setup_vertex$car_setup_front.u_vertex
+flatten
 async2sync
 
 [gate]
@@ -18,10 +19,13 @@ prep -top car_setup_front
 opt_dff
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w
 blackbox car_setup_edge$car_setup_front.u_edge car_setup_vertex$car_setup_front.u_vertex
+flatten
 async2sync
 
 # b2_last_q is read only through is_vertex, and b2_valid_q is loaded with it in the same cycle,
-# so the valid bit and the nets made from it stay in the partition with b2_last_q
+# so the valid bit and the nets made from it stay in the partition with b2_last_q. The packet
+# parser and the skid are flattened, so that b2_last_q reaches the parser's logic inside that
+# partition rather than at its port.
 [match *]
 gold-nomatch b2_last_q
 gate-nomatch b2_last_q
@@ -31,6 +35,12 @@ gold-nomatch is_vertex
 gate-nomatch is_vertex
 gold-nomatch is_token
 gate-nomatch is_token
+gold-nomatch u_packet.last_i
+gate-nomatch u_packet.last_i
+gold-nomatch u_packet.vertex_i
+gate-nomatch u_packet.vertex_i
+gold-nomatch u_packet.break_i
+gate-nomatch u_packet.break_i
 
 [collect *]
 group * \1

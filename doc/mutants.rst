@@ -64,8 +64,8 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_setup_front``, ``car_setup_vertex``, ``car_setup_edge``, ``car_packet_parse``
      - ``unit:setup_front``
      - setup
-     - M08, M32, S6
-     - M16, M19, M20, M22, M34, M35, M39, S3
+     - M08, M32, M81
+     - M16, M19, M20, M22, M34, M35, M39, M78
    * - ``car_setup_weight`` and its ``_mul``, ``_csa``, ``_cpa`` and ``_wprod`` blocks
      - ``unit:setup_weight``
      - setup
@@ -121,7 +121,7 @@ exercises that file. The table lists the live rows of each file group.
      - ``top:regs``
      - regs
      - M73
-     - S1
+     - M76
    * - ``car_delay``
      - ``unit:bary``
      - shared
@@ -140,19 +140,19 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_skid``
      - ``unit:setup_front``
      - shared
-     - S7
+     - M82
      - none
    * - ``car_bin_front``, ``car_bin_front_pkg``, ``car_bin_front_box``, ``car_bin_front_corner``,
        ``car_bin_front_pass``
      - ``unit:bin_front``
      - bin_front
      - M56
-     - S4
+     - M79
    * - ``car_bin_walk``, ``car_bin_walk_pkg``, ``car_bin_walk_prep``
      - ``unit:bin_walk``
      - bin_walk
      - M58
-     - S5
+     - M80
    * - ``car_bin_list``, ``car_bin_list_lines``, ``car_bin_list_out``
      - ``unit:bin_list``
      - bin_list
@@ -282,32 +282,32 @@ Draws
    * - M75
      - ``draw.py --units bin_list --control 1 --data 0 --seed 53 --prefix L``
      - in place of M60, whose line went with the held triangle entry of the list; drawn as L1 and numbered on when the table was merged
-   * - S1
+   * - M76
      - ``draw.py --units regs --files car_event_regs.sv --control 0 --data 1 --seed 55 --prefix S``
      - in place of M74, whose line moved to ``car_event_regs.sv``; drawn from that file alone so
        that the shared block has a row, and to be numbered on when the table is merged
-   * - S2
+   * - M77
      - ``draw.py --units bin_regs --control 0 --data 1 --seed 57 --prefix S``
      - in place of M69, whose line moved to ``car_event_regs.sv``; to be numbered on when the
        table is merged
-   * - S3
+   * - M78
      - ``draw.py --units setup --files car_packet_parse.sv --control 0 --data 1 --seed 59 --prefix S``
      - in place of M23, whose line moved to ``car_packet_parse.sv``; to be numbered on when the
        table is merged
-   * - S4
+   * - M79
      - ``draw.py --units bin_front --control 0 --data 1 --seed 61 --prefix S``
      - in place of M57, whose line moved to ``car_bin_front_box.sv``; to be numbered on when the
        table is merged
-   * - S5
+   * - M80
      - ``draw.py --units bin_walk --control 0 --data 1 --seed 63 --prefix S``
      - in place of M59, whose text changed with the helpers that moved to ``car_bin_walk_pkg.sv``;
        to be numbered on when the table is merged
-   * - S6
+   * - M81
      - ``draw.py --units setup --files car_setup_front.sv,car_packet_parse.sv,car_setup_edge.sv``
        ``--control 1 --data 0 --seed 65 --prefix S``
      - in place of M15, whose line moved to ``car_skid.sv``; to be numbered on when the table is
        merged
-   * - S7
+   * - M82
      - ``draw.py --units shared --files car_skid.sv --control 1 --data 0 --seed 67 --prefix S``
      - ``car_skid`` had no row; to be numbered on when the table is merged
 
@@ -318,10 +318,10 @@ the ``order`` testbench, in a commit of their own before M40 was drawn, and the 
 were added the same way before M56, and the next two before M60. The binner's ports, bank and
 registers, and the ``bin:`` tests of ``run.sh``, were added before M64. ``car_apb_access`` joined
 the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of the draw of M73 and
-M74, and ``car_event_regs`` joined it the same way ahead of S1. ``car_packet_parse`` joined the
-``setup`` unit, with the ``setup_front`` testbench as its test, ahead of S3, and the new files of
-the binner's front end and bin walk joined their units ahead of S4 and S5, and ``car_skid`` joined
-the ``shared`` unit, with the ``setup_front`` testbench as its test, ahead of S6 and S7. Each draw from M40 on was committed before its rows were run.
+M74, and ``car_event_regs`` joined it the same way ahead of M76. ``car_packet_parse`` joined the
+``setup`` unit, with the ``setup_front`` testbench as its test, ahead of M78, and the new files of
+the binner's front end and bin walk joined their units ahead of M79 and M80, and ``car_skid`` joined
+the ``shared`` unit, with the ``setup_front`` testbench as its test, ahead of M81 and M82. Each draw from M40 on was committed before its rows were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -438,9 +438,9 @@ The held triangle entry of the list took M60's line, so M60 was retired and M75 
 place; M75 and M72 were run with ``run.sh`` and both were killed.
 When the sticky errors and counters, the packet framing and the input skid moved to shared
 modules and the binner's front end and bin walk were split, M15, M23, M57, M59, M69 and M74 lost
-their lines and were retired, and S1 to S7 were drawn (S7 for ``car_skid``, which had no row).
+their lines and were retired, and M76 to M82 were drawn (M82 for ``car_skid``, which had no row).
 Each was run with ``make mutants MUTANTS="..."`` together with the rows left in the files that
-moved (M08, M56, M58, M71, M73, S3), and all were killed, while M20 and M32 were proved again.
+moved (M08, M56, M58, M71, M73, M78), and all were killed, while M20 and M32 were proved again.
 So 61 live rows stand: 56
 killed, 4 proved equivalent and 1 waived. The figures of the whole run below are from before
 these changes. The four proofs passed in the same run, and ``make mutants`` exited with zero. The run took
@@ -782,43 +782,43 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - ready flop resets to one
      - ``top:regs``
      - killed
-   * - S1
+   * - M76
      - regs
      - data
      - held flags kept only where a new event sets them
      - ``top:regs``
      - killed (assertion)
-   * - S2
+   * - M77
      - bin_regs
      - data
      - capacity check always fails
      - ``bin:regs``
      - killed (watchdog)
-   * - S3
+   * - M78
      - setup
      - data
      - later beats of a packet take primitive IDs too
      - ``unit:setup_front``
      - killed (assertion)
-   * - S4
+   * - M79
      - bin_front
      - data
      - bin box height two short
      - ``unit:bin_front``
      - killed (watchdog)
-   * - S5
+   * - M80
      - bin_walk
      - data
      - a step down from the lower neighbour one too large
      - ``unit:bin_walk``
      - killed
-   * - S6
+   * - M81
      - setup
      - control
      - every vertex beat counts as malformed
      - ``unit:setup_front``
      - killed
-   * - S7
+   * - M82
      - shared
      - control
      - skid register resets full

@@ -40,6 +40,16 @@ UNITS = {
     "bin_ports": (["car_bin_axi_wr.sv", "car_bin_axi_rd.sv"], "bin:mesh"),
     "bin_bank": (["car_bin_bank.sv"], "bin:frames"),
     "bin_regs": (["car_bin_regs.sv"], "bin:regs"),
+    "tex_in": (["car_tex_in.sv"], "unit:tex_front"),
+    "tex_lod": (["car_tex_lod.sv", "car_tex_lod_log2.sv"], "unit:tex_front"),
+    "tex_probe": (["car_tex_probe.sv"], "unit:tex_front"),
+    "tex_addr": (["car_tex_addr.sv"], "unit:tex_front"),
+    "tex_filter": (["car_tex_filter.sv"], "unit:tex_filter"),
+    "tex_regs": (["car_tex_regs.sv"], "unit:tex_regs"),
+    "tex_tag": (["car_tex_tag.sv"], "unit:tex_tag"),
+    "tex_fill": (["car_tex_fill.sv"], "unit:tex_tag"),
+    "tex_data": (["car_tex_data.sv"], "unit:tex_tag"),
+    "tex_top": (["car_tex_top.sv"], "tex:invalidate_full"),
 }
 
 # Files whose faults another testbench catches
@@ -70,6 +80,7 @@ FILE_TESTS = {
     "car_fifo.sv": "unit:fifo",
     "car_ram_1r1w.sv": "unit:ram",
     "car_skid.sv": "unit:setup_front",
+    "car_tex_lod_log2.sv": "unit:tex_log2",
 }
 
 CONTROL_WORDS = re.compile(

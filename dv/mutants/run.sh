@@ -24,6 +24,7 @@ run_test() {
     unit:*) target="unit UNIT=${test#unit:}" ;;
     top:*)  target="top TEST=${test#top:}" ;;
     bin:*)  target="bin TEST=${test#bin:}" ;;
+    tex:*)  target="tex TEST=${test#tex:}" ;;
     *)      echo "not run|unknown test $test"; return ;;
   esac
   (cd "$dir" && timeout "$MUTANT_TIMEOUT" make --no-print-directory $target) >"$dir/test.log" 2>&1

@@ -62,11 +62,11 @@ module car_tex_fill
   logic                 [                   IndexW-1:0] b_row_q;
   car_tex_addr_t                                        b_level_addr_q;
 
-  // STAGE C: BLOCK INDEX
+  // STAGE C: BLOCK OFFSET
   logic                                                 c_valid_q;
   car_tex_line_t                                        c_line_q;
   car_tex_format_e                                      c_format_q;
-  logic                 [                   IndexW-1:0] c_index_q;
+  car_tex_addr_t                                        c_offset_q;
   car_tex_addr_t                                        c_level_addr_q;
 
   // STAGE D: READ ADDRESS
@@ -107,8 +107,10 @@ module car_tex_fill
     end
   end
 
-  car_tex_addr_t block_addr;
-  assign block_addr = c_level_addr_q + (CarTexAddrW'(c_index_q) << car_tex_block_shift(c_format_q));
+  logic          [IndexW-1:0] b_index;
+  car_tex_addr_t              block_addr;
+  assign b_index    = b_row_q + IndexW'(b_bx_q);
+  assign block_addr = c_level_addr_q + c_offset_q;
 
   // The multiply runs only on misses, since its registers load only with a valid stage.
   always_ff @(posedge clk_i) begin
@@ -130,7 +132,7 @@ module car_tex_fill
     if (b_move) begin
       c_line_q       <= b_line_q;
       c_format_q     <= b_format_q;
-      c_index_q      <= b_row_q + IndexW'(b_bx_q);
+      c_offset_q     <= CarTexAddrW'(b_index) << car_tex_block_shift(b_format_q);
       c_level_addr_q <= b_level_addr_q;
     end
     if (c_move) begin

@@ -2,7 +2,11 @@
 module car_tex_tag
   import car_pkg::*;
   import car_tex_pkg::*;
-(
+#(
+    parameter int unsigned Sets      = CarTexSets,       // sets of a tag bank
+    parameter int unsigned Ways      = CarTexWays,
+    parameter int unsigned MissDepth = CarTexMissDepth
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 in_valid_i,
@@ -31,17 +35,22 @@ module car_tex_tag
   `include "car_assert.svh"
 
   localparam int unsigned Banks = CarTexTagBanks;
-  localparam int unsigned Ways = CarTexWays;
-  localparam int unsigned Lines = CarTexLines;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned Lines = Banks * Sets * Ways;
+  localparam int unsigned IndexW = 2 + SetW + WayW;
   localparam int unsigned Texels = CarTexFootTexels;
-  localparam int unsigned MissDepth = CarTexMissDepth;
   localparam int unsigned MissPtrW = $clog2(MissDepth);
   localparam int unsigned MissCountW = $clog2(MissDepth + 1);
   localparam int unsigned RefMax = (1 << CarTexRefW) - 1;
 
-  typedef logic [CarTexSetW-1:0] set_t;
-  typedef logic [CarTexWayW-1:0] way_t;
+  `CAR_ASSERT_INIT(tag_size_a, Sets >= 2 && Sets <= CarTexSets && Ways >= 2 && Ways <= CarTexWays &&
+                   (1 << SetW) == Sets && (1 << WayW) == Ways)
+
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [WayW-1:0] way_t;
   typedef logic [1:0] bank_t;
+  typedef logic [IndexW-1:0] index_t;  // line in the unit's own tables
 
   // Block identity held in a tag
   typedef struct packed {
@@ -61,22 +70,31 @@ module car_tex_tag
     logic               first;  // first pass of the probe
   } lookup_t;
 
-  function automatic car_tex_line_t line_of(bank_t bank, set_t set, way_t way);
+  // A smaller cache (formal proofs) keeps the line's bank, set and way fields at their places.
+  function automatic index_t index_of(bank_t bank, set_t set, way_t way);
     return {bank, set, way};
+  endfunction
+
+  function automatic car_tex_line_t line_of(bank_t bank, set_t set, way_t way);
+    return {bank, CarTexSetW'(set), CarTexWayW'(way)};
+  endfunction
+
+  function automatic index_t index_of_line(car_tex_line_t line);
+    return {line[CarTexLineW-1-:2], set_t'(line[CarTexWayW+:CarTexSetW]), way_t'(line)};
   endfunction
 
   // Levels and slots rotate the set index so that mip neighbours and textures spread.
   function automatic set_t set_of(key_t key);
-    return {key.by[2:1], key.bx[2:1]} ^ {key.slot[1:0], key.level[1:0]};
+    return set_t'({key.by[2:1], key.bx[2:1]} ^ {key.slot[1:0], key.level[1:0]});
   endfunction
 
   // LINE STATE
-  key_t tag_q[Lines];
+  key_t [Lines-1:0] tag_q;
   logic [Lines-1:0] valid_q;
   logic [Lines-1:0] filled_q;
   logic [Lines-1:0] error_q;
   logic [Lines-1:0][CarTexRefW-1:0] count_q;
-  way_t [Banks-1:0][CarTexSets-1:0] rotate_q;  // next victim way when no way is invalid
+  way_t [Banks-1:0][Sets-1:0] rotate_q;  // next victim way when no way is invalid
   logic [MissCountW-1:0] unfilled_q;  // lines allocated and not yet filled
 
   logic [Lines-1:0] zero;
@@ -84,8 +102,14 @@ module car_tex_tag
     assign zero[l] = count_q[l] == '0;
   end
 
-  assign line_filled_o = filled_q;
-  assign line_error_o  = error_q;
+  always_comb begin
+    line_filled_o = '0;
+    line_error_o  = '0;
+    for (int l = 0; l < Lines; l++) begin
+      line_filled_o[line_of(bank_t'(l>>(SetW+WayW)), set_t'(l>>WayW), way_t'(l))] = filled_q[l];
+      line_error_o[line_of(bank_t'(l>>(SetW+WayW)), set_t'(l>>WayW), way_t'(l))]  = error_q[l];
+    end
+  end
 
   // PASS SPLIT
   // A probe that conflicts on one axis goes as two passes, one per texel column or row, and one
@@ -166,14 +190,38 @@ module car_tex_tag
     split_lookup.pass.level_weight = split_q.level_weight;
   end
 
-  assign in_ready_o = !split_valid_q || (s1_take && split_last);
+  // INPUT SKID
+  // The ready is a flop, so stage 2's go never reaches car_tex_addr. A probe taken while the
+  // split register is busy waits here and goes first once the split register frees.
+  logic           skid_valid_q;
+  car_tex_fetch_t skid_q;
+  logic           split_free;
+
+  assign in_ready_o = !skid_valid_q;
+  assign split_free = !split_valid_q || (s1_take && split_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !split_free;
+    end else begin
+      skid_valid_q <= in_valid_i && !split_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q && in_valid_i && !split_free) begin
+      skid_q <= in_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_valid_q <= 1'b0;
       split_pass_q  <= '0;
-    end else if (in_ready_o) begin
-      split_valid_q <= in_valid_i;
+    end else if (split_free) begin
+      split_valid_q <= skid_valid_q || in_valid_i;
       split_pass_q  <= '0;
     end else if (s1_take) begin
       split_pass_q <= split_pass_q + 1'b1;
@@ -181,7 +229,9 @@ module car_tex_tag
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_ready_o && in_valid_i) begin
+    if (split_free && skid_valid_q) begin
+      split_q <= skid_q;
+    end else if (split_free && in_valid_i) begin
       split_q <= in_i;
     end
   end
@@ -195,8 +245,8 @@ module car_tex_tag
   logic [Banks-1:0][Ways-1:0] s1_hit;
   for (genvar b = 0; b < Banks; b++) begin : gen_compare
     for (genvar w = 0; w < Ways; w++) begin : gen_way
-      car_tex_line_t line;
-      assign line         = line_of(bank_t'(b), s1_q.set[b], way_t'(w));
+      index_t line;
+      assign line         = index_of(bank_t'(b), s1_q.set[b], way_t'(w));
       assign s1_hit[b][w] = s1_q.look[b] && valid_q[line] && tag_q[line] == s1_q.key[b];
     end
   end
@@ -242,8 +292,8 @@ module car_tex_tag
     way_t            start;
 
     for (genvar w = 0; w < Ways; w++) begin : gen_way
-      car_tex_line_t line;
-      assign line     = line_of(bank_t'(b), s2_q.set[b], way_t'(w));
+      index_t line;
+      assign line     = index_of(bank_t'(b), s2_q.set[b], way_t'(w));
       assign free[w]  = zero[line];
       assign empty[w] = !valid_q[line];
     end
@@ -289,13 +339,13 @@ module car_tex_tag
   logic [Lines-1:0] allocate;
 
   for (genvar l = 0; l < Lines; l++) begin : gen_count
-    localparam bank_t Bank = bank_t'(l >> (CarTexSetW + CarTexWayW));
-    localparam set_t Set = set_t'(l >> CarTexWayW);
+    localparam bank_t Bank = bank_t'(l >> (SetW + WayW));
+    localparam set_t Set = set_t'(l >> WayW);
     localparam way_t Way = way_t'(l);
 
     assign raise[l] = go && s2_q.look[Bank] && s2_q.set[Bank] == Set && use_way[Bank] == Way;
     assign allocate[l] = raise[l] && !s2_hit_q[Bank];
-    assign lower[l] = release_valid_i[Bank] && release_line_i[Bank] == car_tex_line_t'(l);
+    assign lower[l] = release_valid_i[Bank] && release_line_i[Bank] == line_of(Bank, Set, Way);
     assign drop[l] = lower[l] && !raise[l] && count_q[l] == CarTexRefW'(1) && error_q[l];
   end
 
@@ -321,7 +371,9 @@ module car_tex_tag
           valid_q[l]  <= 1'b0;
           filled_q[l] <= 1'b0;
           error_q[l]  <= 1'b0;
-        end else if (filled_valid_i && filled_i.line == car_tex_line_t'(l)) begin
+        end else if (filled_valid_i && filled_i.line == line_of(
+                         bank_t'(l >> (SetW + WayW)), set_t'(l >> WayW), way_t'(l)
+                     )) begin
           filled_q[l] <= 1'b1;
           error_q[l]  <= filled_i.error;
         end
@@ -332,7 +384,7 @@ module car_tex_tag
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < Banks; b++) begin
       if (need[b] && go) begin
-        tag_q[line_of(bank_t'(b), s2_q.set[b], victim[b])] <= s2_q.key[b];
+        tag_q[index_of(bank_t'(b), s2_q.set[b], victim[b])] <= s2_q.key[b];
       end
     end
   end
@@ -365,7 +417,7 @@ module car_tex_tag
         hit[victim[b]] = s1_q.look[b] && s1_q.key[b] == s2_q.key[b];
       end
       for (int w = 0; w < Ways; w++) begin
-        if (drop[line_of(bank_t'(b), s1_q.set[b], way_t'(w))]) begin
+        if (drop[index_of(bank_t'(b), s1_q.set[b], way_t'(w))]) begin
           hit[w] = 1'b0;
         end
       end
@@ -391,7 +443,7 @@ module car_tex_tag
       s2_hit_q   <= '0;
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        if (s2_hit_q[b] && drop[line_of(bank_t'(b), s2_q.set[b], s2_way_q[b])]) begin
+        if (s2_hit_q[b] && drop[index_of(bank_t'(b), s2_q.set[b], s2_way_q[b])]) begin
           s2_hit_q[b] <= 1'b0;
         end
       end
@@ -470,7 +522,8 @@ module car_tex_tag
   end
 
   // STATUS AND EVENTS
-  assign empty_o     = !split_valid_q && !s1_valid_q && !s2_valid_q && unfilled_q == '0;
+  assign empty_o     = !skid_valid_q && !split_valid_q && !s1_valid_q && !s2_valid_q &&
+                       unfilled_q == '0;
   assign probe_o     = go && !s2_q.pass.marker && s2_q.first;
   assign lookup_o    = go && !s2_q.pass.marker;
   assign stall_set_o = s2_valid_q && (need & ~found) != '0;
@@ -487,6 +540,7 @@ module car_tex_tag
   `CAR_ASSERT(tag_miss_stable_a, (miss_valid_o && !miss_ready_i) |=> (miss_valid_o && $stable
                                  (miss_o)))
   `CAR_ASSERT(tag_push_room_a, push_o |-> !fifo_full_i)
+  `CAR_ASSERT(tag_skid_behind_a, skid_valid_q |-> split_valid_q)
   `CAR_ASSERT(tag_miss_queue_a,
               32'(miss_count_q) <= 32'(unfilled_q) && 32'(unfilled_q) <= MissDepth)
   `CAR_ASSERT(tag_count_underflow_a, (lower & zero & ~raise) == '0)
@@ -498,8 +552,9 @@ module car_tex_tag
   `CAR_ASSERT(tag_invalid_free_a, (~valid_q & ~zero) == '0)
   `CAR_ASSERT(tag_release_filled_a, (lower & ~(valid_q & filled_q)) == '0)
   `CAR_ASSERT(tag_filled_expected_a,
-              filled_valid_i |-> (valid_q[filled_i.line] && !filled_q[filled_i.line]))
-  `CAR_ASSERT(tag_filled_alone_a, filled_valid_i |-> !allocate[filled_i.line])
+              filled_valid_i |-> (valid_q[index_of_line(filled_i.line)] &&
+                                  !filled_q[index_of_line(filled_i.line)]))
+  `CAR_ASSERT(tag_filled_alone_a, filled_valid_i |-> !allocate[index_of_line(filled_i.line)])
   `CAR_ASSERT(tag_invalidate_idle_a, invalidate_i |-> (empty_o && count_q == '0))
   `CAR_ASSERT(tag_stage2_hit_a, s2_valid_q |-> (s2_hit_q & ~s2_q.look) == '0)
   `CAR_ASSERT_KNOWN(tag_in_ready_known_a, in_ready_o)
@@ -510,20 +565,20 @@ module car_tex_tag
     for (genvar w = 0; w < Ways; w++) begin : gen_way_checks
       `CAR_ASSERT(tag_hit_holds_block_a,
                   (go && s2_q.look[b] && s2_hit_q[b] && s2_way_q[b] == way_t'(w)) |->
-                  (valid_q[line_of(
+                  (valid_q[index_of(
                       bank_t'(b), s2_q.set[b], way_t'(w)
-                  )] && tag_q[line_of(
+                  )] && tag_q[index_of(
                       bank_t'(b), s2_q.set[b], way_t'(w)
                   )] == s2_q.key[b]))
       `CAR_ASSERT(tag_miss_no_block_a,
-                  (go && need[b]) |-> !(valid_q[line_of(
+                  (go && need[b]) |-> !(valid_q[index_of(
                       bank_t'(b), s2_q.set[b], way_t'(w)
-                  )] && tag_q[line_of(
+                  )] && tag_q[index_of(
                       bank_t'(b), s2_q.set[b], way_t'(w)
                   )] == s2_q.key[b]))
       `CAR_COVER(tag_victim_way_c, go && need[b] && victim[b] == way_t'(w))
     end
-    `CAR_COVER(tag_hit_filling_c, go && s2_q.look[b] && s2_hit_q[b] && !filled_q[line_of(
+    `CAR_COVER(tag_hit_filling_c, go && s2_q.look[b] && s2_hit_q[b] && !filled_q[index_of(
                bank_t'(b), s2_q.set[b], s2_way_q[b])])
     `CAR_COVER(tag_full_set_c, s2_valid_q && need[b] && !found[b])
   end

@@ -24,7 +24,18 @@ BIN_UNITS = {
     "u_replay": "car_bin_replay",
     "u_axi_rd": "car_bin_axi_rd",
 }
-TOPS = {"car_top": CAR_UNITS, "car_bin_top": BIN_UNITS}
+TEX_UNITS = {
+    "u_regs": "car_tex_regs",
+    "u_in": "car_tex_in",
+    "u_lod": "car_tex_lod",
+    "u_probe": "car_tex_probe",
+    "u_addr": "car_tex_addr",
+    "u_tag": "car_tex_tag",
+    "u_fill": "car_tex_fill",
+    "u_data": "car_tex_data",
+    "u_filter": "car_tex_filter",
+}
+TOPS = {"car_top": CAR_UNITS, "car_bin_top": BIN_UNITS, "car_tex_top": TEX_UNITS}
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rdata_out"}
 CLOCK_PINS = {"CLK", "rclk", "wclk"}
 # Register-file macros of the macro mode count like registers

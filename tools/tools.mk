@@ -27,7 +27,7 @@ regress_cmd = tools/regress.sh $(1) $(2)
 synth_cmd = mkdir -p $(1) && \
   { gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
-  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] && [ $(2) != car_tex_top ] || \
     { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
 # Synthesis with the register-file macros kept as cells, timed with them. $(1) output folder,
@@ -35,7 +35,7 @@ synth_cmd = mkdir -p $(1) && \
 synth_macros_top_cmd = mkdir -p $(1) && \
   { SYNTH_RAMS=macros gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
-  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] && [ $(2) != car_tex_top ] || \
     { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
 # Proofs. $(1) job file in formal/, $(2) tasks; work folders go under $(BUILD)/formal

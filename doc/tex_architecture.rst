@@ -36,7 +36,7 @@ Units
      - 8-entry FIFO, credits
    * - ``car_tex_lod``
      - scaled gradients, squared lengths, exact log2, probe count, LOD, level choice and filter
-     - 23-entry FIFO, credits
+     - 24-entry FIFO, credits
    * - ``car_tex_probe``
      - one item per probe on each level, probe positions along the major axis
      - 13-entry FIFO, credits
@@ -65,7 +65,7 @@ Latencies
 
 With nothing waiting, an item spends these cycles in each unit, counted from its input
 handshake to the head of its output buffer: ``car_tex_in`` 7 from issue (8 from the ``tlast``
-beat), ``car_tex_lod`` 22, ``car_tex_probe`` 12, ``car_tex_addr`` 5, ``car_tex_tag`` 2 to the
+beat), ``car_tex_lod`` 23, ``car_tex_probe`` 12, ``car_tex_addr`` 5, ``car_tex_tag`` 2 to the
 latency FIFO, ``car_tex_data`` 1 from the head's read to its output queue, and
 ``car_tex_filter`` 12 to the response port. A miss reaches the read port four cycles after
 ``car_tex_fill`` takes it, and its line is written one cycle after the last beat.

@@ -31,8 +31,8 @@ never stalled.
    * - ``car_tex_lod``
      - ``car_tex_pixel_t``
      - ``car_tex_foot_t``
-     - 22
      - 23
+     - 24
    * - ``car_tex_probe``
      - ``car_tex_foot_t``
      - ``car_tex_probe_t``
@@ -102,8 +102,10 @@ One pixel a cycle goes through these stages.
      - their squares on four multipliers
    * - length (5)
      - Lx and Ly on two adders
+   * - log table
+     - the table entries of Lx and Ly
    * - log
-     - Qx = lg(Lx) and Qy = lg(Ly)
+     - Qx = lg(Lx) and Qy = lg(Ly) from the compares
    * - major
      - major axis, D = Qmax - Qmin, Qmax >> 1, whether anisotropy is enabled
    * - count
@@ -127,7 +129,10 @@ candidate c_i and the offset of the threshold 2^((c_i + 1)/256), rounded up to 2
 start of the interval, in units of 2^-23. When the threshold lies beyond the interval the offset is
 written as 2^14, which no remainder reaches, so one compare of the low 14 fraction bits decides
 c_i or c_i + 1. The generator works in integers only. Because the steps are a concatenation,
-lg(x) = {exponent - 127, steps} for a normal x.
+lg(x) = {exponent - 127, steps} for a normal x. The module's table read and compare meet at a
+pair of ports, and ``car_tex_lod`` registers between them, because in one cycle after the
+adder's output register the two missed the clock at the slow corner (see Texture unit synthesis,
+Timing closure). The unit test connects the ports directly.
 
 car_tex_probe
 -------------

@@ -24,9 +24,9 @@ module car_tex_lod
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
   localparam int unsigned FpLat = 2 * CarFmulLat + CarFaddLat;
-  // An item holds its credit through the operand register, the FP chain, five integer stages
+  // An item holds its credit through the operand register, the FP chain, six integer stages
   // and the FIFO head, and this is the least depth that accepts one item a cycle.
-  localparam int unsigned OutDepth = FpLat + 8;
+  localparam int unsigned OutDepth = FpLat + 9;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam logic [ExpW-1:0] ExpBias = 8'd127;
@@ -241,6 +241,32 @@ module car_tex_lod
       .q_o    (side_late)
   );
 
+  // AXIS LOG TABLES
+  // The log2 is cut after its table read: the read and the compare behind it did not fit one
+  // cycle after the adder's output register.
+  car_tex_log2_split_t split_x;
+  car_tex_log2_split_t split_y;
+  logic                table_valid_q;
+  side_t               table_side_q;
+  car_tex_log2_split_t table_x_q;
+  car_tex_log2_split_t table_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_valid_q <= 1'b0;
+    end else begin
+      table_valid_q <= side_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (side_valid) begin
+      table_side_q <= side_late;
+      table_x_q    <= split_x;
+      table_y_q    <= split_y;
+    end
+  end
+
   // AXIS LOGS
   car_tex_log2_t log_x;
   car_tex_log2_t log_y;
@@ -251,11 +277,15 @@ module car_tex_lod
 
   car_tex_lod_log2 u_log_x (
       .value_i(length[0]),
+      .split_o(split_x),
+      .split_i(table_x_q),
       .log2_o (log_x)
   );
 
   car_tex_lod_log2 u_log_y (
       .value_i(length[1]),
+      .split_o(split_y),
+      .split_i(table_y_q),
       .log2_o (log_y)
   );
 
@@ -263,13 +293,13 @@ module car_tex_lod
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
     end else begin
-      log_valid_q <= side_valid;
+      log_valid_q <= table_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (side_valid) begin
-      log_side_q <= side_late;
+    if (table_valid_q) begin
+      log_side_q <= table_side_q;
       log_x_q    <= log_x;
       log_y_q    <= log_y;
     end

@@ -88,12 +88,14 @@ module car_tex_data
 
   // RELEASES
   // The texels of one tag bank share one line in a pass, so each bank releases at most one.
+  // The lines and read addresses come from the head alone and only the valids wait for the go,
+  // which is late: it follows the filled lookup of four lines.
   always_comb begin
     release_valid_o = '0;
     release_line_o  = '0;
     for (int t = Texels - 1; t >= 0; t--) begin
-      if (head_go && reads[t]) begin
-        release_valid_o[head.line[t][CarTexLineW-1-:2]] = 1'b1;
+      if (reads[t]) begin
+        release_valid_o[head.line[t][CarTexLineW-1-:2]] = head_go;
         release_line_o[head.line[t][CarTexLineW-1-:2]]  = head.line[t];
       end
     end
@@ -109,8 +111,8 @@ module car_tex_data
     bank_read = '0;
     bank_line = '0;
     for (int t = Texels - 1; t >= 0; t--) begin
-      if (head_go && reads[t]) begin
-        bank_read[parity[t]] = 1'b1;
+      if (reads[t]) begin
+        bank_read[parity[t]] = head_go;
         bank_line[parity[t]] = head.line[t];
       end
     end

@@ -349,6 +349,32 @@ module car_tex_tag
     assign drop[l] = lower[l] && !raise[l] && count_q[l] == CarTexRefW'(1) && error_q[l];
   end
 
+  // The raise and the release come late, from the go and the FIFO head, so they only choose
+  // which bits of the count flip: the trailing ones for a raise, the trailing zeros for a
+  // release. Written as an add, synthesis shared one adder behind them and put its carry chain
+  // after the go.
+  logic [Lines-1:0][CarTexRefW-1:0] flip_up;
+  logic [Lines-1:0][CarTexRefW-1:0] flip_down;
+  logic [Lines-1:0][CarTexRefW-1:0] count_next;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      flip_up[l][0]   = 1'b1;
+      flip_down[l][0] = 1'b1;
+      for (int i = 1; i < CarTexRefW; i++) begin
+        flip_up[l][i]   = flip_up[l][i-1] && count_q[l][i-1];
+        flip_down[l][i] = flip_down[l][i-1] && !count_q[l][i-1];
+      end
+      unique case ({
+        raise[l], lower[l]
+      })
+        2'b10:   count_next[l] = count_q[l] ^ flip_up[l];
+        2'b01:   count_next[l] = count_q[l] ^ flip_down[l];
+        default: count_next[l] = count_q[l];
+      endcase
+    end
+  end
+
   // LINE UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +388,7 @@ module car_tex_tag
       error_q  <= '0;
     end else begin
       for (int l = 0; l < Lines; l++) begin
-        count_q[l] <= count_q[l] + CarTexRefW'(raise[l]) - CarTexRefW'(lower[l]);
+        count_q[l] <= count_next[l];
         if (allocate[l]) begin
           valid_q[l]  <= 1'b1;
           filled_q[l] <= 1'b0;

@@ -40,6 +40,8 @@ module car_tex_addr
   localparam car_tex_coord_t CoordMin = {1'b1, {(CarTexCoordW - 1) {1'b0}}};
   localparam car_tex_coord_t ClampLow = -(car_tex_coord_t'(1) <<< CarTexCoordFrac);
   localparam car_tex_coord_t ClampHigh = car_tex_coord_t'(1) <<< (CarTexCoordFrac + 1);
+  localparam logic [CarTexCoordW-2:0] MagClampLow = (CarTexCoordW - 1)'(1) << CarTexCoordFrac;
+  localparam logic [CarTexCoordW-2:0] MagClampHigh = (CarTexCoordW - 1)'(1) << (CarTexCoordFrac + 1);
 
   typedef logic signed [IndexW-1:0] index_t;
   typedef logic signed [WrapW-1:0] wrap_t;
@@ -178,10 +180,20 @@ module car_tex_addr
     car_tex_coord_t                       fixed;
     logic           [CarTexCoordFrac-1:0] fraction;
     logic           [    CarTexSizeW-1:0] blocks;
+    logic                                 below_low;
+    logic                                 above_high;
 
     assign fixed    = to_fixed(align_q[a]);
     assign fraction = fixed[CarTexCoordFrac-1:0];
     assign blocks   = (align_size_q[a] + CarTexSizeW'(3)) >> 2;
+
+    // The clamp compares read the magnitude, so they run beside the negation of a negative x
+    // rather than behind it. A negative x is below -1 when |x| 2^24 with its floor bit is above 2^24.
+    assign below_low = !align_q[a].zero && align_q[a].sign &&
+                       (align_q[a].saturate ||
+                        {align_q[a].whole, align_q[a].below} > {MagClampLow, 1'b0});
+    assign above_high = !align_q[a].zero && !align_q[a].sign &&
+                        (align_q[a].saturate || align_q[a].whole > MagClampHigh);
 
     always_comb begin
       unique case (wrap_align[a])
@@ -191,9 +203,9 @@ module car_tex_addr
                                                 WrapW'({1'b0, fraction});
         end
         default: begin
-          if (fixed < ClampLow) begin
+          if (below_low) begin
             wrapped[a] = WrapW'(ClampLow);
-          end else if (fixed > ClampHigh) begin
+          end else if (above_high) begin
             wrapped[a] = WrapW'(ClampHigh);
           end else begin
             wrapped[a] = WrapW'(fixed);

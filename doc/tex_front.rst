@@ -103,11 +103,13 @@ One pixel a cycle goes through these stages.
    * - length (5)
      - Lx and Ly on two adders
    * - log
-     - Qx = lg(Lx) and Qy = lg(Ly)
+     - the log2 table entries of Lx and Ly
    * - major
-     - major axis, D = Qmax - Qmin, Qmax >> 1, whether anisotropy is enabled
+     - Qx = lg(Lx) and Qy = lg(Ly) from the table compares, major axis, Qx - Qy, Qmax >> 1,
+       whether anisotropy is enabled
    * - count
-     - N0 from the 15 thresholds as a thermometer code, N = min(N0, A)
+     - N0 from D = Qmax - Qmin, the magnitude of Qx - Qy, and the 15 thresholds as a
+       thermometer code, N = min(N0, A)
    * - bias
      - B = R + both biases, with C_N from a 16-entry constant
    * - clamp
@@ -127,7 +129,10 @@ candidate c_i and the offset of the threshold 2^((c_i + 1)/256), rounded up to 2
 start of the interval, in units of 2^-23. When the threshold lies beyond the interval the offset is
 written as 2^14, which no remainder reaches, so one compare of the low 14 fraction bits decides
 c_i or c_i + 1. The generator works in integers only. Because the steps are a concatenation,
-lg(x) = {exponent - 127, steps} for a normal x.
+lg(x) = {exponent - 127, steps} for a normal x. The table read and the compare meet at a pair
+of ports, and ``car_tex_lod`` registers between them, because in one cycle after the adder's
+output register the two missed the clock at the slow corner (see Texture unit synthesis, Timing
+closure). The unit test connects the ports directly.
 
 car_tex_probe
 -------------

@@ -20,6 +20,7 @@ module car_tex_lod
   localparam int unsigned Grads = 4;  // dudx, dvdx, dudy, dvdy
   localparam int unsigned Thresholds = CarTexAnisoMax - 1;
   localparam int unsigned DiffW = CarTexLog2W;  // Qmax - Qmin, unsigned
+  localparam int unsigned SpanW = CarTexLog2W + 1;  // Qx - Qy, signed
   localparam int unsigned SumW = CarTexLog2W + 2;  // LOD before the clamps
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
@@ -242,20 +243,29 @@ module car_tex_lod
   );
 
   // AXIS LOGS
-  car_tex_log2_t log_x;
-  car_tex_log2_t log_y;
-  logic          log_valid_q;
-  side_t         log_side_q;
-  car_tex_log2_t log_x_q;
-  car_tex_log2_t log_y_q;
+  // The stage registers the log2 table reads, and the compares that finish the logs run at the
+  // head of the major stage. Table read and compare together did not fit one cycle after the
+  // adder's output register.
+  car_tex_log2_split_t split_x;
+  car_tex_log2_split_t split_y;
+  car_tex_log2_t       log_x;
+  car_tex_log2_t       log_y;
+  logic                log_valid_q;
+  side_t               log_side_q;
+  car_tex_log2_split_t split_x_q;
+  car_tex_log2_split_t split_y_q;
 
   car_tex_lod_log2 u_log_x (
       .value_i(length[0]),
+      .split_o(split_x),
+      .split_i(split_x_q),
       .log2_o (log_x)
   );
 
   car_tex_lod_log2 u_log_y (
       .value_i(length[1]),
+      .split_o(split_y),
+      .split_i(split_y_q),
       .log2_o (log_y)
   );
 
@@ -270,8 +280,8 @@ module car_tex_lod
   always_ff @(posedge clk_i) begin
     if (side_valid) begin
       log_side_q <= side_late;
-      log_x_q    <= log_x;
-      log_y_q    <= log_y;
+      split_x_q  <= split_x;
+      split_y_q  <= split_y;
     end
   end
 
@@ -282,11 +292,11 @@ module car_tex_lod
   major_t                      major;
   logic                        major_valid_q;
   major_t                      major_q;
-  logic            [DiffW-1:0] diff_q;
+  logic signed     [SpanW-1:0] span_q;
   car_tex_log2_t               half_q;
   logic                        aniso_q;
 
-  assign x_major = log_x_q >= log_y_q;
+  assign x_major = log_x >= log_y;
   assign log_min_filter = desc_i[log_side_q.slot].min_filter;
   assign log_max_aniso = desc_i[log_side_q.slot].max_aniso;
 
@@ -316,8 +326,8 @@ module car_tex_lod
   always_ff @(posedge clk_i) begin
     if (log_valid_q) begin
       major_q <= major;
-      diff_q <= x_major ? DiffW'(log_x_q - log_y_q) : DiffW'(log_y_q - log_x_q);
-      half_q <= (x_major ? log_x_q : log_y_q) >>> 1;
+      span_q <= SpanW'(log_x) - SpanW'(log_y);
+      half_q <= (x_major ? log_x : log_y) >>> 1;
       aniso_q <= !log_side_q.lod_mode && log_min_filter == CarTexFilterLinear &&
                  log_max_aniso > CarTexAnisoW'(1);
     end
@@ -334,10 +344,14 @@ module car_tex_lod
 
   assign major_max_aniso = desc_i[major_q.pass.slot].max_aniso;
 
-  // The thresholds rise, so the compares form a thermometer code.
+  // The thresholds rise, so the compares form a thermometer code. The major stage keeps the
+  // signed Qx - Qy, so that no choice of operands by the major axis stands in front of its
+  // subtract, and the compares here take both signs.
   always_comb begin
     for (int unsigned n = 0; n < Thresholds; n++) begin
-      above[n] = diff_q > AnisoThreshold[n];
+      logic signed [SpanW-1:0] bound;
+      bound    = signed'(SpanW'(AnisoThreshold[n]));
+      above[n] = span_q > bound || span_q < -bound;
     end
     probes_table = CarTexAnisoW'(1);
     for (int unsigned n = 0; n < Thresholds; n++) begin

@@ -107,6 +107,14 @@ package car_tex_pkg;
   typedef logic [CarTexFp16W-1:0]          car_fp16_t;
   typedef logic [31:0]                     car_rgba8_t;   // R [7:0], G [15:8], B [23:16], A [31:24]
 
+  // Table read of the LOD's log2, which car_tex_lod registers before the compare
+  typedef struct packed {
+    logic [7:0]  exponent;
+    logic [7:0]  candidate;
+    logic [14:0] offset;
+    logic [13:0] low;        // fraction bits below the table index
+  } car_tex_log2_split_t;
+
   // ENUMS
   typedef enum logic [1:0] {
     CarTexGradImplicit = 2'd0,

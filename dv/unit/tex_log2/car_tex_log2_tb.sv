@@ -9,11 +9,14 @@ module car_tex_log2_tb;
   // undecided. Thresholds carry an error of about 2^-29 in these units.
   localparam real Guard = 1.0e-6;
 
-  car_fp_t       value;
-  car_tex_log2_t log2;
+  car_fp_t             value;
+  car_tex_log2_split_t split;
+  car_tex_log2_t       log2;
 
   car_tex_lod_log2 dut (
       .value_i(value),
+      .split_o(split),
+      .split_i(split),
       .log2_o (log2)
   );
 

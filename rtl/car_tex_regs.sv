@@ -33,8 +33,11 @@ module car_tex_regs
   localparam int unsigned StepW = $clog2(Steps);
   localparam int unsigned FlushCycles = 4;  // level pipeline and check stage after the last step
   localparam int unsigned BlocksW = CarTexBprW + 1;  // blocks per row of an unchecked size
-  localparam int unsigned ProductW = 2 * BlocksW;
-  localparam int unsigned RunW = ProductW;  // sum of every level, below 2^28 for any size field
+  localparam int unsigned BlocksMax = 1 << (CarTexSizeW - 2);  // ceil(32,767 / 4)
+  // BX_l and BY_l are at most 2^13, so the product takes one bit less than two operands. The
+  // unused top bit ended the multiplier's carry chain and missed the clock by a few picoseconds.
+  localparam int unsigned ProductW = 2 * BlocksW - 1;
+  localparam int unsigned RunW = 2 * BlocksW;  // sum of every level, below 2^28 for any size field
   localparam int unsigned EndW = CarTexAddrW + 1;
 
   // Descriptor word 3
@@ -302,8 +305,8 @@ module car_tex_regs
   logic                 [  CarTexSlotW-1:0]                   p2_slot_q;
   logic                 [ CarTexLevelW-1:0]                   p2_level_q;
   logic                 [   CarTexBprW-1:0]                   p2_bpr_q;
-  logic                 [     ProductW-1:0]                   p2_product_q;
-  logic                 [              2:0]                   p2_shift_q;
+  logic                 [     ProductW-1:0]                   p2_units_q;
+  logic                                                       p2_round_q;
   logic                 [         RunW-1:0]                   p2_run_q;
   logic                                                       p2_last_q;
 
@@ -315,6 +318,7 @@ module car_tex_regs
   logic                 [         RunW-1:0]                   p3_next_q;
   logic                                                       p3_last_q;
 
+  logic                 [     ProductW-1:0]                   product;
   logic                 [     ProductW-1:0]                   level_units;
   logic                                                       units_round;
   logic                 [  CarTexSlots-1:0][        RunW-1:0] run_q;
@@ -359,8 +363,8 @@ module car_tex_regs
       p2_slot_q    <= p1_slot_q;
       p2_level_q   <= p1_level_q;
       p2_bpr_q     <= CarTexBprW'(p1_bx_q);
-      p2_product_q <= p1_bx_q * p1_by_q;
-      p2_shift_q   <= p1_shift_q;
+      p2_units_q   <= level_units;
+      p2_round_q   <= units_round;
       p2_run_q     <= run_q[p1_slot_q];
       p2_last_q    <= (p1_level_q + 1'b1 == committed_q[p1_slot_q].control.levels);
     end
@@ -369,26 +373,29 @@ module car_tex_regs
       p3_level_q <= p2_level_q;
       p3_bpr_q <= p2_bpr_q;
       p3_offset_q <= CarTexOffsetW'(p2_run_q);
-      p3_next_q <= p2_run_q + RunW'(level_units) + RunW'(units_round);
+      p3_next_q <= p2_run_q + RunW'(p2_units_q) + RunW'(p2_round_q);
       p3_last_q <= p2_last_q;
     end
   end
 
   // Blocks of K bytes in 64-byte units, rounded up: the dropped bits become the carry into the
-  // running sum, so the stage has one carry chain.
+  // running sum, so the sum stage has one carry chain. The shift follows the multiply in its
+  // stage, so that the sum starts from flops.
+  assign product = p1_bx_q * p1_by_q;
+
   always_comb begin
-    unique case (p2_shift_q)
+    unique case (p1_shift_q)
       3'd6: begin
-        level_units = p2_product_q;
+        level_units = product;
         units_round = 1'b0;
       end
       3'd5: begin
-        level_units = p2_product_q >> 1;
-        units_round = p2_product_q[0];
+        level_units = product >> 1;
+        units_round = product[0];
       end
       default: begin
-        level_units = p2_product_q >> 2;
-        units_round = |p2_product_q[1:0];
+        level_units = product >> 2;
+        units_round = |product[1:0];
       end
     endcase
   end
@@ -613,6 +620,8 @@ module car_tex_regs
   `CAR_ASSERT(no_valid_slot_while_checking_a,
               (seq_q inside {SeqLevels, SeqCheck}) && commit_q |-> slot_ok_q == '0)
   `CAR_ASSERT(slot_ok_enabled_a, (slot_ok_q & desc_err_q) == '0)
+  `CAR_ASSERT(blocks_range_a,
+              p1_valid_q |-> (32'(p1_bx_q) <= BlocksMax && 32'(p1_by_q) <= BlocksMax))
   `CAR_ASSERT_KNOWN(hold_known_a, hold_o)
   `CAR_ASSERT_KNOWN(invalidate_known_a, invalidate_o)
   `CAR_COVER(merge_c, ctrl_go && seq_q == SeqDrain)

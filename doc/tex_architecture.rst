@@ -164,3 +164,5 @@ Unit notes
 - ``tex_cache.rst``: lines and tags, ``car_tex_tag``, ``car_tex_fill`` and ``car_tex_data``,
   their checks and testbench. ``tex_model.rst`` gives the two model checks of the cache.
 - ``tex_back.rst``: ``car_tex_filter``, ``car_tex_regs`` and ``car_tex_top``.
+- ``tex_synthesis.rst``: both synthesis runs of ``car_tex_top``, their per-unit tables and the
+  paths that were fixed to meet the clock.

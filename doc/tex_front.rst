@@ -218,7 +218,9 @@ Synthesis
 
 Each unit synthesized alone by ``make synth SYNTH_TOP=<unit>`` (balanced goal, ASAP7 RVT at the
 slow corner, 2,500 ps clock, ports at 500 ps). Every output FIFO is at most 4,096 bits and stays
-in flops.
+in flops. The rows of ``car_tex_lod`` and ``car_tex_addr`` are from their RTL after the timing
+closure of the whole unit (Texture unit synthesis), the other two from before it, when those
+units were already as they are now.
 
 .. list-table::
    :header-rows: 1
@@ -237,10 +239,10 @@ in flops.
      - 6,708
    * - ``car_tex_lod``
      - 0
-     - +52.3
-     - 7,512.6
-     - 52,645
-     - 12,705
+     - +64.9
+     - 7,533.3
+     - 52,780
+     - 12,764
    * - ``car_tex_probe``
      - 0
      - +203.5
@@ -249,7 +251,7 @@ in flops.
      - 4,177
    * - ``car_tex_addr``
      - 0
-     - +270.9
-     - 1,374.3
-     - 10,015
+     - +423.7
+     - 1,365.4
+     - 9,831
      - 1,866

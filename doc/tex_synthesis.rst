@@ -1,0 +1,209 @@
+Texture unit synthesis
+======================
+
+We synthesize the texture unit's top, ``car_tex_top``, for ASAP7 with the RVT cells at the slow
+corner, against ``syn/car_top.sdc`` (400 MHz, 2,500 ps clock with 50 ps of uncertainty, ports
+bounded at 600 ps) and under the balanced goal. The balanced goal trades slack that its own
+layout estimate does not need into area, so every path is slowed down to that estimate of the
+clock, and the slack in the timing report is mostly the difference between the two. There are
+two modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - target
+     - RAMs above 4,096 bits
+   * - ``make synth SYNTH_TOP=car_tex_top``
+     - cut to one word, since the macros are placed only in layout
+   * - ``make synth-macros SYNTH_TOP=car_tex_top``
+     - on the register-file macros (``car_ram_1r1w`` under ``CAR_RAM_MACROS``), timed with their
+       Liberty models, with the buffer trees to register and macro data pins built
+
+``tools/README.rst`` names the tool and its settings. A unit synthesized alone
+(``SYNTH_TOP=car_tex_tag``, say) also has its RAMs cut to one word, so only the two runs of the
+top time the unit as it is built.
+
+Results
+-------
+
+Both runs are of the RTL of this commit, on a machine loaded with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - WNS (ps)
+     - TNS (ps)
+     - worst endpoint slack (ps)
+     - area (um^2)
+     - cells
+   * - ``make synth SYNTH_TOP=car_tex_top``
+     - 0
+     - 0
+     - 85.8
+     - 36,873.1
+     - 248,388
+   * - ``make synth-macros SYNTH_TOP=car_tex_top``
+     - 0
+     - 0
+     - 83.1
+     - 41,345.4
+     - 245,262
+
+The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
+(``u_regs.p2_units_q``, from the multiplier's operand), and the next unit is the fill's row
+product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the RAM count of
+the latency FIFO (``u_data.u_latency.ram_count_q``, from the FIFO head through the head's go),
+followed by the same block count (99.9 ps) and the miss queue of ``car_tex_tag`` (114.4 ps).
+Of the hundred worst endpoints, 51 are in ``car_tex_tag`` in the first run and 92 in the macro
+mode, all with more than 80 ps.
+
+The paths into the macros and out of their read data are reported apart in the macro mode. The
+worst path into a macro pin has 577.2 ps of slack (the read enable of the latency FIFO, from its
+head), and the worst from read data 1,843.4 ps (a data bank into the output queue of
+``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
+
+Per-unit figures
+----------------
+
+The table of ``tools/synth_table.py``, printed by both targets. A flop, and a macro, belongs to
+the unit of its instance path, and every other cell to the unit whose flops or macros it feeds.
+
+``make synth SYNTH_TOP=car_tex_top``:
+
+==============  ==========  =======  ==================  ===============
+unit            area (um2)  cells    flops, async reset  flops, no reset
+==============  ==========  =======  ==================  ===============
+car_tex_regs    4,938.5     28,346   8,229               197
+car_tex_in      3,770.3     25,143   63                  6,645
+car_tex_lod     7,530.2     48,989   90                  12,720
+car_tex_probe   2,592.7     17,874   51                  4,126
+car_tex_addr    1,378.5     9,318    19                  1,847
+car_tex_tag     7,866.9     53,286   2,976               9,833
+car_tex_fill    1,296.2     8,820    23                  1,481
+car_tex_data    1,771.2     11,551   40                  2,854
+car_tex_filter  5,347.7     40,582   19                  3,696
+car_tex_top     2.3         19       1                   0
+between units   378.7       4,460    0                   0
+whole design    36,873.1    248,388  11,511              43,399
+==============  ==========  =======  ==================  ===============
+
+``make synth-macros SYNTH_TOP=car_tex_top``:
+
+==============  ==========  =======  ==================  ===============  ======
+unit            area (um2)  cells    flops, async reset  flops, no reset  macros
+==============  ==========  =======  ==================  ===============  ======
+car_tex_regs    4,932.8     28,064   8,229               197              0
+car_tex_in      3,785.8     25,218   63                  6,645            0
+car_tex_lod     7,510.6     48,728   90                  12,720           0
+car_tex_probe   2,595.7     17,906   51                  4,126            0
+car_tex_addr    1,377.2     9,289    19                  1,847            0
+car_tex_tag     7,856.3     53,197   2,976               9,833            0
+car_tex_fill    1,289.4     8,696    23                  1,481            0
+car_tex_data    6,258.4     8,827    47                  1,616            18
+car_tex_filter  5,350.8     40,683   19                  3,696            0
+car_tex_top     2.4         20       1                   0                0
+between units   385.9       4,634    0                   0                0
+whole design    41,345.4    245,262  11,518              42,161           18
+==============  ==========  =======  ==================  ===============  ======
+
+The flops with an asynchronous reset in ``car_tex_regs`` are the staged and committed
+descriptors and the level table, and in ``car_tex_tag`` the line states and reference counts.
+The tags themselves have no reset, because a line is only read while its valid bit is set.
+
+RAMs and macros
+---------------
+
+Two RAMs are above 4,096 bits, both in ``car_tex_data``. ``car_ram_1r1w`` tiles each with the
+macro of least footprint. Every other RAM and FIFO of the unit, the front end's output FIFOs
+among them, stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM (instance)
+     - words x bits
+     - macro
+     - tiles
+   * - ``u_data.u_latency.u_ram``
+     - 128 x 109
+     - 128x64
+     - 2
+   * - ``u_data.gen_bank[0]`` to ``[3]``, ``u_bank``
+     - 256 x 128 each
+     - 128x64
+     - 4 each
+
+That is 18 macros of 128x64, counted in the macro mode's netlist.
+
+Timing closure
+--------------
+
+We started from main with the texel cache's timing work merged, which keeps the tag array in
+flops (a packed array, which synthesis does not take as a memory), registers the tag unit's input
+ready behind a skid entry and moves the fill's block shift a stage earlier (texel cache note).
+Before that merge the back-end note gave WNS -166.5 ps for ``make synth SYNTH_TOP=car_tex_top``,
+and ``make synth-macros SYNTH_TOP=car_tex_top`` stopped before mapping, because the 7,936-bit tag
+array was taken as a memory above the flow's limit. We did not repeat those two runs. On the
+merge itself ``make synth`` missed with WNS -42.6 ps and TNS -48.9 ps (36,585.0 um^2), and the
+macro mode with WNS -236.8 ps and TNS -2,236.4 ps (41,098.2 um^2).
+
+Both targets were run again after each change. Twice a fix moved the failing path to a carry
+chain that synthesis had built behind a late choice (the counts and the major stage below), so
+the fixes take that choice off the chain in the RTL, where synthesis cannot undo it.
+
+- LOD log2. The log of each axis length read its 512-entry table, compared the low fraction
+  bits with the table's offset and added the result to the candidate, all in one cycle after the
+  output register of the length adder, whose index bits each drive about 75 table inputs
+  (-42.6 ps and -236.8 ps at ``u_lod.log_x_q``). ``car_tex_lod_log2`` now has a port pair
+  between the table read and the compare, and ``car_tex_lod`` registers the table read there.
+  The compare, now a choice between the candidate and its successor, runs at the head of the
+  major stage. At first the major stage then missed by 71.4 ps at ``u_lod.diff_q``: synthesis
+  had shared the two subtracts Qx - Qy and Qy - Qx behind the major-axis compare, which put a
+  16-bit ripple subtract after it. The major stage now keeps the signed difference, and the count
+  stage compares it with each threshold and its negative, which gives the same thermometer code.
+  The latency of the unit (22 cycles) and its output FIFO (23 entries, in flops) are unchanged.
+  A first version with one more stage met the clock in both modes, but its 24-entry FIFO of
+  176 bits went over 4,096 bits and onto four macros, so it was withdrawn.
+- Reference counts. A line's count took ``count + raise - release``, where the raise comes from
+  stage 2's go (after the victim search over the counts) and the release from the latency FIFO's
+  head (after the filled lookup of its four lines). The release lines and the data bank read
+  lines now leave the head without waiting for its go, and only the valids do. Written as a
+  choice between the count plus one and minus one, the update was merged back into one adder by
+  synthesis (-45.8 ps at ``u_tag.count_q``, from stage 2). The count now flips its trailing ones
+  on a raise and its trailing zeros on a release, so the raise and the release only choose which
+  bits flip. The cycle behaviour of the lookup is unchanged, so the lookup model was not rerun.
+- Coordinate clamp. ``car_tex_addr`` negated a negative coordinate (40 bits) and then compared
+  it with the clamp bounds, 1.0 ps from the clock in the macro mode (``u_addr.wrap_q``). The
+  compares now read the magnitude and its floor bit, beside the negation.
+- Level table. The product of BX_l and BY_l missed by 3.2 ps at its top bit, which no size can
+  set because both operands are at most 2^13, so the product is now 27 bits wide with an
+  assertion on the operands. The next run had 15.8 ps at the running sum (``u_regs.p3_next_q``),
+  whose shift by the texel size stood in front of the add, so the shift now follows the multiply
+  in its own stage. The commit sequence is unchanged.
+
+The two rewritten compares (the clamp bounds, and the thresholds against the signed difference)
+were each proved equal to the expression they replace by SymbiYosys on a scratch module that holds
+both, and a changed constant in each made the proof fail. Those checks are not part of
+``make formal``.
+
+On the RTL of this commit the unit tests ``tex_log2``, ``tex_front``, ``tex_filter``,
+``tex_regs`` and ``tex_tag`` and every ``tex`` and ``texsys`` line of ``dv/regress.list`` ran
+under the simulator (``tools/regress.sh`` on those 49 lines): 45 passed, and the four lines
+marked known (``tex_desc_check``, ``tex_commit_inflight``, ``tex_random_3`` and
+``tex_accuracy_floor``) failed as they do on main. ``make vunit UNIT=tex_log2`` passed under
+Verilator with the new port pair.
+
+Limits
+------
+
+- Hold is not timed by synthesis, and the wires are estimated from fan-out. Layout has not been
+  run on the texture unit.
+- The margins move from run to run on paths that did not change. The top bit of the level
+  table's product had between -3.2 ps and 56.8 ps in nine runs in which ``car_tex_regs`` was not
+  edited, and the miss queue of ``car_tex_tag`` between 19.0 ps and 370.9 ps in the runs since
+  the tag unit's last change. A late choice in front of an add can still come out low after an
+  unrelated edit.
+- Stage 2 of ``car_tex_tag`` (victim search, go, raise and the miss queue's write) holds most of
+  the hundred worst endpoints in both modes.

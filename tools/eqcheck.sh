@@ -43,11 +43,6 @@ if ! (cd "$root/rtl" && gatesyn ref --top "$top" -D CAR_RAM_MACROS $lib_args $bo
 fi
 
 # JOB
-# car_setup, about 190,000 cells, ran out of 1,800 s with this job on a shared machine
-wall_default=1800
-if [ "$top" = car_setup ]; then
-  wall_default=5400
-fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -61,15 +56,8 @@ fi
   echo "clock: ['clk_i']"
   echo "reset: {rst_ni: 0}"
   echo "reset_cycles: 1"
-  # car_setup's data registers have no reset and load only with a valid item. Synthesis merges
-  # their copies and drops those it finds constant, which leaves 8,792 reference registers
-  # without a partner, and the check from reset alone ended with no answer. As the check
-  # proposes, it may choose the values of the unreset registers after reset.
-  if [ "$top" = car_setup ]; then
-    echo "unset_registers: chosen_after_reset"
-  fi
   echo "hints: ['$layout/stages']"
-  echo "budget_wall_s: ${EQ_WALL_S:-$wall_default}"
+  echo "budget_wall_s: ${EQ_WALL_S:-1800}"
   echo "threads: ${EQ_THREADS:-2}"
   echo "report_json: 'report.json'"
 } > "$work/job.yaml"

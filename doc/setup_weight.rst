@@ -159,9 +159,10 @@ the RTL. Before this change it listed 8,302 bits that nothing reads or that are 
 text, 7,440 of them in ``ctx_q`` and 149 in the skid buffer, and 99 more that are constant from
 any state, mostly the top bits of partial products. Copies that synthesis merged included the
 stage 0 w beside the w product operands (93 and 69 bits) and the second base operand of each
-pair of subtracts (64 bits). After it, no register of the files of this stage is unread,
-constant or such a copy. The bits left in the list lie in the shared blocks (``car_fp_add``,
-``car_fp_mul``, ``car_int2fp``, ``car_recip`` and the last valid bit of each tag delay line), 88
+pair of subtracts (64 bits). After it, no register of the files of this stage is unread or
+constant, and the one copy left is deliberate: the second fraction register of each w (69 bits,
+below). The other bits left in the list lie in the shared blocks (``car_fp_add``,
+``car_fp_mul``, ``car_int2fp``, ``car_recip`` and the last valid bit of each tag delay line), 91
 unread or constant, and in ``car_setup_front`` and ``car_setup_edge`` (506 unread, 8 constant).
 ``ctx_q`` keeps all of its 18,190 bits.
 
@@ -221,9 +222,13 @@ lowest and highest bit of every row through the compressor levels, and ``carry_b
 that the others are zero. The third adds
 them in 16-bit segments that each compute both carry-ins, and the segment carries only select.
 
-The mantissa multipliers and the anchor compare read one register of the stage 0 w in the w
-product block, loaded as the item enters. w is not kept in the context store. Separate copies
-for the multipliers were merged into one register by synthesis.
+The mantissa multipliers take their operands from their own pair of fraction registers, loaded as
+the item enters, so each w fraction is held twice, and the anchor compare reads the sign, the
+exponent and the first copy. w is not kept in the context store. Synthesis merges the two copies,
+but the structure still matters to it. With a single register for multipliers and compare,
+``make synth SYNTH_TOP=car_setup`` built a shared decode of high fan-out in front of the partial
+products, which its estimate took as buffered, and the report missed the clock by 29.8 ps. With
+the pairs the same run meets it, with 126.8 ps at the worst endpoint.
 
 The three weighted-term multipliers take W from their own copies, one for every 8-bit chunk of
 alpha, beta or E (4, 4 and 7 copies of 40 bits). A copy is loaded as zero when its chunk is zero,

@@ -24,17 +24,21 @@ module car_setup_weight_wprod
   typedef logic [ShiftW-1:0] shift_t;
 
   // STAGE 0 W
-  // One register holds w for the multipliers and the anchor compare. Copies of it would be
-  // merged by synthesis.
-  car_fp_t [        2:0]              w_q;
-  logic    [        2:0][CswExpW-1:0] w_exp;
-  logic    [        2:0][CswManW-1:0] man_a;
-  logic    [        2:0][CswManW-1:0] man_b;
+  // Each multiplier reads its own pair of fraction registers, so every w fraction is held twice.
+  // Synthesis merges the two copies, but with one register for the multipliers and the anchor
+  // compare the partial products of make synth SYNTH_TOP=car_setup missed the clock by 29.8 ps,
+  // through a decode that the estimate had taken as buffered.
+  logic [        2:0]              sign_q;
+  logic [        2:0][CswExpW-1:0] exp_q;
+  logic [        2:0][  FracW-1:0] frac_a_q;
+  logic [        2:0][  FracW-1:0] frac_b_q;
+  logic [        2:0][CswManW-1:0] man_a;
+  logic [        2:0][CswManW-1:0] man_b;
 
   // VALID
   // Bit s marks a triangle in the registers loaded s cycles after entry.
-  logic    [CswMulLat:0]              valid_q;
-  logic    [        2:0]              mul_valid;
+  logic [CswMulLat:0]              valid_q;
+  logic [        2:0]              mul_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,17 +50,20 @@ module car_setup_weight_wprod
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      w_q <= w_i;
+      for (int unsigned i = 0; i < 3; i++) begin
+        sign_q[i]   <= w_i[i][CarFpW-1];
+        exp_q[i]    <= w_i[i][CarFpW-2-:CswExpW];
+        frac_a_q[i] <= w_i[(i+1)%3][FracW-1:0];
+        frac_b_q[i] <= w_i[(i+2)%3][FracW-1:0];
+      end
     end
   end
 
   for (genvar i = 0; i < 3; i++) begin : g_w
-    assign w_exp[i] = w_q[i][CarFpW-2-:CswExpW];
-    assign man_a[i] = {1'b1, w_q[(i+1)%3][FracW-1:0]};
-    assign man_b[i] = {1'b1, w_q[(i+2)%3][FracW-1:0]};
+    assign man_a[i] = {1'b1, frac_a_q[i]};
+    assign man_b[i] = {1'b1, frac_b_q[i]};
+    assign w_o[i]   = {sign_q[i], exp_q[i], frac_a_q[(i+2)%3]};
   end
-
-  assign w_o = w_q;
 
   // EXPONENT SUMS
   // The biases stay in, since only differences of the sums are used.
@@ -64,7 +71,7 @@ module car_setup_weight_wprod
   exp_sum_t [2:0] exp_sum_q [CswMulLat-1];
 
   for (genvar i = 0; i < 3; i++) begin : g_exp
-    assign exp_sum_d[i] = CswExpSumW'(w_exp[(i+1)%3]) + CswExpSumW'(w_exp[(i+2)%3]);
+    assign exp_sum_d[i] = CswExpSumW'(exp_q[(i+1)%3]) + CswExpSumW'(exp_q[(i+2)%3]);
   end
 
   always_ff @(posedge clk_i) begin

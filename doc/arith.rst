@@ -404,6 +404,10 @@ The run after the changes (``make synth SYNTH_TOP=car_bary``) has WNS 0, worst e
 2,891 added registers, 2,020 are the stage 1 registers of ``car_int2fp`` and 759 are multiplier
 operand registers that are no longer merged, counted by name in the two netlists.
 
+Forming the depth from three shares adds one multiplier per pixel and drops the z0 delay line.
+With it ``make synth SYNTH_TOP=car_bary`` has WNS 0, worst endpoint 162.4 ps, 43,625.2 um^2,
+293,171 cells and 58,735 registers.
+
 Earlier, before the FP32 pipelines were deepened, runs with the balanced goal missed the clock
 on every block, by 25.8 ps (``car_fp_mul``) to 270.9 ps (``car_bary``).
 

@@ -135,7 +135,12 @@ design, balanced goal). "Before" is the design before the valid-bit rework of th
 | between units | 72, 955, 0, 0 | 106, 1,691, 0, 0 |
 | whole design | 140,349, 806,458, 127,786, 89,363 | 134,448, 882,672, 3,268, 193,761 |
 
-Before the rework the whole design missed the clock under this goal by 116.1 ps.
+Before the rework the whole design missed the clock under this goal by 116.1 ps. The `car_setup`
+and `car_bary` rows predate the depth change and the trimmed setup storage. Alone, at this commit,
+`make synth SYNTH_TOP=car_setup` gives 197,265 cells and 28,900.1 um2 against 197,027 and
+28,927.8 before, and `make synth SYNTH_TOP=car_bary` 293,171 cells, 43,625.2 um2 and 58,735 flops,
+each meeting the clock (WNS 0). The whole design was not synthesized again, because the run ran out of
+memory on the shared machine.
 
 ### Layout per unit
 

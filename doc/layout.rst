@@ -171,35 +171,33 @@ Each routed netlist (``6_final.v``) is compared with a reference read from the R
 register-file macros compared at their pins. Both designs start from one cycle of reset, and only
 a proof counts as equivalent. The commands are in ``tools/README.rst``.
 
-``car_setup`` is the one unit whose registers do not pair with the reference's. On the layout
-before the bin-token merge its reference had 54,024 register bits and the routed netlist 45,232,
-and the 8,792 reference bits without a partner come from three causes in synthesis:
+Every unit runs the same job. ``car_setup`` used to be the exception, because its registers
+paired badly with the reference's. On the layout before the bin-token merge its reference had
+54,024 register bits and the routed netlist 45,232, and the 8,792 reference bits without a partner
+came from three causes in synthesis:
 
-- 7,440 are bits of the context store that no stage reads, which synthesis removes (the store
-  keeps 18,190 of its 25,630 bits), and most of the remaining 149 in each of the skid and edge
-  registers are unread fields as well.
-- Copies are merged. The entry copy of w and the w product's own operand registers hold the same
-  value (93 and 72 bits), and the second b operand of each pair of difference units holds the
+- 7,440 were bits of the context store that no stage read, which synthesis removed (the store
+  kept 18,190 of its 25,630 bits), and most of the remaining 149 in each of the skid and edge
+  registers were unread fields as well.
+- Copies were merged. The entry copy of w and the w product's own operand registers held the
+  same value (93 and 72 bits), and the second b operand of each pair of difference units held the
   same anchor value as the first (64 bits of ``sub_b_q`` and 62 of the adders' magnitudes).
-- Bits that synthesis finds constant, such as the top partial-product and carry rows of the
+- Bits that synthesis found constant, such as the top partial-product and carry rows of the
   integer multipliers and the high inputs of the integer-to-FP32 converters.
 
-None of these registers has a reset. Each is loaded only together with a valid item, so its
-power-up value is never used: until the first load the valid bits that go with it are low, and
-no stage or output reads it as data. Where the reference holds two copies of one value or a
-constant, the check must assume that the copies agree and the constant holds from the first cycle
-after reset, which holds for every power-up once the first item has passed but not at power-up.
-Without further settings the check ended with no answer three times (1,638 s without the reset,
-3,183 s and 1,800 s from reset).
+None of these registers had a reset, so where the reference held two copies of one value or a
+constant, the check had to show that the copies agree and the constant holds from the first cycle
+after reset, which is true only once the first item has passed. The check ended with no answer
+three times (1,638 s without the reset, 3,183 s and 1,800 s from reset). It was then allowed to
+choose the values of the unreset registers after reset (``unset_registers: chosen_after_reset``,
+which it proposed), a weaker claim, and still had no answer after 1,800 s and, on the next
+netlist, after 5,282 s.
 
-The check itself proposed the way out, and we use it for ``car_setup`` alone: it may choose the
-values of the registers that no reset sets after reset (``unset_registers`` in the check's job). A
-pass then claims less, and the check names the assumption in its verdict and report: "what a
-register that no reset sets holds may be picked after the reset is seen". The routed netlist is then
-shown to act as the RTL for some choice of those values, not for every one. That is enough for these
-registers because they load only with a valid item. The RTL's power-up value of such a register is
-arbitrary in silicon as well, and the top-level tests start every flop from a random value. Every
-other unit is checked without this setting.
+The setup weighting stage now stores none of these registers but one deliberate copy of the w
+fractions (Setup weighting stage, section Context store). On the layout of this commit the
+reference of ``car_setup`` has 46,005 register bits and the routed netlist 45,164, which leaves 841
+without a partner: that copy (69 bits), unread fields of the front end's registers and copies
+inside the shared FP32 blocks. The common job proved it in 102 s.
 
 KLayout DRC
 -----------
@@ -271,28 +269,31 @@ are judged only by that run on ``car_regs``, where there are none.
      - 585 (545)
      - -, 211 s
    * - ``car_setup``
-     - not run
-     - 720 (675)
-     - -, 72 s
+     - not finished
+     - 732 (687)
+     - -, 38 s
    * - ``car_order_group``
      - not finished
      - 434 (389)
      - -, 351 s
    * - ``car_bary``
-     - not run
-     - 719 (669)
-     - -, 73 s
+     - not finished
+     - 723 (673)
+     - -, 22 s
    * - ``car_lod``
      - not run
      - 745 (685)
      - -, 86 s
 
-The counts above are of the final layouts of this commit. The routing part of ``car_coarse``,
+The counts above are of the layouts in the results table below. The routing part of ``car_coarse``,
 ``car_fine`` and ``car_order_group`` ran for 85 to 120 minutes on a machine shared with other
 jobs at a load of 20 to 50 and was stopped still in the V1 enclosure rules, less than halfway
-through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on the three
-largest units. Those units show the cell part alone, and ``make pnr`` fails on their missing
-reports.
+through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on
+``car_lod``. On ``car_bary`` and ``car_setup`` it was run with ``make drc`` at this commit and did
+not get past the first M3 rule. On ``car_bary`` it grew to 11.0 GB and was killed by the
+machine's out-of-memory handler after 2,876 s, and on ``car_setup`` we stopped it after about 33
+minutes at 5.7 GB in the same rule, before it took the memory of the other jobs. Those units show
+the cell part alone, and ``make pnr`` fails on their missing reports.
 
 The violations found, with where they lie and why they stay:
 
@@ -368,16 +369,16 @@ standard cells and macros, without fill.
      - 0
      - equivalent
    * - ``car_setup``
-     - 416.9
-     - 69.8
-     - 1,113.8
-     - 12.4
+     - 494.7
+     - 64.9
+     - 1,087.5
+     - 14.9
      - 0
-     - cell part 720, routing part not run
+     - cell part 732, routing part not finished
      - 0
-     - 37,811
+     - 37,862
      - 0
-     - missing
+     - equivalent
    * - ``car_coarse``
      - 523.0
      - 58.1
@@ -412,14 +413,14 @@ standard cells and macros, without fill.
      - 20
      - equivalent
    * - ``car_bary``
-     - 503.0
-     - 36.2
-     - 1,237.8
-     - 11.7
+     - 462.5
+     - 11.0
+     - 1,199.9
+     - 11.3
      - 0
-     - cell part 719, routing part not run
+     - cell part 723, routing part not finished
      - 0
-     - 59,791
+     - 60,977
      - 16
      - equivalent
    * - ``car_lod``
@@ -434,23 +435,27 @@ standard cells and macros, without fill.
      - 17
      - equivalent
 
-``car_regs`` was laid out again at this commit, after its APB access decode moved to the shared
-``car_apb_access``, with the same steps. Its equivalence check passed and both DRC parts finished.
-The other six units were laid out from the RTL before that, which for them differs from this
-commit only in one assertion of ``car_setup_front`` that synthesis does not read.
+``car_setup`` and ``car_bary`` were laid out again at this commit, after the depth change and the
+trimmed setup storage, and ``car_setup`` also after its front end took the shared packet parser,
+input skid and segmented adder. ``car_regs`` was laid out after its APB access decode moved to the
+shared ``car_apb_access``, before its error and counter block moved to ``car_event_regs``, so its
+row is of the RTL before that move. The other four units were laid out from the RTL before both,
+which for them differs from this commit only in one assertion of ``car_setup_front`` that
+synthesis does not read.
 
-The figures are for the RTL and constraints of this commit, after the bin-token change, measured by
-the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make drc-<unit>`` and
-``make layout-table``), two units at a time with 3 cores each (``car_fine`` and
-``car_order_group`` with 2 each, in a later run of the same steps on the same RTL). Every unit is
-routed with every net routed, no router violation and positive setup and hold slack at WC and BC.
-The worst WC setup slack is 416.9 ps (``car_setup``) and the worst hold slack 7.8 ps
-(``car_lod``). Six units are proved equal to their RTL. ``car_bary`` gave no answer within its
-1,800 s in the first run and was proved in a second run of the same check on a quieter machine.
-The check of ``car_setup`` ended without an answer (below).
+The figures were measured by the steps of ``make pnr`` (``make layout-<unit>``,
+``make equiv-<unit>``, ``make drc-<unit>`` and ``make layout-table``) on the RTL named above, with
+3 cores for each layout (2 for ``car_fine`` and ``car_order_group``). Every unit is routed with
+every net routed, no router violation and positive setup and hold slack at WC and BC. The worst WC
+setup slack is 462.5 ps (``car_bary``) and the worst hold slack 7.8 ps (``car_lod``). All seven
+units are proved equal to their RTL with the same job. ``car_bary`` gave no answer in the first
+run at this commit (1,784 s of its 1,800 s, on a machine at a load of about 45, where the check
+left out its ladder of synthesis stages for time, memory or disk) and was proved in a second run
+of the same job with a budget of 3,600 s (``EQ_WALL_S``), which took 343 s.
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
-about 28, so the times are only a guide. The DRC run times are in the DRC table above.
+about 28 (about 45 for ``car_setup`` and ``car_bary``), so the times are only a guide. The DRC run
+times are in the DRC table above.
 
 .. list-table::
    :header-rows: 1
@@ -464,9 +469,9 @@ about 28, so the times are only a guide. The DRC run times are in the DRC table 
      - 145 s, 0.4 GB
      - 4 s, 0.1 GB
    * - ``car_setup``
-     - 130 s, 1.2 GB
-     - 1,774 s, 3.3 GB
-     - not finished
+     - 35 s, 1.2 GB
+     - 393 s, 3.5 GB
+     - 102 s, 3.9 GB
    * - ``car_coarse``
      - 220 s, 0.7 GB
      - 1,791 s, 1.7 GB
@@ -480,9 +485,9 @@ about 28, so the times are only a guide. The DRC run times are in the DRC table 
      - 262 s, 0.9 GB
      - 27 s, 0.3 GB
    * - ``car_bary``
-     - 190 s, 1.7 GB
-     - 3,804 s, 5.0 GB
-     - 354 s, 4.7 GB (second run)
+     - 37 s, 1.9 GB
+     - 458 s, 5.4 GB
+     - 343 s, 4.8 GB (second run)
    * - ``car_lod``
      - 399 s, 1.3 GB
      - 3,700 s, 3.7 GB
@@ -494,19 +499,13 @@ Known issues
 - Both parts of the KLayout DRC finished on ``car_regs`` only. On the other units the routing part did
   not finish or was not run, so their wires and vias are checked by the router's own count alone,
   and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are
-  judged only on ``car_regs``. The cell part of ``car_setup``, ``car_lod`` and ``car_bary`` was run
-  by the commands of ``syn/drc.sh`` outside ``make``, without the routing part.
-- The layout runs of this commit took four to eight times as long as the same runs on a quieter
-  machine, and the first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer;
-  its second run proved it.
+  judged only on ``car_regs``. The cell part of ``car_lod`` was run by the commands of
+  ``syn/drc.sh`` outside ``make``, without the routing part. On ``car_bary`` the routing part
+  ran out of memory in the M3 rules.
+- The first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer, at this
+  commit as at the one before; its second run proved it.
 - LVS is not run (see above).
 - The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
   Each unit is laid out alone, with the port constraints above standing in for its neighbours.
 - The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
   built, so short register-to-register paths take many hold buffers.
-- The equivalence check of ``car_setup`` with the check free to choose the unreset registers'
-  values after reset ran out of 1,800 s with no answer on the netlist before the bin-token merge
-  (exit 2, 45,830 compare points undecided, 965 s of CPU time on a shared machine), and on the
-  final netlist it had no answer after 5,282 s of its 5,400 s, when the run was stopped. Earlier runs
-  without this setting, one without the reset (1,638 s) and two from reset (3,183 s and
-  1,800 s), also ended without an answer.

@@ -163,7 +163,7 @@ pair of subtracts (64 bits). After it, no register of the files of this stage is
 constant, and the one copy left is deliberate: the second fraction register of each w (69 bits,
 below). The other bits left in the list lie in the shared blocks (``car_fp_add``,
 ``car_fp_mul``, ``car_int2fp``, ``car_recip`` and the last valid bit of each tag delay line), 91
-unread or constant, and in ``car_setup_front`` and ``car_setup_edge`` (506 unread, 8 constant).
+unread, constant or of no effect, and in ``car_setup_front`` and ``car_setup_edge`` (506 unread, 8 constant).
 ``ctx_q`` keeps all of its 18,190 bits.
 
 Neither ``ctx_q`` nor ``work_q`` has a power-of-two size, so every read compares its index with

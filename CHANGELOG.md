@@ -12,7 +12,9 @@
 
 - The setup weighting stage stores only the fields that later stages read and no copy or
   constant register, and its entry and last stage are files of their own
-  (`doc/setup_weight.rst`).
+  (`doc/setup_weight.rst`). The routed `car_setup` is now proved equal to its RTL with the same
+  equivalence job as every other unit, and `car_setup` and `car_bary` are laid out again
+  (`doc/layout.rst`).
 
 ### Fixed
 

@@ -104,8 +104,8 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
+| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +462.5 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
@@ -139,8 +139,8 @@ Before the rework the whole design missed the clock under this goal by 116.1 ps.
 and `car_bary` rows predate the depth change and the trimmed setup storage. Alone, at this commit,
 `make synth SYNTH_TOP=car_setup` gives 197,265 cells and 28,900.1 um2 against 197,027 and
 28,927.8 before, and `make synth SYNTH_TOP=car_bary` 293,171 cells, 43,625.2 um2 and 58,735 flops,
-each meeting the clock (WNS 0). The whole design was not synthesized again, because the run ran out of
-memory on the shared machine.
+each meeting the clock (WNS 0). The whole design was not synthesized again, because the run ran
+out of memory on the shared machine.
 
 ### Layout per unit
 
@@ -154,13 +154,15 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
 | car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
 | car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
-| car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | cell part 720, routing part not run | 0 | 37,811 | 0 | no answer (known issue) |
+| car_setup | 494.7 | 64.9 | 1,087.5 | 14.9 | 0 | cell part 732, routing part not finished | 0 | 37,862 | 0 | equivalent |
 | car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
-| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | cell part 719, routing part not run | 0 | 59,791 | 16 | equivalent |
+| car_bary | 462.5 | 11.0 | 1,199.9 | 11.3 | 0 | cell part 723, routing part not finished | 0 | 60,977 | 16 | equivalent |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
 
-`car_regs` was laid out again at this commit, after its APB access decode moved to the shared
-`car_apb_access`. The other six units were laid out from the RTL before that, which for them
+`car_setup` and `car_bary` were laid out again at this commit, after the depth change, the
+trimmed setup storage and the shared front-end modules. `car_regs` was laid out after its APB
+access decode moved to the shared `car_apb_access`, before its error and counter block moved to
+`car_event_regs`. The other four units were laid out from the RTL before both, which for them
 differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
 
 ## Tile binner
@@ -241,16 +243,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
-- The equivalence check of the routed `car_setup`, with the check free to choose the unreset
-  registers' values after reset as it proposed, had no answer on the final netlist after 5,282 s
-  of its 5,400 s budget, when the run was stopped, so that unit is not proved equal to its RTL. On
-  the netlist before the bin-token merge the same job ran out of 1,800 s with no answer
-  (`doc/layout.rst`). These were the two attempts that the sign-off allows, so the miss stands. Synthesis merges
-  copies of its unreset data registers and removes unread and constant ones, which leaves 8,792
-  reference registers without a partner. Release 1.0 goes ahead with this miss listed.
-- The layout runs of this commit shared the machine with other jobs and took up to eight times as
-  long as before; the first equivalence check of `car_bary` ran out of its 1,800 s and a second
-  run proved it (`doc/layout.rst`).
+- The first equivalence check of `car_bary` ran out of its 1,800 s on a loaded machine, at this
+  commit as at the one before, and a second run proved it (`doc/layout.rst`).
 - The KLayout DRC of the platform's deck runs in two parts (`doc/layout.rst`), because the deck in
   one run would take hours on every unit but `car_regs`. Both parts finished on `car_regs`. On the
   other units the cell part finished but the routing part, which checks the router's wires and
@@ -281,6 +275,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
   (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
   (`car_event_regs`) with the binner,
-  and `car_setup_edge` masks its multiplier selects for a random start state. Their layout,
-  equivalence and DRC figures above were measured on the RTL before these changes, and the two
-  units have not been laid out again.
+  and `car_setup_edge` masks its multiplier selects for a random start state. `car_setup` was laid
+  out again after these changes. The layout, equivalence and DRC figures of `car_regs` were
+  measured on its RTL before them, and it has not been laid out again.

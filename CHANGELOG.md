@@ -10,7 +10,7 @@
   errors, interrupt enables and counters (`car_event_regs`). The binner's front end and bin walk
   are split along their stages into files under 600 lines of logic.
 
-- The setup weighting stage stores only the fields that later stages read and no copy or
+- The setup weighting stage stores only the fields that later stages read and no unread or
   constant register, and its entry and last stage are files of their own
   (`doc/setup_weight.rst`). The routed `car_setup` is now proved equal to its RTL with the same
   equivalence job as every other unit, and `car_setup` and `car_bary` are laid out again

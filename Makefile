@@ -52,7 +52,7 @@ mutants:
 	dv/mutants/run.sh $(MUTANTS); run=$$?; dv/mutants/equiv/prove.sh $(MUTANTS) && [ $$run -eq 0 ]
 
 # One target a job file, so that a parallel make runs them side by side
-FORMAL_JOBS := car_fifo car_order car_bin_axi_rd car_bin_axi_wr car_bin_ring
+FORMAL_JOBS := car_fifo car_order car_bin_axi_rd car_bin_axi_wr car_bin_ring car_tex_tag car_tex_data
 
 .PHONY: $(addprefix formal-,$(FORMAL_JOBS))
 

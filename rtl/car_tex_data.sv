@@ -2,7 +2,9 @@
 module car_tex_data
   import car_pkg::*;
   import car_tex_pkg::*;
-(
+#(
+    parameter int unsigned FifoDepth = CarTexFifoDepth  // latency FIFO, passes
+) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   push_i,
@@ -39,7 +41,7 @@ module car_tex_data
 
   car_fifo #(
       .Width($bits(car_tex_pass_t)),
-      .Depth(CarTexFifoDepth)
+      .Depth(FifoDepth)
   ) u_latency (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -269,6 +271,48 @@ module car_tex_data
   `CAR_COVER(data_head_error_c, head_go && head_error)
   `CAR_COVER(data_border_c, head_go && (head.border & head.present) != '0)
   `CAR_COVER(data_out_stall_c, out_valid_o && !out_ready_i)
+
+`ifndef SYNTHESIS
+  // The fields that name a pass, kept from the push and compared at the output, so that no pass
+  // is lost, duplicated or reordered on its way through the FIFO, the read stage and the queue.
+  typedef struct packed {
+    car_tex_req_info_t req;
+    logic              marker;
+    logic              req_last;
+    logic              pixel_first;
+    logic              pixel_last;
+    logic [1:0]        pixel;
+  } order_t;
+
+  order_t      order_q[$];
+  order_t      order_head;
+  order_t      order_out;
+  int unsigned order_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q.delete();
+    end else begin
+      if (out_pop && order_q.size() != 0) begin
+        void'(order_q.pop_front());
+      end
+      if (push_i) begin
+        order_q.push_back('{pass_i.req, pass_i.marker, pass_i.req_last, pass_i.pixel_first,
+                            pass_i.pixel_last, pass_i.pixel});
+      end
+    end
+  end
+
+  always_comb begin
+    order_count = order_q.size();
+    order_head  = order_count != 0 ? order_q[0] : '0;
+    order_out   = '{out_o.req, out_o.marker, out_o.req_last, out_o.pixel_first, out_o.pixel_last,
+                    out_o.pixel};
+  end
+
+  `CAR_ASSERT(data_in_order_a, out_valid_o |-> (order_count != 0 && order_out == order_head))
+  `CAR_ASSERT(data_none_lost_a, busy_o == (order_count != 0))
+`endif
 
   // One line a data bank and one line a tag bank in every pass
   for (genvar t = 0; t < Texels; t++) begin : gen_checks

@@ -601,6 +601,29 @@ module car_tex_tag
     end
   end
 
+`ifndef SYNTHESIS
+  // Passes pushed with lines and not yet released. The FIFO head releases every line of a pass in
+  // one cycle, so a cycle with a release is one pass leaving.
+  int unsigned      holding_q;
+  logic [Lines-1:0] count_bounded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 0;
+    end else begin
+      holding_q <= holding_q + 32'(go && s2_q.look != '0) - 32'(release_valid_i != '0);
+    end
+  end
+
+  for (genvar l = 0; l < Lines; l++) begin : gen_count_bounded
+    assign count_bounded[l] = 32'(count_q[l]) <= holding_q;
+  end
+
+  `CAR_ASSERT(tag_counts_drained_a, holding_q == 0 |-> count_q == '0)
+  `CAR_ASSERT(tag_count_bounded_a, &count_bounded)
+  `CAR_ASSERT(tag_release_held_a, release_valid_i != '0 |-> holding_q != 0)
+`endif
+
   `CAR_COVER(tag_fifo_full_c, s2_valid_q && fifo_full_i)
   `CAR_COVER(tag_miss_full_c, s2_valid_q && !miss_room)
   `CAR_COVER(tag_split_u_c, s1_take && split_q.conflict_x && !split_q.conflict_y && split_last)

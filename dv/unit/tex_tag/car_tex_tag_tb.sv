@@ -35,6 +35,7 @@ module car_tex_tag_tb;
   logic                 [    CarTexLines-1:0]                   line_filled;
   logic                 [    CarTexLines-1:0]                   line_error;
   logic                                                         invalidate;
+  logic                                                         hold;
   logic                                                         tag_empty;
   logic                                                         probe_event;
   logic                                                         lookup_event;
@@ -80,7 +81,7 @@ module car_tex_tag_tb;
       .release_line_i (release_line),
       .line_filled_o  (line_filled),
       .line_error_o   (line_error),
-      .hold_i         (invalidate),
+      .hold_i         (hold),
       .invalidate_i   (invalidate),
       .empty_o        (tag_empty),
       .probe_o        (probe_event),
@@ -144,6 +145,14 @@ module car_tex_tag_tb;
   int unsigned epoch = 0;
   bit          errors_on = 1'b0;
   int unsigned error_rate = 16;
+
+  // Directed cases: the next reads of an address that fail, answers withheld, a fixed latency
+  // and AR always ready.
+  int          fail_reads  [longint];
+  int          read_count  [longint];
+  bit          mem_hold = 1'b0;
+  int          fixed_latency = -1;
+  bit          steady = 1'b0;  // AR and the output always ready
 
   function automatic int unsigned mix(int unsigned value);
     value = value ^ (value >> 16);
@@ -256,6 +265,7 @@ module car_tex_tag_tb;
     bit               marker;
     logic [15:0]      tag;
     logic [7:0]       frac_x;
+    bit               error_any;   // either error value; the one seen is kept in error_seen
   } expect_t;
 
   expect_t expected[$];
@@ -284,6 +294,7 @@ module car_tex_tag_tb;
       e.present     = item.marker ? 4'b0000 : masks[p];
       e.border      = '0;
       e.error       = 1'b0;
+      e.error_any   = 1'b0;
       e.pixel_first = item.pixel_first && p == 0;
       e.pixel_last  = item.pixel_last && p == passes - 1;
       e.req_last    = item.req_last && p == passes - 1;
@@ -400,6 +411,7 @@ module car_tex_tag_tb;
     longint address;
     int     beats;
     longint due;
+    bit     error;
   } read_t;
 
   read_t  reads           [$];
@@ -430,7 +442,7 @@ module car_tex_tag_tb;
         end
       end
 
-      arready = $urandom_range(3) != 0;
+      arready = steady || $urandom_range(3) != 0;
       if (arvalid && arready) begin
         if (arsize != 3'd5 || arburst != 2'b01) $error("AR size or burst wrong");
         // Two R8 blocks share a beat, so their beat may be read twice at once.
@@ -451,7 +463,15 @@ module car_tex_tag_tb;
         if (!in_texture) $error("read at 0x%0h outside every texture", araddr);
         r.address = longint'(araddr);
         r.beats   = int'(arlen) + 1;
-        r.due     = cycle + longint'($urandom_range(60)) + 2;
+        r.due     = cycle + (fixed_latency >= 0 ? longint'(fixed_latency) :
+                             longint'($urandom_range(60)) + 2);
+        r.error   = mem_error(r.address);
+        if (fail_reads.exists(r.address) && fail_reads[r.address] > 0) begin
+          r.error = 1'b1;
+          fail_reads[r.address]--;
+        end
+        if (!read_count.exists(r.address)) read_count[r.address] = 0;
+        read_count[r.address]++;
         reads.push_back(r);
         reads_total++;
       end
@@ -460,16 +480,16 @@ module car_tex_tag_tb;
       rdata  = '0;
       rresp  = 2'b00;
       rlast  = 1'b0;
-      if (reads.size() > 0 && reads[0].due <= cycle) begin
+      if (reads.size() > 0 && reads[0].due <= cycle && !mem_hold) begin
         rvalid = 1'b1;
         for (int k = 0; k < 32; k++) begin
           rdata[8*k+:8] = mem_byte(reads[0].address + 32 * beat_index + k);
         end
-        rresp = mem_error(reads[0].address) ? 2'b10 : 2'b00;
+        rresp = reads[0].error ? 2'b10 : 2'b00;
         rlast = beat_index == reads[0].beats - 1;
       end
       r_taken   = rvalid && rready;
-      out_ready = $urandom_range(4) != 0;
+      out_ready = steady || $urandom_range(4) != 0;
     end else begin
       arready   = 1'b0;
       rvalid    = 1'b0;
@@ -484,6 +504,7 @@ module car_tex_tag_tb;
   int passes_checked = 0;
   int errors_seen = 0;
   int last_progress = 0;
+  bit error_seen = 1'b0;
 
   always @(posedge clk) begin
     if ($test$plusargs("TRACE") && rst_n && push)
@@ -516,6 +537,10 @@ module car_tex_tag_tb;
             out_item.req_last != e.req_last || out_item.frac_x != e.frac_x) begin
           $error("pass %0d: flags differ (tag %0h, expected %0h)", passes_checked,
                  out_item.req.tag, e.tag);
+        end
+        if (e.error_any) begin
+          error_seen = out_item.err_memory;
+          e.error    = out_item.err_memory;
         end
         if (out_item.err_memory != e.error) begin
           $error("pass %0d tag %0h: error bit %0b, expected %0b", passes_checked, e.tag,
@@ -576,6 +601,227 @@ module car_tex_tag_tb;
       CarTexFmtR8
   };
 
+  // DIRECTED CASES
+  // A probe on level 0 under repeat: one texel, or the 2x2 footprint from (x, y)
+  task automatic directed_item(int slot, int x, int y, bit linear, output car_tex_fetch_t item,
+                               output int xs[2], output int ys[2]);
+    int  pos  [2];
+    int  size [2];
+    bit  outside;
+    bit  conflict[2];
+    item              = '0;
+    pos               = '{x, y};
+    size              = '{width[slot][0], height[slot][0]};
+    item.req.tag      = 16'(tag_count);
+    item.req.mask     = 4'b0001;
+    item.slot         = 3'(slot);
+    item.probes       = 5'd1;
+    item.level_weight = 9'd256;
+    item.pixel_first  = 1'b1;
+    item.pixel_last   = 1'b1;
+    item.req_last     = 1'b1;
+    tag_count++;
+    for (int a = 0; a < 2; a++) begin
+      int blocks;
+      for (int t = 0; t < 2; t++) begin
+        int w;
+        w = wrap_index(linear ? pos[a] + t : pos[a], size[a], CarTexWrapRepeat, outside);
+        if (a == 0) begin
+          item.x[t].block = 12'(w / 4);
+          item.x[t].texel = 2'(w % 4);
+          xs[t]           = w;
+        end else begin
+          item.y[t].block = 12'(w / 4);
+          item.y[t].texel = 2'(w % 4);
+          ys[t]           = w;
+        end
+      end
+      blocks      = (size[a] + 3) / 4;
+      conflict[a] = linear && pos[a] == size[a] - 1 &&
+                    ((size[a] % 2 == 1 && size[a] >= 5) || (blocks % 2 == 1 && blocks >= 3));
+    end
+    item.conflict_x = conflict[0];
+    item.conflict_y = conflict[1];
+    item.frac_x     = linear ? 8'($urandom) : 8'd0;
+    item.frac_y     = linear ? 8'($urandom) : 8'd0;
+  endtask
+
+  task automatic send(car_tex_fetch_t item);
+    in_item  = item;
+    in_valid = 1'b1;
+    #1;
+    while (!in_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    items_sent++;
+  endtask
+
+  // One probe with its expected passes, sent at once
+  task automatic probe(int x, int y, bit linear, bit error = 1'b0, bit error_any = 1'b0);
+    car_tex_fetch_t item;
+    int             xs[2];
+    int             ys[2];
+    directed_item(2, x, y, linear, item, xs, ys);
+    expect_item(item, xs, ys);
+    expected[expected.size()-1].error     = error;
+    expected[expected.size()-1].error_any = error_any;
+    send(item);
+  endtask
+
+  function automatic int reads_of(int bx, int by);
+    longint address;
+    address = read_address(2, 0, bx, by);
+    return read_count.exists(address) ? read_count[address] : 0;
+  endfunction
+
+  // Drops seen from the tag unit's own signals, only to confirm that a case met its timing: a
+  // hit of a waiting stage 2 on a line dropped at the edge, and a stage 1 hit on a line dropped
+  // at the edge at which it moves to stage 2.
+  int stage2_drops = 0;
+  int stage1_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < CarTexTagBanks; b++) begin
+        if (u_tag.s2_valid_q && !u_tag.go && u_tag.s2_hit_q[b] &&
+            u_tag.drop[{2'(b), u_tag.s2_q.set[b], u_tag.s2_way_q[b]}]) begin
+          stage2_drops++;
+        end
+        for (int w = 0; w < CarTexWays; w++) begin
+          if (u_tag.s1_move && u_tag.s1_hit[b][w] &&
+              u_tag.drop[{2'(b), u_tag.s1_q.set[b], 2'(w)}]) begin
+            stage1_drops++;
+          end
+        end
+      end
+    end
+  end
+
+  // Victims by bank and way, and stage 2 waiting on a full set by bank; the cover points of the
+  // tag unit sit in generate loops, which the coverage report merges.
+  int victims[CarTexTagBanks][CarTexWays];
+  int full_sets[CarTexTagBanks];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < CarTexTagBanks; b++) begin
+        if (u_tag.go && u_tag.need[b]) victims[b][u_tag.victim[b]]++;
+        if (u_tag.s2_valid_q && u_tag.need[b] && !u_tag.found[b]) full_sets[b]++;
+      end
+    end
+  end
+
+  // Two probes back to back on one block not in the cache: one read, both get its data.
+  task automatic case_one_read();
+    int earlier;
+    commit();
+    earlier = reads_of(10, 10);
+    probe(40, 40, 1'b0);
+    probe(42, 41, 1'b0);
+    drain();
+    if (reads_of(10, 10) - earlier != 1) begin
+      $error("case one read: block read %0d times", reads_of(10, 10) - earlier);
+    end
+  endtask
+
+  // Slot 2 is 128 x 128 RGBA8, whose level-0 set is {by[2:1], bx[2:1]} xor 8. Probe A reads
+  // X = (0, 0) in bank 0 and Y = (1, 0) in bank 1. C1 to C4 fill set 8 of bank 2 with (8, 1),
+  // (16, 1), (24, 1) and (0, 9). B reads X and Z = (0, 1) in that set, so it waits in stage 2
+  // with a hit on X until C1 leaves, which is after A. The first read of X fails: A carries
+  // the error, X is dropped as A leaves, and B reads it again without error.
+  task automatic case_waiting_hit();
+    int earlier;
+    int drops;
+    int waited;
+    commit();
+    earlier = reads_of(0, 0);
+    drops  = stage2_drops;
+    fail_reads[read_address(2, 0, 0, 0)] = 1;
+    mem_hold = 1'b1;
+    probe(3, 0, 1'b1, 1'b1);
+    probe(32, 4, 1'b0);
+    probe(64, 4, 1'b0);
+    probe(96, 4, 1'b0);
+    probe(0, 36, 1'b0);
+    probe(0, 3, 1'b1);
+    waited = 0;
+    while (!stall_event) begin
+      @(negedge clk);
+      if (++waited > 200) begin
+        $error("case waiting hit: B never waited on its set");
+        break;
+      end
+    end
+    repeat (10) @(negedge clk);
+    mem_hold = 1'b0;
+    drain();
+    if (reads_of(0, 0) - earlier != 2) begin
+      $error("case waiting hit: X read %0d times, expected 2", reads_of(0, 0) - earlier);
+    end
+    if (stage2_drops == drops) $error("case waiting hit: no drop under a waiting stage 2");
+  endtask
+
+  // Probe A reads X = (0, 0) and Y = (1, 0), and the first read of Y fails. The same probe C
+  // follows after a delay that is swept until C is compared in the cycle in which A releases Y.
+  // C carries the error only when it joined A on the line; otherwise Y is read again.
+  task automatic case_compare_at_drop();
+    bit reached;
+    reached = 1'b0;
+    steady  = 1'b1;
+    fixed_latency = 2;
+    for (int delay = 0; delay < 24; delay++) begin
+      int earlier;
+      int drops;
+      commit();
+      earlier = reads_of(1, 0);
+      drops  = stage1_drops;
+      fail_reads[read_address(2, 0, 1, 0)] = 1;
+      mem_hold = 1'b1;
+      probe(3, 0, 1'b1, 1'b1);
+      repeat (8) @(negedge clk);
+      mem_hold = 1'b0;
+      repeat (delay) @(negedge clk);
+      probe(3, 0, 1'b1, 1'b0, 1'b1);
+      drain();
+      if (reads_of(1, 0) - earlier != (error_seen ? 1 : 2)) begin
+        $error("case compare at drop, delay %0d: Y read %0d times with error %0b", delay,
+               reads_of(1, 0) - earlier, error_seen);
+      end
+      if (stage1_drops != drops) begin
+        reached = 1'b1;
+        if (error_seen) $error("case compare at drop, delay %0d: C joined a dropped line", delay);
+      end
+    end
+    steady = 1'b0;
+    fixed_latency = -1;
+    if (!reached) $error("case compare at drop: no compare in the cycle of the drop");
+  endtask
+
+  // 140 probes on one block while its read is withheld: the latency FIFO fills, stage 2 waits.
+  task automatic case_full_fifo();
+    int full_cycles;
+    commit();
+    mem_hold = 1'b1;
+    full_cycles = 0;
+    fork
+      begin
+        while (full_cycles < 16) begin
+          @(negedge clk);
+          if (fifo_full) full_cycles++;
+        end
+        mem_hold = 1'b0;
+      end
+    join_none
+    for (int n = 0; n < 140; n++) begin
+      probe(40 + n % 4, 40 + (n / 4) % 4, 1'b0);
+    end
+    drain();
+    if (full_cycles < 16) $error("case full FIFO: the latency FIFO did not fill");
+  endtask
+
   task automatic drain();
     int start;
     start = int'(cycle);
@@ -588,6 +834,20 @@ module car_tex_tag_tb;
     end
   endtask
 
+  // A commit as the register file runs it: hold rises with misses still outstanding, the input
+  // stops, the unit drains, every line is invalidated and hold falls.
+  task automatic commit();
+    @(negedge clk);
+    hold = 1'b1;
+    drain();
+    @(negedge clk);
+    invalidate = 1'b1;
+    @(negedge clk);
+    invalidate = 1'b0;
+    hold = 1'b0;
+    epoch++;
+  endtask
+
   initial begin
     int phases;
     int per_phase;
@@ -598,11 +858,21 @@ module car_tex_tag_tb;
     in_valid   = 1'b0;
     in_item    = '0;
     invalidate = 1'b0;
+    hold       = 1'b0;
     setup_slots(formats[0]);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     @(negedge clk);
+
+    if (!$test$plusargs("NO_CASES")) begin
+      case_one_read();
+      case_waiting_hit();
+      case_compare_at_drop();
+      case_full_fifo();
+      $display("directed cases done: %0d passes, %0d reads, stage 2 drops %0d, stage 1 drops %0d",
+               passes_checked, reads_total, stage2_drops, stage1_drops);
+    end
 
     for (int phase = 0; phase < phases; phase++) begin
       errors_on  = phase >= 2;
@@ -626,22 +896,25 @@ module car_tex_tag_tb;
         items_sent++;
       end
 
-      // The invalidation takes place with the unit empty, and the memory changes with it.
-      drain();
-      @(negedge clk);
-      invalidate = 1'b1;
-      @(negedge clk);
-      invalidate = 1'b0;
-      epoch++;
+      // The memory changes with the invalidation.
+      commit();
       setup_slots(formats[(phase+1)%5]);
     end
 
     drain();
-    if (split_count[1] == 0 || split_count[2] == 0 || split_count[3] == 0) begin
+    if (items_total > 0 && (split_count[1] == 0 || split_count[2] == 0 || split_count[3] == 0)) begin
       $error("split passes not reached: u %0d, v %0d, corner %0d", split_count[1], split_count[2],
              split_count[3]);
     end
     if (errors_seen == 0) $error("no memory error reached the output");
+    if (items_total > 0) begin
+      for (int b = 0; b < CarTexTagBanks; b++) begin
+        if (full_sets[b] == 0) $error("bank %0d never waited on a full set", b);
+        for (int w = 0; w < CarTexWays; w++) begin
+          if (victims[b][w] == 0) $error("bank %0d never took way %0d as a victim", b, w);
+        end
+      end
+    end
     $display(
         "items %0d, passes %0d, reads %0d, passes with memory errors %0d, splits u %0d v %0d corner %0d",
         items_sent, passes_checked, reads_total, errors_seen, split_count[1], split_count[2],

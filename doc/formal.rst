@@ -43,6 +43,15 @@ Harnesses
      - ``car_bin_ring_formal``
      - ``car_bin_front`` with ``car_bin_front_pass``
      - the block's sizes: a 32-word ring, a job queue of 4, 11 stages
+   * - ``formal/car_tex_tag.sby``
+     - ``car_tex_tag_formal``
+     - ``car_tex_tag``
+     - 2 sets of 2 ways a bank with a miss queue of 2 and a FIFO model of 2 passes, and 2 sets of
+       4 ways with a miss queue of 4 and a FIFO model of 3
+   * - ``formal/car_tex_data.sby``
+     - ``car_tex_data_formal``
+     - ``car_tex_data``
+     - latency FIFO of 2 and of 4 passes, the output queue of 4
 
 ``car_order`` takes its queue depths as parameters (``QqDepth``, ``UvqDepth``), which default to
 the package depths ``CarQuadQDepth`` and ``CarUvQDepth`` (64). The count widths follow from the
@@ -161,6 +170,59 @@ empty stages behind each triangle, the job queue's own invariants and the ring p
 distance, the bound follows: four records in the queue and 13 words in the 11 stages. A copy of
 the RTL whose skip job frees two words instead of three fails the induction.
 
+Texel cache
+~~~~~~~~~~~
+
+``car_tex_tag`` takes its set count, way count and miss queue depth as parameters (``Sets``,
+``Ways``, ``MissDepth``), and ``car_tex_data`` its latency FIFO depth (``FifoDepth``). A smaller
+cache keeps the bank, set and way fields of a line index at their places, so the ports do not
+change. The top level uses the package sizes.
+
+``car_tex_tag_formal`` drives the tag unit with probes built from free inputs: block coordinates
+of 0 to 7, a second column and row that are the next block, the same block or, at a conflicting
+repeat edge, a block of the same parity, border flags and markers. The probe is offered from a
+register, so it stays unchanged until it is taken. Around the unit the harness models the rest of
+the cache:
+
+- a latency FIFO of two or three passes, which keeps the line that each pass reads in each tag
+  bank, pops its head at random once those lines are filled and releases them in that cycle,
+- the fill side, which takes misses at random and answers them in order after any delay, with
+  OKAY or an error,
+- an invalidation at random while the unit, the FIFO model and the fills are empty, and a free
+  ``hold_i``.
+
+It proves:
+
+- every line's reference count equals the number of passes in the FIFO model that read it, in
+  every cycle,
+- no line is allocated while its count is above zero, or while a pass in the FIFO model reads it,
+- every count is zero when the FIFO model is empty,
+- a filled message always names a valid line that is being filled, and a pass never reads two
+  lines of one tag bank.
+
+The induction needs the harness to state how the state fits together: the count of lines being
+filled equals the miss queue plus the reads in flight, and each of those lines is valid, unfilled
+and queued once; an invalid line has no count, and a line being filled or holding an error has a
+count; a pass in the FIFO model holds lines of the right banks; the lookups of stages 1 and 2 are
+those of their texels, and a stage 2 hit is on a valid line. These are asserted, never assumed.
+The ``reach`` task shows an allocation with passes in the FIFO model, stage 2 waiting on a full
+set, an error line dropped at its last release, and a full FIFO model with a read in flight.
+
+``car_tex_data_formal`` pushes passes at random into ``car_tex_data``, each carrying the next
+number of a four-bit sequence in its request tag, with random texel flags. Texel t reads line t,
+whose filled bit is free in every cycle, and the output is stalled at random. The harness proves
+that every pass leaves with the next number of the sequence, that the output is never valid with
+no pass held, and that ``busy_o`` is set exactly while a pass is held. Four bits are enough,
+because the unit holds at most the FIFO depth plus four passes, so a lost, duplicated or reordered
+pass shows as a wrong number. The texel data and the data banks are not followed.
+
+In simulation the same properties are concurrent assertions of the RTL. ``car_tex_tag`` counts
+the passes pushed with lines and not yet released, and checks that every count is at most that
+number and zero when it is (``tag_counts_drained_a``, ``tag_count_bounded_a``) beside its victim
+checks (``tag_victim_free_a``, ``tag_victim_no_fill_a``). ``car_tex_data`` keeps the request
+fields and flags of every pass from the push and compares them at the output
+(``data_in_order_a``, ``data_none_lost_a``).
+
 Internal invariants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -204,6 +266,8 @@ from ``formal/`` and write their work folders under ``build/formal/``. ``make fo
    sby -f --prefix ../build/formal/car_bin_axi_rd car_bin_axi_rd.sby
    sby -f --prefix ../build/formal/car_bin_axi_wr car_bin_axi_wr.sby
    sby -f --prefix ../build/formal/car_bin_ring car_bin_ring.sby
+   sby -f --prefix ../build/formal/car_tex_tag car_tex_tag.sby
+   sby -f --prefix ../build/formal/car_tex_data car_tex_data.sby
 
 ``make -j`` runs the job files side by side, one target each (``make formal-car_bin_ring``).
 
@@ -312,6 +376,58 @@ loaded machine:
      - under 1 min
      - pass
 
+The texel cache's jobs were run alone with ``sby`` from ``formal/``, each task once, on the same
+machine under a load average above 80:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job and task
+     - size
+     - engine
+     - kind
+     - wall time
+     - result
+   * - ``car_tex_tag.sby`` ``w2``
+     - 2 sets, 2 ways, miss queue 2, FIFO model 2
+     - ``smtbmc bitwuzla``
+     - unbounded, k-induction (6 steps)
+     - 21 s
+     - pass
+   * - ``car_tex_tag.sby`` ``w4``
+     - 2 sets, 4 ways, miss queue 4, FIFO model 3
+     - ``smtbmc bitwuzla``
+     - unbounded, k-induction (6 steps)
+     - 38 s
+     - pass
+   * - ``car_tex_tag.sby`` ``reach``
+     - as ``w2``
+     - ``smtbmc bitwuzla``
+     - cover, up to 24 steps
+     - 30 s
+     - all four reached, by step 8
+   * - ``car_tex_data.sby`` ``d2``
+     - FIFO 2
+     - ``abc pdr``
+     - unbounded
+     - 29 s
+     - pass
+   * - ``car_tex_data.sby`` ``d4``
+     - FIFO 4
+     - ``abc pdr``
+     - unbounded
+     - 2 min 18 s
+     - pass
+   * - ``car_tex_data.sby`` ``reach``
+     - FIFO 2
+     - ``smtbmc bitwuzla``
+     - cover, up to 24 steps
+     - under 1 min
+     - both reached, by step 12
+
+Before the harness stated its invariants, ``abc pdr`` on the tag harness had not finished after
+six minutes, and a bounded check of 16 steps from reset took nine minutes with ``smtbmc yices``.
+
 The read port's proof did not finish in ten minutes at 8 and 16 beats, and the write port's
 did not finish under ``abc pdr`` in ten minutes, before the harness stated the queues'
 invariants. A read port with a request allowed one beat more than its free space, and a write
@@ -368,6 +484,14 @@ its packet wait assertion (``store_wait_a``) at the full queue depth.
 A FIFO that reads ahead into a full output buffer gives a counterexample in ``car_fifo.sby``
 ``d4`` at step 6 (output buffer count), and fails induction in ``d8`` and ``d64``.
 
+Two deliberate test bugs were applied to copies of the texel cache's RTL. A victim chosen
+without looking at the counts fails the induction of ``w2`` and ``w4``, and a bounded check of
+the properties alone (``Invariants=0``, 12 steps, a FIFO model of three passes) finds a victim
+with a waiting pass at step 8. With a FIFO model of two passes and two ways that bug cannot show,
+because two held lines of one set fill the model. A FIFO head that reads the data banks without
+room in the output queue fails ``d2``, and a bounded check of the properties alone finds more
+passes held than the unit can hold at step 8.
+
 What the proofs leave out
 -------------------------
 
@@ -383,6 +507,10 @@ What the proofs leave out
 - The RTL's own concurrent assertions, and the same-address and range assertions of
   ``car_ram_1r1w``, are compiled out and not proved. The harnesses restate the credit, overflow
   and gap checks that matter here.
+- The texel cache is proved at 2 sets of 2 or 4 ways a bank with a miss queue of 2 or 4 and at
+  latency FIFO depths of 2 and 4, not at the design's 16 sets, 32 misses and 128 passes. The
+  latency FIFO and the fill unit are models in the tag proof, and the tag unit is absent from the
+  data proof, whose filled bits are free.
 - Asynchronous reset is modelled by ``async2sync``, which is exact only for a reset that spans a
   clock edge.
 - Under the simulator, a failing RTL assertion makes the run return non-zero, but the testbench's

@@ -29,7 +29,10 @@ count. The count is the number of passes in the latency FIFO that read the line.
 car_tex_tag
 -----------
 
-The tag unit has three registers in a row:
+The tag unit has three registers in a row behind a one-entry skid register. ``in_ready_o`` is
+a flop, high while the skid register is empty, so stage 2's decision never reaches
+``car_tex_addr``. A probe that arrives while the split register is busy waits in the skid
+register and enters the split register first once it frees, so the split register loses no cycle.
 
 - The split register holds the probe from ``car_tex_addr`` and sends one pass a cycle. A probe
   marked as conflicting in x goes as two passes, texels 0 and 2 first and then 1 and 3. One
@@ -116,7 +119,7 @@ counter plus its misses stays within 32. This also bounds the reads in flight to
      - clears every line's valid, filled and error bits; the unit must be empty
    * - ``empty_o``
      - out
-     - no probe in the three registers and no line waiting for its fill
+     - no probe in the skid register or the three registers and no line waiting for its fill
    * - ``probe_o``, ``lookup_o``, ``stall_set_o``
      - out
      - counter events: a probe's first pass goes, a pass goes, a pass waits on a set without a
@@ -130,9 +133,9 @@ registers load only with a miss:
 
 1. the slot's base and format and the level's offset and blocks per row are read,
 2. by times the blocks per row (12 by 13 bits) and base plus 64 times the level offset are formed,
-3. bx is added,
-4. the block index is shifted by the block size (16, 32 or 64 bytes) and added to the level's
-   address, and the read request waits there for ``arready``.
+3. bx is added and the block index is shifted by the block size (16, 32 or 64 bytes),
+4. the block offset is added to the level's address, and the read request waits there for
+   ``arready``.
 
 An RGBA8 block is read with two beats at its 64-byte address, every other block with one beat at
 its address rounded down to 32 bytes, and an R8 block is the half of that beat that bit 4 of its
@@ -216,6 +219,14 @@ without a place for it.
      - out
      - a pass in the FIFO, the read stage or the output queue
 
+Sizes
+-----
+
+``car_tex_tag`` takes ``Sets``, ``Ways`` and ``MissDepth`` as parameters, and ``car_tex_data``
+takes ``FifoDepth``. They default to the package sizes, which ``car_tex_top`` uses. The proofs
+use smaller ones. A smaller tag unit keeps the bank, set and way fields of a line index at their
+places, so the ports are the same at every size.
+
 Latencies
 ---------
 
@@ -236,6 +247,70 @@ flops, the filled message (only for a valid line being filled), the filled-befor
 FIFO head and at the data banks, one block a tag bank and one line a data bank in every pass, and
 an invalidation only with the unit empty.
 
+Two checks follow passes across units, with bookkeeping that exists only in simulation.
+``car_tex_tag`` counts the passes pushed with lines and not yet released (the FIFO head releases
+every line of a pass in one cycle). Every count must stay at or below that number and be zero when
+it is zero (``tag_counts_drained_a``, ``tag_count_bounded_a``). ``car_tex_data`` keeps the request
+fields and flags of every pass from its push and compares them with each pass at the output, and
+``busy_o`` must be set exactly while a pass is held (``data_in_order_a``, ``data_none_lost_a``).
+
+Proofs
+------
+
+The same two properties are proved with SymbiYosys at small sizes, as described in the formal
+proofs note under Texel cache. ``make formal-car_tex_tag`` proves by k-induction that every count
+equals the passes of a latency FIFO model that read the line, that no line with a count or a
+reading pass is allocated, and that every count is zero when the FIFO model is empty, at 2 sets
+of 2 ways with a miss queue of 2 and at 2 sets of 4 ways with a miss queue of 4.
+``make formal-car_tex_data`` proves with ``abc pdr`` that passes leave the latency FIFO, the read
+stage and the output queue in order, none lost or duplicated, at FIFO depths 2 and 4. Both proofs
+are unbounded at those sizes. A victim chosen without looking at the counts gives a counterexample
+in eight steps with a FIFO model of three passes, and a head that reads without room in the output
+queue gives one in eight steps.
+
+Timing
+------
+
+Each unit was synthesized alone at the slow corner with the unit constraints (400 MHz, ports at a
+fifth of the period). Synthesis trades spare time for area, so the worst slack stays small even
+where a build for speed would have several hundred picoseconds to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - make target
+     - worst slack
+     - area
+   * - ``car_tex_tag``
+     - ``make synth SYNTH_TOP=car_tex_tag``
+     - +83.5 ps (a count from stage 2's set index)
+     - 7,886.5 um2
+   * - ``car_tex_fill``
+     - ``make synth SYNTH_TOP=car_tex_fill``
+     - +307.5 ps (``miss_o`` from ``arready``)
+     - 1,280.8 um2
+   * - ``car_tex_data``, RAMs cut to one word
+     - ``make synth SYNTH_TOP=car_tex_data``
+     - +99.9 ps
+     - 1,766.1 um2
+   * - ``car_tex_data``, register-file macros
+     - ``make synth-macros SYNTH_TOP=car_tex_data``
+     - +141.1 ps (``release_line_o`` from ``line_filled_i``)
+     - 6,235.5 um2
+
+Three changes were needed:
+
+- The tags were an unpacked array of 7,936 bits, which synthesis took as a memory over the flow's
+  limit and cut to one word, so the first figures for ``car_tex_tag`` (3,560 um2) had no tags. They
+  are a packed array of flops now.
+- ``in_ready_o`` came from stage 2's go decision and arrived 1,425 ps after the clock, to run on
+  into ``car_tex_addr``'s output FIFO at the top. It is a flop now, with the skid register above.
+- The fill's read address failed by 34.3 ps, because the block size shift sat between stage C and
+  the 40-bit add. The shift now takes place in stage C, so stage D is the add alone.
+
+The lookup's own cycle behaviour did not change, so the lookup model stands as it was checked.
+
 Cover points: a hit on a line being filled, each victim way in each bank, a full set in each bank,
 a full latency FIFO, a full miss queue, probes split in u, in v and at a corner, an error line
 read by two or more waiting passes, a maintenance sequence pending with misses outstanding, a
@@ -252,8 +327,10 @@ of each bank. Probes are linear or nearest, under repeat, clamp to edge and clam
 repeat edges taken often. The memory answers after 2 to 62 cycles with random ``arready``, and its
 bytes are a hash of the address and an epoch. From the third of five phases a block answers with
 SLVERR when a hash of its address says so, on one block in 16 and then one in 4. Between phases
-the unit drains, the lines are invalidated, the epoch changes and slot 1 changes format, so a
-stale line would show as wrong data. The output is stalled at random.
+the testbench runs a commit as the register file does: ``hold_i`` rises right after the last
+probe, with misses still outstanding, the input stops, the unit drains, every line is invalidated
+and ``hold_i`` falls. The epoch changes with the invalidation and slot 1 changes format, so a stale
+line would show as wrong data. The output is stalled at random.
 
 The testbench forms its own expected passes from the split rule and its own texels from the
 memory layout and formats of the interface specification, and compares every pass: flags, the
@@ -261,12 +338,89 @@ texels (border color, zero when absent) and the error bit. It also checks that e
 inside a texture with the right length, and that no block is read again while its read is in
 flight. A cycle watchdog ends a run that stops.
 
-``make unit UNIT=tex_tag`` (4,000 probes) passed under the simulator with 4,899 passes, 1,069
-reads and 538 passes with memory errors. ``make vunit UNIT=tex_tag`` passed under Verilator at
-seeds 1 to 3 with 4,000 probes.
+Directed cases
+~~~~~~~~~~~~~~
 
-Five deliberate test bugs were applied to copies of the RTL, one at a time, and run under
-Verilator at four seeds:
+Four directed cases run before the random phases, on slot 2 (128 x 128 RGBA8, whose level-0 set
+is {by[2:1], bx[2:1]} xor 8), each after a commit. For them the memory can withhold every answer,
+fail the next read of a chosen block, and answer after a fixed latency with ``arready`` and the
+output always ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checked
+   * - one read
+     - two nearest probes back to back on block (10, 10), not in the cache
+     - one read of the block, both passes with its texels
+   * - waiting hit
+     - answers withheld; probe A reads X = (0, 0) and Y = (1, 0); C1 to C4 fill set 8 of bank 2
+       with (8, 1), (16, 1), (24, 1) and (0, 9); probe B reads X and Z = (0, 1) of that set, so it
+       waits in stage 2 with a hit on X until C1 leaves, after A; the first read of X fails
+     - A carries the error, X is read twice, B has no error and X's texels, and a waiting stage 2
+       lost a hit on a dropped line
+   * - compare at drop
+     - probe A reads X and Y, the first read of Y fails; the same probe C follows after 0 to 23
+       cycles, one run each
+     - in every run, C has the error exactly when Y was read once; in the run where C is compared
+       in the cycle of Y's drop and moves to stage 2 at that edge, C has no error and Y is read
+       again; that run must occur
+   * - full FIFO
+     - answers withheld, 140 nearest probes on one block
+     - the latency FIFO is full for 16 cycles before the answers come, every pass correct
+
+The two drop timings are seen from the tag unit's own signals (``stage2_drops``,
+``stage1_drops`` in the testbench), which show that a case met its timing. What the timing
+requires comes from the interface rules, by which a pass that looks a block up after its error
+line is dropped reads it again.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the tag unit that sit in generate loops are merged by bank and way in the
+coverage report, so the testbench counts victims by bank and way and full sets by bank itself, and
+fails when one of them stays at zero after the random phases. The counts below come from one run
+of each part under Verilator with ``--coverage-user`` at seed 1: the directed cases alone
+(``+ITEMS=0``) and the random phases alone (``+NO_CASES``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached by
+   * - ``tag_hit_filling_c``, a hit on a line being filled
+     - random phases (372), directed cases (132)
+   * - ``tag_victim_way_c``, every victim way in each bank
+     - random phases, checked for each bank and way by the testbench
+   * - ``tag_full_set_c``, a full set in each bank
+     - random phases, checked for each bank by the testbench; waiting hit case
+   * - ``tag_fifo_full_c``, ``data_fifo_full_c``, a full latency FIFO
+     - full FIFO case (19 cycles each)
+   * - ``tag_miss_full_c``, a full miss queue
+     - random phases (157)
+   * - ``tag_split_u_c``, ``tag_split_v_c``, ``tag_split_corner_c``
+     - random phases (288, 319, 65)
+   * - ``tag_error_shared_c``, an error line read by two or more waiting passes
+     - random phases (2,770), directed cases (3)
+   * - ``tag_hold_misses_c``, a commit with misses outstanding
+     - the commits between random phases (253)
+   * - ``fill_error_c``, ``fill_two_beats_c``, ``fill_ar_stall_c``
+     - random phases and directed cases
+   * - ``fill_r8_upper_c``
+     - random phases (29)
+
+Results
+~~~~~~~
+
+``make unit UNIT=tex_tag`` (the directed cases and 4,000 random probes) passed under the simulator
+with 5,103 passes, 1,188 reads and 593 passes with memory errors. ``make vunit UNIT=tex_tag``
+passed under Verilator at seed 1, and its build again at seeds 2 and 3.
+
+Deliberate test bugs were applied to copies of the RTL, one at a time. The first five rows were
+run under Verilator at four seeds before the directed cases existed. The two drop bugs were run
+again under the simulator at seed 1 with the directed cases alone (``+ITEMS=0``).
 
 .. list-table::
    :header-rows: 1
@@ -276,14 +430,13 @@ Verilator at four seeds:
    * - no forwarding of stage 2's allocation to stage 1
      - stopped by ``tag_miss_no_block_a`` at every seed
    * - no clearing of stage 1's hit on a line dropped at the edge
-     - stopped by ``tag_hit_holds_block_a`` at every seed
+     - stopped by ``tag_hit_holds_block_a`` at every seed; with the directed cases alone,
+       stopped by the same assertion in bank 1 (the compare at drop case) and then by the
+       watchdog
    * - no clearing of a waiting stage 2's hit on a dropped line
-     - not stopped at any seed
+     - not stopped by the random phases at any seed; with the directed cases alone, stopped by
+       ``tag_hit_holds_block_a`` in bank 0 (the waiting hit case) and then by the watchdog
    * - the FIFO head does not wait for filled bits
      - stopped by ``data_filled_before_read_a`` at every seed
    * - a victim chosen without looking at the counts
      - stopped by ``tag_victim_free_a`` at every seed
-
-The third needs a pass that waits in stage 2 on a full set or miss queue while holding a hit on an
-error line whose last reader releases it. The random phases do not reach it. It is the second
-directed case of the model note and is not yet in the testbench.

@@ -211,6 +211,10 @@ Three of them are directed cases for the tag unit's testbench:
   compared in the cycle in which A releases its lines. C must read Y again and carry no error
   when that read is OKAY.
 
+All three run in the cache testbench as its directed cases (see the texel cache note). The RTL
+adds a one-entry skid register ahead of the split register, which changes when a probe is offered
+to stage 1 but not the lookup's cycle behaviour, so the model was not changed.
+
 What the models leave out
 -------------------------
 

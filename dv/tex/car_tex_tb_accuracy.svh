@@ -3,14 +3,8 @@
 // answers to the double-precision bounds of the specification's Accuracy section.
 car_tex_dp_pkg::car_tex_dp_check dp;
 
-// Every request sent and answered; a one-beat request on the wire is not yet in the scoreboard,
-// so the stream's own valid is waited for too
 task automatic settle(longint limit = 1_000_000);
-  longint start = cycle;
-  while ((shader.beats.size() > 0 || s_axis_tvalid_i || expect_q.size() > 0 || pkt != null) && cycle - start < limit) begin
-    @(posedge clk_i);
-  end
-  if (expect_q.size() > 0 || shader.beats.size() > 0) tex_fail("requests still unanswered");
+  wait_answered(limit);
 endtask
 
 task automatic dp_start(string name);

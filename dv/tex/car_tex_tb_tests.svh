@@ -75,11 +75,21 @@ task automatic wait_maintenance(longint limit = 400_000);
   if (status[1]) tex_fail("maintenance sequence never ended");
 endtask
 
-// Requests answered and the input idle
+// Requests answered and the input idle. The state is sampled at the falling edge, after the
+// driver's update, because a beat that it has just popped is on the wire but not yet accepted.
+function automatic bit requests_open();
+  return shader.beats.size() > 0 || s_axis_tvalid_i === 1'b1 || pkt != null || expect_q.size() > 0;
+endfunction
+
 task automatic wait_answered(longint limit = 400_000);
   longint start = cycle;
-  while ((shader.beats.size() > 0 || expect_q.size() > 0 || pkt != null) && cycle - start < limit) @(posedge clk_i);
-  if (expect_q.size() > 0) tex_fail("requests still unanswered");
+  @(negedge clk_i);
+  while (requests_open() && cycle - start < limit) @(negedge clk_i);
+  if (requests_open()) begin
+    tex_fail($sformatf("requests still unanswered: %0d beats unsent, %0d responses due", shader.beats.size(),
+                       expect_q.size()));
+  end
+  @(posedge clk_i);
 endtask
 
 car_tex_ref_desc slot_desc[8];

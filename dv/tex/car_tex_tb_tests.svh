@@ -92,6 +92,26 @@ task automatic wait_answered(longint limit = 400_000);
   @(posedge clk_i);
 endtask
 
+// Faults planted while requests are in flight
+// A fill that an accepted request waits for can take the new fault, so each request in flight is
+// predicted again and its pixels that now read a faulted block may carry the error bit.
+function automatic void faults_planted();
+  foreach (expect_q[i]) begin
+    car_tex_ref_rsp again = model.predict(expect_q[i].req, expect_q[i].set);
+    expect_q[i].rsp.maybe_err |= again.maybe_err | (again.user[23:20] & ~expect_q[i].rsp.user[23:20]);
+  end
+endfunction
+
+function automatic void plant_once(longint beat_addr, logic [1:0] resp);
+  model.mem.add_once(beat_addr, resp);
+  faults_planted();
+endfunction
+
+function automatic void plant_fault(longint beat_addr, logic [1:0] resp);
+  model.mem.add_fault(beat_addr, resp);
+  faults_planted();
+endfunction
+
 car_tex_ref_desc slot_desc[8];
 
 task automatic load_slots(int count, int max_size = 1024);
@@ -621,7 +641,7 @@ task automatic test_read_errors();
     for (int i = 0; i < 6; i++) begin
       longint read = d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1)));
       int     beat = d.read_beats() == 2 && rng.chance(50) ? 1 : 0;
-      model.mem.add_fault(read + 32 * beat, rng.chance(50) ? 2'b10 : 2'b11);
+      plant_fault(read + 32 * beat, rng.chance(50) ? 2'b10 : 2'b11);
     end
   end
   commit();
@@ -658,7 +678,7 @@ task automatic test_read_error_once();
       int              level = rng.range(0, d.levels - 1);
       longint          read = d.read_addr(d.block_addr(level, rng.range(0, d.blocks_x[level] - 1),
                                                        rng.range(0, d.blocks_y[level] - 1)));
-      model.mem.add_once(read + (d.read_beats() == 2 && rng.chance(50) ? 32 : 0), 2'b10);
+      plant_once(read + (d.read_beats() == 2 && rng.chance(50) ? 32 : 0), 2'b10);
     end
     invalidate();
     for (int i = 0; i < scaled(60); i++) begin
@@ -1088,8 +1108,7 @@ task automatic test_random();
     if (rng.chance(20)) begin
       int              s = rng.range(0, 7);
       car_tex_ref_desc d = slot_desc[s];
-      model.mem.add_once(d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1))),
-                         2'b11);
+      plant_once(d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1))), 2'b11);
     end
     wait_cycles(rng.range(0, 2000));
   end

@@ -535,10 +535,11 @@ task automatic test_invalid_slot();
   end
 endtask
 
-// desc_check: a descriptor failing each commit check, then a commit that clears DESC_ERR
+// desc_check: a descriptor failing each commit check, one ending exactly at 2^40 that passes and
+// one 64 bytes above it that fails, then a commit that clears DESC_ERR
 task automatic test_desc_check();
   car_tex_ref_desc d;
-  for (int kind = 0; kind < 16; kind++) begin
+  for (int kind = 0; kind < 17; kind++) begin
     for (int s = 0; s < 8; s++) begin
       d = random_desc(alloc, 128);
       if (s == kind % 8) begin
@@ -575,7 +576,15 @@ task automatic test_desc_check();
             d.srgb   = 1'b0;
             d.base   = (64'sd1 << 40) - 64;
           end
-          14: d.levels = 15;
+          14: begin
+            d.width  = 4;
+            d.height = 8;
+            d.levels = 1;
+            d.format = FmtRgba8;
+            d.srgb   = 1'b0;
+            d.base   = (64'sd1 << 40) - 64;
+          end
+          15: d.levels = 15;
           default: d.enable = 1'b0;
         endcase
         d.encode();
@@ -588,7 +597,8 @@ task automatic test_desc_check();
     check_reg(RegDescErr, {24'd0, model.committed.desc_err}, $sformatf("DESC_ERR after check %0d", kind));
     check_reg(RegSlotOk, {24'd0, model.committed.valid}, $sformatf("SLOT_OK after check %0d", kind));
     check_reg(RegErr, {28'd0, err_expected()}, $sformatf("ERR after check %0d", kind));
-    if (kind < 14) goal(model.committed.desc_err[kind % 8], $sformatf("check %0d fails", kind));
+    if (kind == 13) goal(model.committed.valid[kind % 8], "a texture ending exactly at 2^40 passes");
+    else if (kind < 15) goal(model.committed.desc_err[kind % 8], $sformatf("check %0d fails", kind));
     for (int i = 0; i < scaled(20); i++) begin
       int s = rng.range(0, 7);
       shader.push(quad_on(s, slot_desc[s], random_mode(), log_uniform(-2.0, 4.0)));

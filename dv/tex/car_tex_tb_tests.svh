@@ -732,10 +732,9 @@ task automatic test_commit_inflight();
   slot_desc[1] = make_desc(alloc, 2048, 2048, FmtRgba8, 1);
   load_desc(0, slot_desc[0]);
   load_desc(1, slot_desc[1]);
+  fill_texture(slot_desc[0]);
   commit();
   for (int round = 0; round < scaled(8); round++) begin
-    fill_texture(slot_desc[0]);
-
     // Lines of the small texture resident, then misses outstanding on the large one
     for (int i = 0; i < 30; i++) shader.push(quad_on(0, slot_desc[0], random_mode(), log_uniform(-2.0, 1.0)));
     wait_answered();

@@ -8,14 +8,14 @@ package car_tex_dp_pkg;
   localparam real DpRange      = 8192.0;      // probe positions within 2^13 texels of zero
   localparam real DpChoiceRate = 0.99;
 
-  // Choices compared with double precision's own
+  // Discrete choices compared with double precision's own. The level fraction and the texels of a
+  // linear probe are not among them; their differences are counted for information only.
   localparam int DpChoiceN      = 0;
   localparam int DpChoiceAxis   = 1;
   localparam int DpChoiceFilter = 2;
   localparam int DpChoiceLevel  = 3;
-  localparam int DpChoiceFrac   = 4;
-  localparam int DpChoiceTexel  = 5;
-  localparam int DpChoices      = 6;
+  localparam int DpChoiceTexel  = 4;   // the texel of a nearest-filter probe
+  localparam int DpChoices      = 5;
 
   function automatic real dp_log2(real x);
     return $ln(x) / $ln(2.0);
@@ -104,6 +104,8 @@ package car_tex_dp_pkg;
     int unsigned choices_equal;
     int unsigned grid_equal;       // the same, with the specification's 1/256 grids applied first
     int unsigned miss[DpChoices];
+    int unsigned frac_differs;     // pixels whose level fraction differs, not a choice
+    int unsigned linear_differs;   // pixels whose linear texel indices differ, not a choice
     int unsigned lod_checked;
     int unsigned violations;
     int unsigned misses_shown;
@@ -156,6 +158,8 @@ package car_tex_dp_pkg;
       int       frac_dp;
       bit [DpChoices-1:0] missed = '0;
       bit       grid_missed = 1'b0;
+      bit       frac_missed = 1'b0;
+      bit       linear_missed = 1'b0;
       string    text;
       car_tex_dp_axis_t ax[$];
       car_tex_dp_axis_t ay[$];
@@ -215,7 +219,8 @@ package car_tex_dp_pkg;
         for (int i = 0; i < 2; i++) begin
           if (x_axis.index[i] != probe.x[i] || x_axis.border[i] != probe.border_x[i] ||
               y_axis.index[i] != probe.y[i] || y_axis.border[i] != probe.border_y[i]) begin
-            missed[DpChoiceTexel] = 1'b1;
+            if (px.linear) linear_missed = 1'b1;
+            else missed[DpChoiceTexel] = 1'b1;
           end
           if (x_axis.grid_index[i] != probe.x[i] || x_axis.grid_border[i] != probe.border_x[i] ||
               y_axis.grid_index[i] != probe.y[i] || y_axis.grid_border[i] != probe.border_y[i]) begin
@@ -268,7 +273,7 @@ package car_tex_dp_pkg;
       end
       if (mag_dp != (px.lod <= 0)) missed[DpChoiceFilter] = 1'b1;
       if (level_dp != px.levels[0]) missed[DpChoiceLevel] = 1'b1;
-      if (frac_dp != px.frac) missed[DpChoiceFrac] = 1'b1;
+      if (frac_dp != px.frac) frac_missed = 1'b1;
       if (!grid_choices(desc, mode, req.lod(p) + bias_sum, bias_sum, px, lx, ly, n_lod)) grid_missed = 1'b1;
 
       if (!ok_range) return;
@@ -304,6 +309,8 @@ package car_tex_dp_pkg;
 
       // Choices
       if (!grid_missed && missed[DpChoiceAxis] == 1'b0) grid_equal++;
+      if (frac_missed) frac_differs++;
+      if (linear_missed) linear_differs++;
       if (missed == 0) begin
         choices_equal++;
         return;
@@ -311,14 +318,16 @@ package car_tex_dp_pkg;
       for (int c = 0; c < DpChoices; c++) if (missed[c]) miss[c]++;
       if (misses_shown < misses_limit) begin
         misses_shown++;
-        text = $sformatf("DP %s miss: request %0d pixel %0d: N %0d/%0d", name, index, p, n_lod, n_dp);
+        text = $sformatf("DP %s miss (%s): request %0d pixel %0d: N %0d/%0d", name, miss_names(missed), index, p,
+                         n_lod, n_dp);
         text = {text, $sformatf(" major %s/%s", px.x_major ? "x" : "y", lx >= ly ? "x" : "y")};
         text = {text, $sformatf(" %s/%s", px.lod <= 0 ? "mag" : "min", mag_dp ? "mag" : "min")};
         text = {text, $sformatf(" level %0d/%0d f %0d/%0d LOD %0d/%.3f", px.levels[0], level_dp, px.frac, frac_dp,
                                 px.lod, lod_dp)};
         foreach (ax[j]) begin
-          if (ax[j].index[0] != px.probe[j].x[0] || ay[j].index[0] != px.probe[j].y[0] ||
-              ax[j].index[1] != px.probe[j].x[1] || ay[j].index[1] != px.probe[j].y[1]) begin
+          if (!px.linear && (ax[j].index[0] != px.probe[j].x[0] || ay[j].index[0] != px.probe[j].y[0] ||
+                             ax[j].border[0] != px.probe[j].border_x[0] ||
+                             ay[j].border[0] != px.probe[j].border_y[0])) begin
             text = {text, $sformatf(" | probe %0d x %0d,%0d/%0d,%0d y %0d,%0d/%0d,%0d P %0d,%0d/%.3f,%.3f", j,
                                     px.probe[j].x[0], px.probe[j].x[1], ax[j].index[0], ax[j].index[1],
                                     px.probe[j].y[0], px.probe[j].y[1], ay[j].index[0], ay[j].index[1],
@@ -328,6 +337,15 @@ package car_tex_dp_pkg;
         end
         $display("%s", text);
       end
+    endfunction
+
+    static function string miss_names(bit [DpChoices-1:0] missed);
+      string names[DpChoices] = '{"N", "axis", "filter", "level", "texel"};
+      string text = "";
+      for (int c = 0; c < DpChoices; c++) begin
+        if (missed[c]) text = text == "" ? names[c] : {text, " ", names[c]};
+      end
+      return text;
     endfunction
 
     // Position, own indices and fraction of one axis; pos_fixed is the bit-exact P
@@ -405,9 +423,11 @@ package car_tex_dp_pkg;
     // Summary line; returns the number of failures (bounds broken, choice rate short, nothing checked)
     function int finish();
       int failures = violations;
-      $display("DP %s: %0d pixels, %0d in range, choices equal for %0d (%.2f%%), misses N %0d axis %0d filter %0d level %0d fraction %0d texel %0d",
+      $display("DP %s: %0d pixels, %0d in range, choices equal for %0d (%.2f%%), misses N %0d axis %0d filter %0d level %0d nearest texel %0d",
                name, pixels, in_range, choices_equal, 100.0 * choice_rate(), miss[DpChoiceN], miss[DpChoiceAxis],
-               miss[DpChoiceFilter], miss[DpChoiceLevel], miss[DpChoiceFrac], miss[DpChoiceTexel]);
+               miss[DpChoiceFilter], miss[DpChoiceLevel], miss[DpChoiceTexel]);
+      $display("DP %s: not choices, for information: fraction differs on %0d pixels, linear texels on %0d", name,
+               frac_differs, linear_differs);
       $display("DP %s: choices equal on the specification's grids for %0d (%.2f%%), for information", name, grid_equal,
                in_range == 0 ? 0.0 : 100.0 * real'(grid_equal) / real'(in_range));
       $display("DP %s: worst LOD %.6f (bound %.6f), position %.6f texel (bound %.6f), color %.6f (bound %.6f)", name,

@@ -15,10 +15,13 @@ build_bench() {
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
   rm -rf "$dir"
   verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-    -Wno-style -j 2 --output-split 20000 -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1 ||
+    -Wno-style -j 2 --output-split 20000 --output-groups 16 -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1 ||
     { echo "coverage build failed: $kind $target (see $dir.log)"; return 1; }
   big=$(find "$dir" -maxdepth 1 -name '*.cpp' -size +"${COVERAGE_BIG_KB:-8192}"k -printf '%f\n' | sed 's/\.cpp$/.o/')
-  for object in $big; do echo "$object: OPT_FAST = -O0"; done >"$dir/unoptimized.mk"
+  # Such a file also leaves out the precompiled header, which holds the other level's flags
+  for object in $big; do
+    printf '%s: override OPT_FAST = -O0\n%s: override VK_PCH_I_FAST =\n' "$object" "$object"
+  done >"$dir/unoptimized.mk"
   local parallel=-j${COVERAGE_BUILD_JOBS:-2}
   [[ "${MAKEFLAGS:-}" == *jobserver* ]] && parallel=""
   make -C "$dir" -f "V$top.mk" -f unoptimized.mk $parallel OPT_FAST="${COVERAGE_OPT:--O1}" OPT_SLOW=-O0 \
@@ -73,9 +76,15 @@ done <"$out/tests.txt" | sort -s -k1,1n >"$out/plan.txt"
 
 {
   echo "all: $(awk -v out="$out" '{printf " %s/runs/%s", out, $6}' "$out/plan.txt")"
-  awk -v out="$out" -v tools="$tools" '!seen[$2]++ {
-    printf "%s/build_%s/V%s:\n\t+@%s/coverage.sh --build %s %s %s/build_%s\n", out, $2, $5, tools, $3, $4, out, $2 }' \
-    "$out/plan.txt"
+  # A testbench built before is built again when a source that Verilator read or its file list
+  # has changed since
+  awk '!seen[$2]++ {print $2, $3, $4, $5}' "$out/plan.txt" | while read -r bench kind target top; do
+    testlist_bench "$kind" "$target"
+    sources=$(sed -n 's/^[^:]*://p' "$out/build_$bench/V${top}__ver.d" 2>/dev/null | tr ' ' '\n' |
+      grep -E '\.(sv|svh|v|vh)$' | grep -v "^$out/" | tr '\n' ' ')
+    printf '%s/build_%s/V%s: %s %s %s\n' "$out" "$bench" "$top" "$flist" "$tools/coverage.sh" "$sources"
+    printf '\t+@%s/coverage.sh --build %s %s %s/build_%s\n' "$tools" "$kind" "$target" "$out" "$bench"
+  done
   awk -v out="$out" -v tools="$tools" '{
     extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
     printf "%s/runs/%s: %s/build_%s/V%s\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",

@@ -868,7 +868,9 @@ row whose result starts with ``proved:``, or of the ids given. It first checks t
 differs from ``rtl/`` in the row's file alone, and runs ``dv/mutants/run.sh ID`` to remake it when
 not. A row is proved only when eqy ends with ``DONE (PASS, rc=0)``. A failed or undecided
 partition, an error or the time limit (``PROOF_TIMEOUT``, 1,800 s by default) gives ``not
-proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs, 2 by default.
+proved``, and the script exits non-zero. ``EQY_JOBS`` sets the parallel solver runs of one job, 2
+by default, and the jobs run side by side, as many as the cores hold at that count
+(``PROOF_PARALLEL``). Copies that need remaking are made first, one at a time.
 
 .. list-table::
    :header-rows: 1

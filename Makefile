@@ -7,13 +7,15 @@ RTL_F   := rtl/car.f
 TOP     := car_top
 BIN_RTL_F := rtl/car_bin.f
 BIN_TOP   := car_bin_top
+TEX_RTL_F := rtl/car_tex.f
+TEX_TOP   := car_tex_top
 TB_F    := dv/tb/files.f
 TB_TOP  := car_tb
 UNIT    ?= coarse
 TEST    ?= smoke
 PLUSARGS ?=
 
-.PHONY: all lint test elab unit vunit top vtop bin vbin sys vsys clean synth tools-check coverage formal mutants model long
+.PHONY: all lint test elab unit vunit top vtop bin vbin tex vtex sys vsys texsys vtexsys clean synth tools-check coverage formal mutants model long
 
 all: lint test elab
 
@@ -29,10 +31,15 @@ lint:
 	$(call vl_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
 	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),)
 	$(call slang_lint,$(BIN_RTL_F),$(BIN_TOP),-DSYNTHESIS)
+	$(call vl_lint,$(TEX_RTL_F),$(TEX_TOP),$(LINT_WAIVERS))
+	$(call vl_lint,$(TEX_RTL_F),$(TEX_TOP),-DSYNTHESIS $(LINT_WAIVERS) rtl/car_lint_synth.vlt)
+	$(call slang_lint,$(TEX_RTL_F),$(TEX_TOP),)
+	$(call slang_lint,$(TEX_RTL_F),$(TEX_TOP),-DSYNTHESIS)
 
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
 	$(call elab_cmd,$(BIN_TOP),$(BIN_RTL_F))
+	$(call elab_cmd,$(TEX_TOP),$(TEX_RTL_F))
 
 # The test and coverage runners share the jobserver of a parallel make
 test:
@@ -61,8 +68,9 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	$(call formal_cmd,$*.sby,)
 
-# Model checks of the binner's protocols, not run in CI. Every model in model/ runs in a folder
-# of its own under $(BUILD)/model and must end without an error within five minutes.
+# Model checks of the binner's protocols and the texture cache, not run in CI. Every model in
+# model/ runs in a folder of its own under $(BUILD)/model and must end without an error within
+# five minutes.
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 
 model: $(addprefix model-,$(MODELS))
@@ -100,6 +108,17 @@ vbin:
 	$(call vl_build,$(BIN_TB_F),car_bin_tb,$(BUILD)/vl_bin)
 	$(call vl_run,$(BUILD)/vl_bin,car_bin_tb,+TEST=$(TEST) $(PLUSARGS))
 
+# One texture unit test
+TEX_TB_F := dv/tex/files.f
+
+tex:
+	$(call sim_run,$(TEX_TB_F),car_tex_tb,+TEST=$(TEST) $(PLUSARGS))
+
+vtex:
+	mkdir -p $(BUILD)/vl_tex
+	$(call vl_build,$(TEX_TB_F),car_tex_tb,$(BUILD)/vl_tex)
+	$(call vl_run,$(BUILD)/vl_tex,car_tex_tb,+TEST=$(TEST) $(PLUSARGS))
+
 # One system test: the binner into the tiled rasterizer, against a second rasterizer in immediate mode
 SYS_F   := dv/sys/files.f
 SYS_TOP := car_sys_tb
@@ -111,6 +130,18 @@ vsys:
 	mkdir -p $(BUILD)/vl_sys
 	$(call vl_build,$(SYS_F),$(SYS_TOP),$(BUILD)/vl_sys)
 	$(call vl_run,$(BUILD)/vl_sys,$(SYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+# One texture system test: the rasterizer's uv beats as requests to the texture unit
+TEXSYS_F   := dv/texsys/files.f
+TEXSYS_TOP := car_texsys_tb
+
+texsys:
+	$(call sim_run,$(TEXSYS_F),$(TEXSYS_TOP),+TEST=$(TEST) $(PLUSARGS))
+
+vtexsys:
+	mkdir -p $(BUILD)/vl_texsys
+	$(call vl_build,$(TEXSYS_F),$(TEXSYS_TOP),$(BUILD)/vl_texsys)
+	$(call vl_run,$(BUILD)/vl_texsys,$(TEXSYS_TOP),+TEST=$(TEST) $(PLUSARGS))
 
 clean:
 	rm -rf $(BUILD)

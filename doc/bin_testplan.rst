@@ -270,8 +270,9 @@ test now sets its limit to 200 cycles a frame and fails when no frame-end token 
 first frame-end token. The line passed under the simulator at seed 230. Under Verilator, the
 coverage build at seed 230 and scale 30 was cut by the coverage target's 2,400 s wall-clock limit
 on a machine shared with other jobs, before the test ended and without a watchdog or check
-failure, and ``make vbin`` was not run because its build had not finished. The line stays
-marked known until a Verilator run ends.
+failure, and ``make vbin`` was not run because its build had not finished. The line now lives in
+``dv/long.list`` and runs in ``make long``, under the simulator and then under Verilator at full
+size with no time limit (the README gives its last results).
 
 Error, configuration, reset and performance tests
 -------------------------------------------------

@@ -56,18 +56,28 @@ has not been laid out.
 
 ## Running
 
-The CI command is:
+The CI command is `.ci/run`, which installs what the flow needs and then runs:
 
 ```
-make lint test elab coverage formal mutants
+make -j $(nproc) --output-sync=target coverage test lint elab formal mutants
 ```
+
+All the steps share the one pool of jobs (the test and coverage runners take their slots from
+the make's jobserver), so the coverage builds overlap the simulator's tests and the proofs.
 
 - `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
 - `make test`: every unit and top-level test in `dv/regress.list` under the simulator, including
   smoke, random and token tests with the RAM wrapper on its register-file macro models.
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
   driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
-- `make coverage`, `make formal`, `make mutants`: coverage, proofs and the mutation run.
+- `make coverage`: every test of `dv/regress.list` under Verilator with line, branch and
+  cover-point coverage, each testbench built once, judged per block (rasterizer, binner, texture
+  unit) against 90% of lines and branches and every cover point.
+- `make formal`, `make mutants`: the proofs (`doc/formal.rst`) and the mutation run
+  (`doc/mutants.rst`).
+- `make long`: the tests too long for CI, listed in `dv/long.list`, under the simulator and then
+  under Verilator at full size. It runs before each release and after a change to the RTL that
+  they cover.
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator. `make bin TEST=name` and `make sys TEST=name` (`vbin`, `vsys` under
   Verilator) run one test of the binner's testbench and of the system testbench.
@@ -83,9 +93,32 @@ make lint test elab coverage formal mutants
   GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
   outside CI (`doc/layout.rst`).
 
-Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores, lint,
-test and elab took 8 minutes, coverage 52 (its longest test, `binner_frames_wrap` under Verilator, about 37),
-formal 2 and the mutation run 10.
+Which tool runs each step is written in `tools/README.rst`.
+
+### CI time
+
+The requirement is CI within half an hour once every unit runs at the top level, and never over
+two hours. Before the runners were reworked, `.ci/run` took 50 to 66 minutes on 8 cores on a
+clean clone, most of it in the coverage run, whose builds were compiled unoptimized and in which
+`binner_frames_wrap` alone ran up to 37 minutes. The coverage builds now compile the design at
+`-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
+`binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
+
+No CI time on a quiet machine has been measured since. A clean-clone run of `.ci/run` at the
+commit that made these changes was started with the machine's load at 27, which other jobs then
+raised to 86; its jobs, at lower priority, had about one and a half of the eight cores, and it had
+not finished after an hour. The texture unit's top-level and system tests joined the list after
+that commit, so their time is not in any figure here.
+
+### Long tests
+
+`make long` runs the tests of `dv/long.list` under the simulator and then under Verilator at full
+size, with coverage on and no time limit. It runs before each release and at the end of a landing
+that changes the RTL that they cover.
+
+| test | what it checks | last results |
+| --- | --- | --- |
+| `binner_frames_wrap` | 65,540 empty frames, about 1.49 million cycles, so that the 16-bit frame number wraps | 2026-12-21: passed under the simulator in 26 s; under Verilator the test ended with `TEST PASSED` after 1,490,182 cycles and 65,540 frames, but its runner had been stopped, so its exit status was not recorded |
 
 ## Measured results
 
@@ -108,7 +141,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test, measured before the beat ring change and the texture unit's tests | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
@@ -207,7 +240,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
-| proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
+| proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
 
 ## Known issues
 
@@ -259,10 +292,14 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
-  1.49 million cycles at any scale. It has a limit of 200 cycles a frame and a watchdog on
-  frame-end tokens, and passes under the simulator. Under Verilator in `make coverage` it passed
-  in the clean-clone run of this commit, but it runs for about 37 of the 40 minutes that the
-  coverage target allows a test, so the line stays marked known.
+  1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
+  wrap is not in the coverage figures.
+- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. With
+  the four unit tests alone that were in the list before its top-level tests, the block reached
+  88.3% of lines (1,146 of 1,298), 99.0% of branches and 22 of 22 cover points. The miss is in
+  `car_tex_probe_coef_table.sv`, whose 120 rows with an index above the probe count, and its
+  default row, are never asked for (`car_tex_probe`'s assertion `probe_index_a`). The block has
+  not been measured with the top-level and system tests.
 - Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
   at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
   reached, were removed with their exclusion. A commit during the three-cycle configuration

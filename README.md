@@ -59,7 +59,7 @@ has not been laid out.
 The CI command is `.ci/run`, which installs what the flow needs and then runs:
 
 ```
-make -j $(nproc) --output-sync=target coverage test lint elab formal mutants
+make -k -j $(nproc) --output-sync=target coverage test lint elab formal mutants
 ```
 
 All the steps share the one pool of jobs (the test and coverage runners take their slots from

@@ -1,5 +1,6 @@
 package car_bin_ref_pkg;
   import car_bin_mem_pkg::*;
+  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip;
 
   // Snapping and integer helpers of the rasterizer's model
   `include "car_ref_util.svh"
@@ -188,14 +189,7 @@ package car_bin_ref_pkg;
       end
 
       // Edges, area and facing
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = y[j] - y[k];
-        beta[i]  = x[k] - x[j];
-        gamma[i] = x[j] * y[k] - x[k] * y[j];
-      end
-      area2 = gamma[0] + gamma[1] + gamma[2];
+      area2 = edge_setup(x, y, alpha, beta, gamma);
       if (area2 == 0) begin
         fate = CarBinCulledArea;
         return;
@@ -207,11 +201,7 @@ package car_bin_ref_pkg;
         return;
       end
       if (!cw) begin
-        for (int i = 0; i < 3; i++) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
+        edge_flip(alpha, beta, gamma);
         area2 = -area2;
       end
 

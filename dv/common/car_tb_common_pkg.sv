@@ -143,6 +143,30 @@ package car_tb_common_pkg;
     $finish;
   endfunction
 
+  // EDGE FUNCTIONS
+  // Edge i runs from vertex i+1 to vertex i+2 as E = alpha*x + beta*y + gamma, in the units of the
+  // vertex coordinates. The sum of the gammas is twice the signed area.
+  function automatic longint edge_setup(input longint x[3], input longint y[3], output longint alpha[3],
+                                        output longint beta[3], output longint gamma[3]);
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3;
+      int k = (i + 2) % 3;
+      alpha[i] = y[j] - y[k];
+      beta[i]  = x[k] - x[j];
+      gamma[i] = x[j] * y[k] - x[k] * y[j];
+    end
+    return gamma[0] + gamma[1] + gamma[2];
+  endfunction
+
+  // Turns the edges round, for a triangle whose inside was E < 0
+  function automatic void edge_flip(inout longint alpha[3], inout longint beta[3], inout longint gamma[3]);
+    for (int i = 0; i < 3; i++) begin
+      alpha[i] = -alpha[i];
+      beta[i]  = -beta[i];
+      gamma[i] = -gamma[i];
+    end
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -286,14 +286,7 @@ module car_bin_front_tb;
       else m_guard++;
       return;
     end
-    for (int i = 0; i < 3; i++) begin
-      int j = (i + 1) % 3;
-      int k = (i + 2) % 3;
-      alpha[i] = y[j] - y[k];
-      beta[i]  = x[k] - x[j];
-      gamma[i] = x[j] * y[k] - x[k] * y[j];
-    end
-    area2 = gamma[0] + gamma[1] + gamma[2];
+    area2 = edge_setup(x, y, alpha, beta, gamma);
     front_facing = tok.front_ccw ? (area2 < 0) : (area2 > 0);
     px0 = x[0] >>> 8; px1 = px0; py0 = y[0] >>> 8; py1 = py0;
     for (int v = 1; v < 3; v++) begin
@@ -315,13 +308,7 @@ module car_bin_front_tb;
       m_culled++;
       return;
     end
-    if (area2 < 0) begin
-      for (int i = 0; i < 3; i++) begin
-        alpha[i] = -alpha[i];
-        beta[i]  = -beta[i];
-        gamma[i] = -gamma[i];
-      end
-    end
+    if (area2 < 0) edge_flip(alpha, beta, gamma);
     bx0 = int'((ix0 - gx0) >> (frame_cfg.bin_w_code + 4));
     bx1 = int'((ix1 - gx0) >> (frame_cfg.bin_w_code + 4));
     by0 = int'((iy0 - gy0) >> (frame_cfg.bin_h_code + 4));

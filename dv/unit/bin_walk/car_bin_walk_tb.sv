@@ -116,22 +116,9 @@ module car_bin_walk_tb;
     longint bw, bh;
     item = '0;
     e = new_exp(0);
-    for (int i = 0; i < 3; i++) begin
-      int j = (i + 1) % 3;
-      int k = (i + 2) % 3;
-      alpha[i] = vy[j] - vy[k];
-      beta[i]  = vx[k] - vx[j];
-      gamma[i] = vx[j] * vy[k] - vx[k] * vy[j];
-    end
-    area2 = gamma[0] + gamma[1] + gamma[2];
+    area2 = edge_setup(vx, vy, alpha, beta, gamma);
     if (area2 == 0) return 0;
-    if (area2 < 0) begin
-      for (int i = 0; i < 3; i++) begin
-        alpha[i] = -alpha[i];
-        beta[i]  = -beta[i];
-        gamma[i] = -gamma[i];
-      end
-    end
+    if (area2 < 0) edge_flip(alpha, beta, gamma);
     px0 = floor_div256(vx[0]);
     px1 = px0;
     py0 = floor_div256(vy[0]);

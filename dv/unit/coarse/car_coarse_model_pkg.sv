@@ -2,6 +2,7 @@
 package car_coarse_model_pkg;
 
   import car_pkg::*;
+  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip;
 
   localparam int TileSub  = 2048;  // subpixels per tile side
   localparam int QuadSub  = 512;
@@ -117,22 +118,9 @@ package car_coarse_model_pkg;
       longint py0;
       longint py1;
 
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = vy[j] - vy[k];
-        beta[i]  = vx[k] - vx[j];
-        gamma[i] = vx[j] * vy[k] - vx[k] * vy[j];
-      end
-      area2 = gamma[0] + gamma[1] + gamma[2];
+      area2 = edge_setup(vx, vy, alpha, beta, gamma);
       if (area2 == 0) return 0;
-      if (area2 < 0) begin
-        for (int i = 0; i < 3; i++) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
-      end
+      if (area2 < 0) edge_flip(alpha, beta, gamma);
       for (int i = 0; i < 3; i++) begin
         tl[i] = (alpha[i] > 0) || (alpha[i] == 0 && beta[i] > 0);
       end

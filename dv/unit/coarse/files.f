@@ -5,5 +5,6 @@
 ../../../rtl/car_coarse_walk.sv
 ../../../rtl/car_coarse_test.sv
 ../../../rtl/car_coarse.sv
+../../common/car_tb_common_pkg.sv
 car_coarse_model_pkg.sv
 car_coarse_tb.sv

@@ -1,5 +1,6 @@
 module car_fine_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned MaxErrors  = 20;
@@ -39,24 +40,10 @@ module car_fine_tb;
       vy[1] = y1;
       vx[2] = x2;
       vy[2] = y2;
-      area2 = 0;
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = vy[j] - vy[k];
-        beta[i]  = vx[k] - vx[j];
-        gamma[i] = vx[j] * vy[k] - vx[k] * vy[j];
-        area2 += gamma[i];
-      end
+      area2 = edge_setup(vx, vy, alpha, beta, gamma);
       if (area2 == 0) return 0;
-      for (int i = 0; i < 3; i++) begin
-        if (area2 < 0) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
-        top_left[i] = (alpha[i] > 0) || (alpha[i] == 0 && beta[i] > 0);
-      end
+      if (area2 < 0) edge_flip(alpha, beta, gamma);
+      for (int i = 0; i < 3; i++) top_left[i] = (alpha[i] > 0) || (alpha[i] == 0 && beta[i] > 0);
       return 1;
     endfunction
 

@@ -1,5 +1,6 @@
 module car_lod_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Slots       = 4;
   localparam int unsigned RandomTrisDefault = 400;
@@ -185,20 +186,9 @@ module car_lod_tb;
     real prods[3];
     real largest;
     int  shift;
-    for (int i = 0; i < 3; i++) begin
-      int j = (i + 1) % 3;
-      int k = (i + 2) % 3;
-      t.alpha[i] = t.y[j] - t.y[k];
-      t.beta[i]  = t.x[k] - t.x[j];
-      t.gamma[i] = t.x[j] * t.y[k] - t.x[k] * t.y[j];
-    end
-    t.area2 = t.gamma[0] + t.gamma[1] + t.gamma[2];
+    t.area2 = edge_setup(t.x, t.y, t.alpha, t.beta, t.gamma);
     if (t.area2 < 0) begin
-      for (int i = 0; i < 3; i++) begin
-        t.alpha[i] = -t.alpha[i];
-        t.beta[i]  = -t.beta[i];
-        t.gamma[i] = -t.gamma[i];
-      end
+      edge_flip(t.alpha, t.beta, t.gamma);
       t.area2 = -t.area2;
     end
     for (int i = 0; i < 3; i++) begin

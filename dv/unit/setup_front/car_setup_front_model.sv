@@ -1,5 +1,6 @@
 package car_setup_front_model;
   import car_pkg::*;
+  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip;
 
   localparam longint Band = 64'sd8388608;  // 2^23 subpixels
 
@@ -236,15 +237,7 @@ package car_setup_front_model;
         return;
       end
 
-      area = 0;
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = y[j] - y[k];
-        beta[i]  = x[k] - x[j];
-        gamma[i] = x[j] * y[k] - x[k] * y[j];
-        area += gamma[i];
-      end
+      area = edge_setup(x, y, alpha, beta, gamma);
       front = token.front_ccw ? (area < 0) : (area > 0);
       cull  = (area == 0)
             || (token.cull == CarCullFront && front)
@@ -284,11 +277,7 @@ package car_setup_front_model;
       flip = area < 0;
       if (flip) begin
         area = -area;
-        for (int i = 0; i < 3; i++) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
+        edge_flip(alpha, beta, gamma);
       end
 
       rec          = '0;

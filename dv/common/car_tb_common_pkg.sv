@@ -167,6 +167,51 @@ package car_tb_common_pkg;
     end
   endfunction
 
+  // FP32 HELPERS
+  function automatic bit fp_is_nan(logic [31:0] f);
+    return (f[30:23] == '1) && (f[22:0] != '0);
+  endfunction
+
+  function automatic bit fp_is_inf(logic [31:0] f);
+    return (f[30:23] == '1) && (f[22:0] == '0);
+  endfunction
+
+  function automatic bit fp_is_zero(logic [31:0] f);
+    return f[30:23] == '0;
+  endfunction
+
+  // Value of a finite pattern, zero for a zero exponent
+  function automatic real fp_value(logic [31:0] f);
+    real mag;
+    if (f[30:23] == '0) return 0.0;
+    mag = (1.0 + real'(f[22:0]) / 8388608.0) * (2.0 ** real'(int'(f[30:23]) - 127));
+    return f[31] ? -mag : mag;
+  endfunction
+
+  // A real rounded to FP32 with an unbounded exponent, then flushed to zero or saturated to infinity
+  function automatic logic [31:0] fp_round(real x);
+    logic [63:0] bits;
+    int          exp;
+    logic [23:0] man;
+    logic [28:0] rest;
+    bits = $realtobits(x);
+    if (x == 0.0) return {bits[63], 31'd0};
+    exp  = int'(bits[62:52]) - 1023 + 127;
+    man  = {1'b1, bits[51:29]};
+    rest = bits[28:0];
+    if ((rest > 29'h1000_0000) || ((rest == 29'h1000_0000) && man[0])) begin
+      if (man == '1) begin
+        man = 24'h80_0000;
+        exp++;
+      end else begin
+        man++;
+      end
+    end
+    if (exp >= 255) return {bits[63], 8'hff, 23'd0};
+    if (exp <= 0) return {bits[63], 31'd0};
+    return {bits[63], exp[7:0], man[22:0]};
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -1,6 +1,7 @@
 // Unit testbench for car_bary against a double-precision model.
 module car_bary_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Slots      = CarSlotsDefault;
   localparam int unsigned Latency    = 30;
@@ -48,37 +49,6 @@ module car_bary_tb;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  // FP32 HELPERS
-  function automatic real fp_value(car_fp_t f);
-    real mag;
-    if (f[30:23] == '0) return 0.0;
-    mag = (1.0 + real'(f[22:0]) / 8388608.0) * (2.0 ** real'(int'(f[30:23]) - 127));
-    return f[31] ? -mag : mag;
-  endfunction
-
-  function automatic car_fp_t to_fp(real x);
-    logic [63:0] bits;
-    int          exp;
-    logic [23:0] man;
-    logic [28:0] rest;
-    bits = $realtobits(x);
-    if (x == 0.0) return {bits[63], 31'd0};
-    exp  = int'(bits[62:52]) - 1023 + 127;
-    man  = {1'b1, bits[51:29]};
-    rest = bits[28:0];
-    if ((rest > 29'h1000_0000) || ((rest == 29'h1000_0000) && man[0])) begin
-      if (man == '1) begin
-        man = 24'h80_0000;
-        exp++;
-      end else begin
-        man++;
-      end
-    end
-    if (exp >= 255) return {bits[63], 8'hff, 23'd0};
-    if (exp <= 0) return {bits[63], 31'd0};
-    return {bits[63], exp[7:0], man[22:0]};
-  endfunction
 
   function automatic bit finite(car_fp_t f);
     return f[30:23] != 8'hff;
@@ -180,7 +150,7 @@ module car_bary_tb;
       end
     end
     if (t.area2 < 0.0) t.area2 = -t.area2;
-    t.inv_area2 = to_fp(1.0 / t.area2);
+    t.inv_area2 = fp_round(1.0 / t.area2);
     for (int i = 0; i < 3; i++) w[i] = fp_value(random_w());
     largest = 0.0;
     for (int i = 0; i < 3; i++) begin
@@ -212,7 +182,7 @@ module car_bary_tb;
       s.beta[i]   = car_ab_t'(t.beta[i]);
     end
     s.inv_area2 = t.inv_area2;
-    for (int i = 0; i < 3; i++) s.z[i] = to_fp(t.z[i]);
+    for (int i = 0; i < 3; i++) s.z[i] = fp_round(t.z[i]);
     s.prim_id   = id;
     s.front     = front;
     return s;

@@ -11,4 +11,5 @@
 ../../../rtl/car_bary_eval.sv
 ../../../rtl/car_bary_pixel.sv
 ../../../rtl/car_bary.sv
+../../common/car_tb_common_pkg.sv
 car_bary_tb.sv

@@ -1,6 +1,7 @@
 // Unit testbench for the FP32 multiplier, adder and integer conversion.
 module car_fp_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned IntW       = CarAsumW;
   localparam int unsigned ExpW       = 8;
@@ -55,75 +56,28 @@ module car_fp_tb;
   always #5 clk = ~clk;
 
   // REFERENCE MODEL
-  function automatic bit is_nan(car_fp_t f);
-    return (f[30:23] == '1) && (f[22:0] != '0);
-  endfunction
-
-  function automatic bit is_inf(car_fp_t f);
-    return (f[30:23] == '1) && (f[22:0] == '0);
-  endfunction
-
-  function automatic bit is_zero(car_fp_t f);
-    return f[30:23] == '0;
-  endfunction
-
-  // Value of a normal FP32 pattern, built from its fields
-  function automatic real fp_value(car_fp_t f);
-    real mag;
-    mag = (1.0 + real'(f[22:0]) / 8388608.0) * (2.0 ** real'(int'(f[30:23]) - 127));
-    return f[31] ? -mag : mag;
-  endfunction
-
-  // Round a real to FP32 with an unbounded exponent, then flush or saturate
-  function automatic car_fp_t round_fp(real x);
-    logic [63:0] bits;
-    logic        sign;
-    int          exp;
-    logic [51:0] frac;
-    logic [23:0] man;
-    logic [28:0] rest;
-    bits = $realtobits(x);
-    sign = bits[63];
-    if (x == 0.0) return {sign, 31'd0};
-    exp  = int'(bits[62:52]) - 1023 + 127;
-    frac = bits[51:0];
-    man  = {1'b1, frac[51:29]};
-    rest = frac[28:0];
-    if ((rest > 29'h1000_0000) || ((rest == 29'h1000_0000) && man[0])) begin
-      if (man == '1) begin
-        man = 24'h80_0000;
-        exp++;
-      end else begin
-        man++;
-      end
-    end
-    if (exp >= 255) return {sign, 8'hff, 23'd0};
-    if (exp <= 0) return {sign, 31'd0};
-    return {sign, exp[7:0], man[22:0]};
-  endfunction
-
   function automatic car_fp_t mul_model(car_fp_t a, car_fp_t b);
     logic sign;
     sign = a[31] ^ b[31];
-    if (is_nan(a) || is_nan(b)) return CarFpQnan;
-    if ((is_inf(a) && is_zero(b)) || (is_zero(a) && is_inf(b))) return CarFpQnan;
-    if (is_inf(a) || is_inf(b)) return {sign, 8'hff, 23'd0};
-    if (is_zero(a) || is_zero(b)) return {sign, 31'd0};
-    return round_fp(fp_value(a) * fp_value(b));
+    if (fp_is_nan(a) || fp_is_nan(b)) return CarFpQnan;
+    if ((fp_is_inf(a) && fp_is_zero(b)) || (fp_is_zero(a) && fp_is_inf(b))) return CarFpQnan;
+    if (fp_is_inf(a) || fp_is_inf(b)) return {sign, 8'hff, 23'd0};
+    if (fp_is_zero(a) || fp_is_zero(b)) return {sign, 31'd0};
+    return fp_round(fp_value(a) * fp_value(b));
   endfunction
 
   // The double sum is rounded twice, which is exact for FP32 operands because 53 >= 2*24+2.
   function automatic car_fp_t add_model(car_fp_t a, car_fp_t b);
     real va, vb;
-    if (is_nan(a) || is_nan(b)) return CarFpQnan;
-    if (is_inf(a) && is_inf(b) && (a[31] != b[31])) return CarFpQnan;
-    if (is_inf(a)) return a;
-    if (is_inf(b)) return b;
-    va = is_zero(a) ? 0.0 : fp_value(a);
-    vb = is_zero(b) ? 0.0 : fp_value(b);
-    if (is_zero(a) && is_zero(b)) return {a[31] & b[31], 31'd0};
+    if (fp_is_nan(a) || fp_is_nan(b)) return CarFpQnan;
+    if (fp_is_inf(a) && fp_is_inf(b) && (a[31] != b[31])) return CarFpQnan;
+    if (fp_is_inf(a)) return a;
+    if (fp_is_inf(b)) return b;
+    va = fp_is_zero(a) ? 0.0 : fp_value(a);
+    vb = fp_is_zero(b) ? 0.0 : fp_value(b);
+    if (fp_is_zero(a) && fp_is_zero(b)) return {a[31] & b[31], 31'd0};
     if (va + vb == 0.0) return CarFpZero;
-    return round_fp(va + vb);
+    return fp_round(va + vb);
   endfunction
 
   // BIT-LEVEL CONVERSION CHECK
@@ -136,7 +90,7 @@ module car_fp_tb;
     mag = (a < 0) ? wide_t'(-a) : wide_t'(a);
     if (a == 0) return (f == CarFpZero) ? "" : "zero input";
     if (f[31] != (a < 0)) return "sign";
-    if (is_zero(f) || is_inf(f) || is_nan(f)) return "class";
+    if (fp_is_zero(f) || fp_is_inf(f) || fp_is_nan(f)) return "class";
     man   = {1'b1, f[22:0]};
     shift = int'(f[30:23]) - 127 - 23;
     if (shift < 0) begin
@@ -156,7 +110,7 @@ module car_fp_tb;
     longint value;
     value = longint'(a);
     if (value == 0) return CarFpZero;
-    return round_fp(real'(value));
+    return fp_round(real'(value));
   endfunction
 
   // STIMULUS

@@ -3,4 +3,5 @@
 ../../../rtl/car_fp_mul.sv
 ../../../rtl/car_fp_add.sv
 ../../../rtl/car_int2fp.sv
+../../common/car_tb_common_pkg.sv
 car_fp_tb.sv

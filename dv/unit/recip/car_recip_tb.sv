@@ -1,6 +1,7 @@
 // Unit testbench for the FP32 reciprocal.
 module car_recip_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned RandomOps      = 100000;
   localparam int unsigned SegmentOps     = 64;          // operands in each seed segment
@@ -28,40 +29,26 @@ module car_recip_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // REFERENCE MODEL
-  function automatic bit is_nan(car_fp_t f);
-    return (f[30:23] == '1) && (f[22:0] != '0);
-  endfunction
-
-  function automatic bit is_inf(car_fp_t f);
-    return (f[30:23] == '1) && (f[22:0] == '0);
-  endfunction
-
-  function automatic real fp_value(car_fp_t f);
-    real mag;
-    mag = (1.0 + real'(f[22:0]) / 8388608.0) * (2.0 ** real'(int'(f[30:23]) - 127));
-    return f[31] ? -mag : mag;
-  endfunction
-
   real         worst_ulp;
   int unsigned errors;
   int unsigned checks;
   int unsigned not_nearest;
 
+  // REFERENCE MODEL
   // Returns an empty string when the result is acceptable.
   function automatic string check(car_fp_t operand, car_fp_t result);
     real exact, magnitude, ulp, error;
     int  binade;
-    if (is_nan(operand)) return (result == CarFpQnan) ? "" : "NaN input";
+    if (fp_is_nan(operand)) return (result == CarFpQnan) ? "" : "NaN input";
     if (operand[30:23] == '0) begin
       return (result == {operand[31], 8'hff, 23'd0}) ? "" : "zero input";
     end
-    if (is_inf(operand)) return (result == {operand[31], 31'd0}) ? "" : "infinite input";
+    if (fp_is_inf(operand)) return (result == {operand[31], 31'd0}) ? "" : "infinite input";
     exact     = 1.0 / fp_value(operand);
     magnitude = (exact < 0.0) ? -exact : exact;
     if (magnitude < 2.0 ** -126) return (result == {operand[31], 31'd0}) ? "" : "underflow";
     if (result[31] != operand[31]) return "sign";
-    if ((result[30:23] == '0) || is_inf(result) || is_nan(result)) return "class";
+    if ((result[30:23] == '0) || fp_is_inf(result) || fp_is_nan(result)) return "class";
     binade = $floor($ln(magnitude) / $ln(2.0));
     // Guard against the logarithm landing one binade off
     if (2.0 ** binade > magnitude) binade--;

@@ -243,6 +243,13 @@ module car_bin_list_tb;
     cur_prim++;
   endtask
 
+  // One triangle over bins 0 to n - 1
+  task automatic add_triangle_over(int unsigned n);
+    int unsigned bin_set[$];
+    for (int b = 0; b < int'(n); b++) bin_set.push_back(b);
+    add_triangle(bin_set);
+  endtask
+
   task automatic end_pass();
     int unsigned chunks;
     // Every ref can allocate at most one chunk; the pool is sized with a random margin above.
@@ -805,15 +812,10 @@ module car_bin_list_tb;
   endtask
 
   task automatic pass_evict(int unsigned n, int unsigned tris, int unsigned token_pct);
-    int unsigned bin_set[$];
     begin_pass($sformatf("evict_%0d", n), n);
     for (int t = 0; t < int'(tris); t++) begin
       if ($urandom_range(0, 99) < token_pct) change_token();
-      bin_set.delete();
-      for (int b = 0; b < int'(n); b++) begin
-        bin_set.push_back(b);
-      end
-      add_triangle(bin_set);
+      add_triangle_over(n);
     end
     end_pass();
   endtask
@@ -849,15 +851,10 @@ module car_bin_list_tb;
 
   // Triangles over bins 0 to n - 1, with a token before every third triangle when tokens is set
   task automatic pass_rate(int unsigned n, int unsigned tris, logic tokens);
-    int unsigned bin_set[$];
     begin_pass($sformatf("rate_%0d", n), n);
     for (int t = 0; t < int'(tris); t++) begin
       if (tokens && t % 3 == 2) change_token();
-      bin_set.delete();
-      for (int b = 0; b < int'(n); b++) begin
-        bin_set.push_back(b);
-      end
-      add_triangle(bin_set);
+      add_triangle_over(n);
     end
     end_pass();
   endtask

@@ -371,6 +371,17 @@ module car_fine_tb;
     p.clip_y1 = 32767;
   endfunction
 
+  // A triangle of a group with the modes of base, random weights, no clip and up to two uv sets
+  function automatic void add_group_prim(Prim p, Prim base, int group);
+    p.msaa4x = base.msaa4x;
+    p.sx     = base.sx;
+    p.sy     = base.sy;
+    random_weights(p);
+    full_clip(p);
+    p.nuv = $urandom_range(2);
+    add_prim(p, group);
+  endfunction
+
   // RATE TRIANGLES
   // A large triangle clipped to four tiles that it covers fully, modes alternating.
   function automatic void add_rate_prims(int count);
@@ -422,13 +433,7 @@ module car_fine_tb;
                     vy + SampleGrid * len[i] * dirs[shape][i][1],
                     vx + SampleGrid * len[j] * dirs[shape][j][0],
                     vy + SampleGrid * len[j] * dirs[shape][j][1]));
-      p.msaa4x = base.msaa4x;
-      p.sx     = base.sx;
-      p.sy     = base.sy;
-      random_weights(p);
-      full_clip(p);
-      p.nuv = $urandom_range(2);
-      add_prim(p, group);
+      add_group_prim(p, base, group);
     end
 
     must_once.push_back(sample_key(group, vx, vy, s));
@@ -472,13 +477,7 @@ module car_fine_tb;
       Prim p = new();
       int  sign = n == 0 ? 1 : -1;
       void'(p.setup(ax, ay, bx, by, cx + sign * side[d][0], cy + sign * side[d][1]));
-      p.msaa4x = base.msaa4x;
-      p.sx     = base.sx;
-      p.sy     = base.sy;
-      random_weights(p);
-      full_clip(p);
-      p.nuv = $urandom_range(2);
-      add_prim(p, group);
+      add_group_prim(p, base, group);
     end
 
     for (int t = 1; t < len; t++) begin

@@ -521,6 +521,18 @@ module car_setup_weight_tb;
     endcase
   endfunction
 
+  // Twice the signed area, the gammas at full width
+  function automatic longint area_wide(longint x[3], longint y[3], output wide_t gamma[3]);
+    longint area = 0;
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3;
+      int k = (i + 2) % 3;
+      gamma[i] = wide_t'(x[j]) * wide_t'(y[k]) - wide_t'(x[k]) * wide_t'(y[j]);
+      area     = area + longint'(gamma[i]);
+    end
+    return area;
+  endfunction
+
   // Edge coefficients, 2A and E at the tile origin of a triangle with nonzero area
   function automatic car_edge_rec_t place(car_edge_rec_t r, longint x[3], longint y[3]);
     longint area;
@@ -529,15 +541,7 @@ module car_setup_weight_tb;
     wide_t  y0;
     bit     neg;
 
-    area = 0;
-    for (int i = 0; i < 3; i++) begin
-      int j;
-      int k;
-      j        = (i + 1) % 3;
-      k        = (i + 2) % 3;
-      gamma[i] = wide_t'(x[j]) * wide_t'(y[k]) - wide_t'(x[k]) * wide_t'(y[j]);
-      area     = area + longint'(gamma[i]);
-    end
+    area = area_wide(x, y, gamma);
 
     neg = area < 0;
     for (int i = 0; i < 3; i++) begin
@@ -594,15 +598,7 @@ module car_setup_weight_tb;
         if (y[i] > 8388607) y[i] = 8388607;
         if (y[i] < -8388608) y[i] = -8388608;
       end
-      area = 0;
-      for (int i = 0; i < 3; i++) begin
-        int j;
-        int k;
-        j        = (i + 1) % 3;
-        k        = (i + 2) % 3;
-        gamma[i] = wide_t'(x[j]) * wide_t'(y[k]) - wide_t'(x[k]) * wide_t'(y[j]);
-        area     = area + longint'(gamma[i]);
-      end
+      area = area_wide(x, y, gamma);
     end while (area == 0);
     r = place(r, x, y);
 

@@ -4,6 +4,7 @@ module car_bin_replay_tb;
   import car_pkg::*;
   import car_bin_pkg::*;
   import car_bin_replay_model::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Watchdog    = 3_000_000;
   localparam int unsigned RandomPasses = 120;
@@ -806,9 +807,7 @@ module car_bin_replay_tb;
     wait_idle();
     check_counts("mesh");
 
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
   // WATCHDOG

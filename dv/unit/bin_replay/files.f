@@ -10,5 +10,6 @@
 ../../../rtl/car_bin_replay_out.sv
 ../../../rtl/car_bin_replay_emit.sv
 ../../../rtl/car_bin_replay.sv
+../../common/car_tb_common_pkg.sv
 car_bin_replay_model.sv
 car_bin_replay_tb.sv

@@ -1,6 +1,7 @@
 // Reset in the middle of token traffic must leave car_coarse empty and silent.
 module car_coarse_extra_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Rounds    = 60;
   localparam int unsigned IdleCheck = 100;  // cycles watched after each reset
@@ -150,9 +151,7 @@ module car_coarse_extra_tb;
 
     $display("coarse_extra: %0d rounds, %0d tokens sent, %0d received, %0d after a reset",
              Rounds, sent, received, after_reset);
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

@@ -1,5 +1,6 @@
 // Unit testbench of the first-word-fall-through FIFO against a queue model.
 module car_fifo_tb;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Width  = 40;
   localparam int unsigned Depth  = 8;
@@ -124,9 +125,7 @@ module car_fifo_tb;
       $error("FIFO never filled, so full was not exercised");
       errors++;
     end
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
   // WATCHDOG

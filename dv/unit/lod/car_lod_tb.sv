@@ -1052,9 +1052,7 @@ module car_lod_tb;
       $error("LOD accuracy below 99%%");
       errors++;
     end
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

@@ -1,6 +1,7 @@
 // Busy must stay high while an item in car_lod still owes uv beats.
 module car_lod_extra_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Slots    = 4;
   localparam int unsigned Items    = 60;
@@ -138,9 +139,7 @@ module car_lod_extra_tb;
     $display("lod_extra: %0d items, %0d uv beats, %0d frees, %0d busy checks", Items, beats_seen,
              frees_seen, busy_checks);
     if (busy_checks < Items) $fatal(1, "too few busy checks");
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

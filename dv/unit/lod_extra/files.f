@@ -7,4 +7,5 @@
 ../../../rtl/car_delay.sv
 ../../../rtl/car_lod_level.sv
 ../../../rtl/car_lod.sv
+../../common/car_tb_common_pkg.sv
 car_lod_extra_tb.sv

@@ -1,6 +1,7 @@
 // Unit testbench of the issue point and the output queues with fixed-latency stand-ins for bary and lod.
 module car_order_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned QqCountW  = $clog2(CarQuadQDepth + 1);
   localparam int unsigned UvqCountW = $clog2(CarUvQDepth + 1);
@@ -206,9 +207,7 @@ module car_order_tb;
       $error("credits not returned: %0d %0d", qq_free, uvq_free);
       errors++;
     end
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
   // WATCHDOG

@@ -4,5 +4,6 @@
 ../../../rtl/car_fifo.sv
 ../../../rtl/car_issue.sv
 ../../../rtl/car_order.sv
+../../common/car_tb_common_pkg.sv
 car_order_env.sv
 car_order_tb.sv

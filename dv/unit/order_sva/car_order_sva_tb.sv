@@ -1,6 +1,7 @@
 // Assertion testbench of the issue point and the output queues under random stimulus.
 module car_order_sva_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned QqDepth    = CarQuadQDepth;
   localparam int unsigned UvqDepth   = CarUvQDepth;
@@ -379,9 +380,7 @@ module car_order_sva_tb;
     if (packets_checked < MinPackets) fail("too_few_packets");
     if (stored_checked == 0) fail("no_packet_with_ready_sink");
     if (idle_cycles == 0 || gaps == 0) fail("stimulus_too_narrow");
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
   // WATCHDOG

@@ -1,6 +1,7 @@
 module car_setup_front_tb;
   import car_pkg::*;
   import car_setup_front_model::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned Slots = CarSlotsDefault;
   localparam int unsigned Watchdog = 400000;
@@ -1008,9 +1009,7 @@ module car_setup_front_tb;
 
     $display("records checked %0d, token payloads checked %0d, errors %0d", checked_records,
              checked_tokens, errors);
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    unit_finish(errors);
   end
 
 endmodule

@@ -1,21 +1,11 @@
 module car_bin_ref_selftest_tb;
   import car_bin_mem_pkg::*;
   import car_bin_ref_pkg::*;
-
-  int unsigned failures = 0;
-  int unsigned checks = 0;
+  import car_tb_common_pkg::*;
 
   // HELPERS
-  function automatic void check(bit cond, string what);
-    checks++;
-    if (!cond) begin
-      failures++;
-      $display("SELFTEST FAIL %s", what);
-    end
-  endfunction
-
   function automatic void check_int(longint got, longint expected, string what);
-    check(got == expected, $sformatf("%s: %0d, expected %0d", what, got, expected));
+    self_check(got == expected, $sformatf("%s: %0d, expected %0d", what, got, expected));
   endfunction
 
   function automatic bit same(int got[$], int expected[$]);
@@ -110,7 +100,7 @@ module car_bin_ref_selftest_tb;
     string errors[$];
     check_int(pass.check_image(store, errors), 0, {what, ": image errors"});
     foreach (errors[i]) $display("  %s", errors[i]);
-    check(store.completed.size() == 1, {what, ": pass complete in the store"});
+    self_check(store.completed.size() == 1, {what, ": pass complete in the store"});
   endfunction
 
   // Beats of a replay as a short string: B bin token, T token, V vertex beat, E frame end
@@ -129,39 +119,39 @@ module car_bin_ref_selftest_tb;
   task automatic test_consistency();
     car_bin_cfg cfg = grid_cfg();
     car_bin_cfg bad;
-    check(cfg.consistent(), "4x4 grid consistent");
+    self_check(cfg.consistent(), "4x4 grid consistent");
     bad = cfg.copy(); bad.w = 0;
-    check(!bad.consistent(), "W of zero");
+    self_check(!bad.consistent(), "W of zero");
     bad = cfg.copy(); bad.w = 16385;
-    check(!bad.consistent(), "W above 16384");
+    self_check(!bad.consistent(), "W above 16384");
     bad = cfg.copy(); bad.bw_code = 5;
-    check(!bad.consistent(), "bin width code 5");
+    self_check(!bad.consistent(), "bin width code 5");
     bad = cfg.copy(); bad.w = 16384; bad.h = 80;
-    check(!bad.consistent(), "5120 bins");
+    self_check(!bad.consistent(), "5120 bins");
     bad = cfg.copy(); bad.w = 16384; bad.h = 64; bad.pool_cap[0] = 8192; bad.pool_cap[1] = 8192;
-    check(bad.bin_count() == 4096, "1024 by 4 bins");
-    check(!bad.consistent(), "pools of 8192 chunks overlap the next region");
+    self_check(bad.bin_count() == 4096, "1024 by 4 bins");
+    self_check(!bad.consistent(), "pools of 8192 chunks overlap the next region");
     bad.pool_base[1] = 64'h100_0000;
     bad.pool_base[0] = 64'h200_0000;
-    check(bad.consistent(), "4096 bins with pools of 2N");
+    self_check(bad.consistent(), "4096 bins with pools of 2N");
     bad = cfg.copy(); bad.pool_cap[1] = 31;
-    check(!bad.consistent(), "pool below 2N");
+    self_check(!bad.consistent(), "pool below 2N");
     bad = cfg.copy(); bad.rec_base[0] += 64;
-    check(!bad.consistent(), "record base not a multiple of 128");
+    self_check(!bad.consistent(), "record base not a multiple of 128");
     bad = cfg.copy(); bad.pool_base[1] += 256;
-    check(!bad.consistent(), "pool base not a multiple of 512");
+    self_check(!bad.consistent(), "pool base not a multiple of 512");
     bad = cfg.copy(); bad.tok_cap[0] = 1;
-    check(!bad.consistent(), "token capacity 1");
+    self_check(!bad.consistent(), "token capacity 1");
     bad = cfg.copy(); bad.rec_cap[1] = 0;
-    check(!bad.consistent(), "record capacity 0");
+    self_check(!bad.consistent(), "record capacity 0");
     bad = cfg.copy(); bad.tok_base[1] = bad.rec_base[0] + 128 * 63;
-    check(!bad.consistent(), "token buffer inside a record buffer");
+    self_check(!bad.consistent(), "token buffer inside a record buffer");
     bad = cfg.copy(); bad.tok_base[1] = bad.rec_base[0] + 128 * 64;
-    check(bad.consistent(), "token buffer right after a record buffer");
+    self_check(bad.consistent(), "token buffer right after a record buffer");
     bad = cfg.copy(); bad.pool_base[0] = (64'sd1 <<< 40) - 512 * 32;
-    check(bad.consistent(), "pool ending at 2^40");
+    self_check(bad.consistent(), "pool ending at 2^40");
     bad.pool_base[0] += 512;
-    check(!bad.consistent(), "pool past 2^40");
+    self_check(!bad.consistent(), "pool past 2^40");
   endtask
 
   // LISTED BINS
@@ -170,22 +160,22 @@ module car_bin_ref_selftest_tb;
 
     // Hypotenuse x + y = 40 pixels: bins with bx + by <= 2 that it reaches
     tri3(model, vtx(0.0, 0.0), vtx(40.0, 0.0), vtx(0.0, 40.0));
-    check(model.last_tri.fate == CarBinKept, "right triangle kept");
+    self_check(model.last_tri.fate == CarBinKept, "right triangle kept");
     check_int(model.last_tri.box_bins(), 9, "right triangle bin box");
-    check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), $sformatf("right triangle listed %p", model.last_tri.listed));
+    self_check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), $sformatf("right triangle listed %p", model.last_tri.listed));
 
     // Corner of bin (1,1) exactly on the edge: E = 0 is not negative, so the bin is listed
     tri3(model, vtx(0.0, 0.0), vtx(32.0, 0.0), vtx(0.0, 32.0));
-    check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), $sformatf("edge on a corner listed %p", model.last_tri.listed));
+    self_check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), $sformatf("edge on a corner listed %p", model.last_tri.listed));
 
     // One subpixel less: bin (1,1) drops out and the box ends at column 1
     tri3(model, vtx(0.0, 0.0), vtx(8191.0 / 256.0, 0.0), vtx(0.0, 8191.0 / 256.0));
     check_int(model.last_tri.box_bins(), 4, "one subpixel less, bin box");
-    check(same(model.last_tri.listed, {0, 1, 4}), $sformatf("one subpixel less listed %p", model.last_tri.listed));
+    self_check(same(model.last_tri.listed, {0, 1, 4}), $sformatf("one subpixel less listed %p", model.last_tri.listed));
 
     // Counter-clockwise order lists the same bins
     tri3(model, vtx(0.0, 0.0), vtx(0.0, 40.0), vtx(40.0, 0.0));
-    check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), "counter-clockwise listed");
+    self_check(same(model.last_tri.listed, {0, 1, 2, 4, 5, 8}), "counter-clockwise listed");
 
     // Triangle over the whole grid and beyond lists all 16
     tri3(model, vtx(-100.0, -100.0), vtx(300.0, -100.0), vtx(-100.0, 300.0));
@@ -245,15 +235,15 @@ module car_bin_ref_selftest_tb;
               if (all) holds_point = 1'b1;
             end
           end
-          check(listed.exists(by * cfg.nx() + bx) == expect_listed,
+          self_check(listed.exists(by * cfg.nx() + bx) == expect_listed,
                 $sformatf("random triangle %0d bin (%0d,%0d): listed %b, edge maxima say %b", k, bx, by,
                           listed.exists(by * cfg.nx() + bx), expect_listed));
-          if (holds_point) check(listed.exists(by * cfg.nx() + bx), $sformatf("random triangle %0d bin (%0d,%0d) holds a point", k, bx, by));
+          if (holds_point) self_check(listed.exists(by * cfg.nx() + bx), $sformatf("random triangle %0d bin (%0d,%0d) holds a point", k, bx, by));
         end
       end
     end
-    check(kept > 100, $sformatf("random triangles kept: %0d", kept));
-    check(cfg.consistent(), "random triangle grid consistent");
+    self_check(kept > 100, $sformatf("random triangles kept: %0d", kept));
+    self_check(cfg.consistent(), "random triangle grid consistent");
   endtask
 
   // CULLING AND REJECTION
@@ -266,37 +256,37 @@ module car_bin_ref_selftest_tb;
 
     // Left of the grid
     small_tri(model, 10.0, 70.0);
-    check(model.last_tri.fate == CarBinCulledGrid, "left of the grid culled");
+    self_check(model.last_tri.fate == CarBinCulledGrid, "left of the grid culled");
 
     // Pixel box reaches the grid corner, the triangle does not: kept with no listed bin
     tri3(model, vtx(0.0, 0.0), vtx(70.0, 0.0), vtx(0.0, 70.0));
-    check(model.last_tri.fate == CarBinKept, "corner triangle kept");
+    self_check(model.last_tri.fate == CarBinKept, "corner triangle kept");
     check_int(model.last_tri.box_bins(), 1, "corner triangle bin box");
     check_int(model.last_tri.listed.size(), 0, "corner triangle listed");
 
     // Clockwise is front-facing with front_ccw 0; cull 1 culls it, cull 2 keeps it
     model.push_beat(token(50, 1), 2'b01, 1'b1);
     small_tri(model, 70.0, 70.0);
-    check(model.last_tri.fate == CarBinCulledFacing, "front culled");
+    self_check(model.last_tri.fate == CarBinCulledFacing, "front culled");
     model.push_beat(token(60, 2), 2'b01, 1'b0);
     small_tri(model, 70.0, 70.0);
-    check(model.last_tri.fate == CarBinKept, "front kept under back culling");
+    self_check(model.last_tri.fate == CarBinKept, "front kept under back culling");
     check_int(model.last_tri.prim_id, 60, "primitive ID after a token");
     model.push_beat(token(70, 2, 1), 2'b01, 1'b0);
     small_tri(model, 70.0, 70.0);
-    check(model.last_tri.fate == CarBinCulledFacing, "back culled with front_ccw");
+    self_check(model.last_tri.fate == CarBinCulledFacing, "back culled with front_ccw");
 
     // Zero area, guard band and an invalid w
     model.push_beat(token(80), 2'b01, 1'b0);
     tri3(model, vtx(70.0, 70.0), vtx(80.0, 80.0), vtx(90.0, 90.0));
-    check(model.last_tri.fate == CarBinCulledArea, "collinear culled");
+    self_check(model.last_tri.fate == CarBinCulledArea, "collinear culled");
     tri3(model, vtx(70.0, 70.0), vtx(32768.0, 70.0), vtx(70.0, 90.0));
-    check(model.last_tri.fate == CarBinRejectedGuard, "x = 32768 outside the band");
+    self_check(model.last_tri.fate == CarBinRejectedGuard, "x = 32768 outside the band");
     tri3(model, vtx(70.0, 70.0), vtx(80.0, 70.0), {vtx(70.0, 90.0)} & ~(256'hffff_ffff << 96));
-    check(model.last_tri.fate == CarBinRejectedInvalid, "w of zero");
+    self_check(model.last_tri.fate == CarBinRejectedInvalid, "w of zero");
     check_int(model.cnt_culled, 4, "CNT_CULLED");
     check_int(model.cnt_rejected, 2, "CNT_REJECTED");
-    check(model.err == 7'b000_0110, $sformatf("ERR %b", model.err));
+    self_check(model.err == 7'b000_0110, $sformatf("ERR %b", model.err));
     check_int(model.prim_counter, 83, "primitive counter");
   endtask
 
@@ -332,32 +322,32 @@ module car_bin_ref_selftest_tb;
     t1[7] = 1'b0;
     t2[7] = 1'b0;
     t4[7] = 1'b0;
-    check(pass.bank == 0 && pass.number == 0 && pass.first && !pass.last && pass.overflow, "pass 0 flags");
+    self_check(pass.bank == 0 && pass.number == 0 && pass.first && !pass.last && pass.overflow, "pass 0 flags");
     check_int(pass.records, 3, "pass 0 records");
-    check(pass.tokens.size() == 3 && pass.tokens[0] == '0 && pass.tokens[1] == t1 && pass.tokens[2] == t2,
+    self_check(pass.tokens.size() == 3 && pass.tokens[0] == '0 && pass.tokens[1] == t1 && pass.tokens[2] == t2,
           "pass 0 tokens: reset token, then the two tokens with bit 7 cleared");
-    check(pass.lists.size() == 1 && pass.lists.exists(0), "pass 0 lists only bin 0");
+    self_check(pass.lists.size() == 1 && pass.lists.exists(0), "pass 0 lists only bin 0");
     expected = {};
     expected.push_back(state_entry(1));
     expected.push_back(tri_entry(0, 100));
     expected.push_back(tri_entry(1, 101));
     expected.push_back(state_entry(2));
     expected.push_back(tri_entry(2, 200));
-    check(same_entries(pass.lists[0].entries, expected), "pass 0 entries of bin 0");
+    self_check(same_entries(pass.lists[0].entries, expected), "pass 0 entries of bin 0");
     check_int(pass.bytes(), 96 * 3 + 32 * 3 + 8 * 6, "pass 0 bytes");
 
     pass = model.ended[1];
-    check(pass.bank == 1 && pass.number == 1 && !pass.first && !pass.last && pass.overflow, "pass 1 flags");
+    self_check(pass.bank == 1 && pass.number == 1 && !pass.first && !pass.last && pass.overflow, "pass 1 flags");
     check_int(pass.records, 1, "pass 1 records");
-    check(pass.tokens.size() == 3 && pass.tokens[0] == t2, "pass 1 token 0 is the token current at the overflow");
+    self_check(pass.tokens.size() == 3 && pass.tokens[0] == t2, "pass 1 token 0 is the token current at the overflow");
     expected = {};
     expected.push_back(state_entry(0));
     expected.push_back(tri_entry(0, 201));
-    check(same_entries(pass.lists[0].entries, expected), "pass 1 entries");
+    self_check(same_entries(pass.lists[0].entries, expected), "pass 1 entries");
 
     pass = model.ended[2];
-    check(pass.bank == 0 && pass.number == 2 && !pass.first && pass.last && !pass.overflow, "pass 2 flags");
-    check(pass.tokens.size() == 2 && pass.tokens[0] == t4, "pass 2 opened by a token holds the previous one");
+    self_check(pass.bank == 0 && pass.number == 2 && !pass.first && pass.last && !pass.overflow, "pass 2 flags");
+    self_check(pass.tokens.size() == 2 && pass.tokens[0] == t4, "pass 2 opened by a token holds the previous one");
     check_int(pass.records, 0, "pass 2 records");
     check_int(model.cnt_entries, 6 + 3, "CNT_ENTRIES");
     check_int(model.cnt_listed, 4, "CNT_LISTED");
@@ -408,8 +398,8 @@ module car_bin_ref_selftest_tb;
     check_int(model.last_tri.prim_id, 5, "IDs after the split packet");
     check_int(model.cnt_frames, 1, "frame-end beat with tuser[0] set is a frame end");
     check_int(model.cnt_tokens, 0, "and not a token");
-    check(model.open != null && model.open.frame == 1 && model.open.number == 0, "next frame's first pass");
-    check(model.err[0], "malformed flag");
+    self_check(model.open != null && model.open.frame == 1 && model.open.number == 0, "next frame's first pass");
+    self_check(model.err[0], "malformed flag");
   endtask
 
   // REPLAY
@@ -435,18 +425,18 @@ module car_bin_ref_selftest_tb;
     int               rx0, ry0, rx1, ry1;
     logic [255:0]     stored;
 
-    check(pass.lists[0].entries.size() == 4, "replay case entries");
+    self_check(pass.lists[0].entries.size() == 4, "replay case entries");
     check_image_clean(pass, store, "replay case");
     model.replay_pass(pass, store, beats);
-    check(shape(beats) == {"BT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"replay shape ", shape(beats)});
+    self_check(shape(beats) == {"BT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"replay shape ", shape(beats)});
     stored    = token(5);
     stored[7] = 1'b0;
-    check(beats[1].data == stored, "token sent with its stored payload and bit 7 cleared");
-    check(beats[2].data == pass.rec_beats[0] && !beats[2].last && beats[4].last, "record beats as received");
-    check(beats[0].data[10] == 1'b0 && beats[12].data[10] == 1'b1, "empty flag");
-    check(beats[0].data[8] && beats[0].data[9], "single pass is first and last");
+    self_check(beats[1].data == stored, "token sent with its stored payload and bit 7 cleared");
+    self_check(beats[2].data == pass.rec_beats[0] && !beats[2].last && beats[4].last, "record beats as received");
+    self_check(beats[0].data[10] == 1'b0 && beats[12].data[10] == 1'b1, "empty flag");
+    self_check(beats[0].data[8] && beats[0].data[9], "single pass is first and last");
     check_int(beats[12].data[27:16], 1, "bin index of the second bin token");
-    check(beats[$].data == {136'd0, 8'd0, 16'd0, 80'd0, 16'h0a80}, $sformatf("frame-end token 0x%064h", beats[$].data));
+    self_check(beats[$].data == {136'd0, 8'd0, 16'd0, 80'd0, 16'h0a80}, $sformatf("frame-end token 0x%064h", beats[$].data));
     check_int(model.cnt_rd_err + model.cnt_list_err, 0, "no replay errors");
 
     // Rectangle of cut bins
@@ -457,9 +447,9 @@ module car_bin_ref_selftest_tb;
     pass.cfg.h  = 20;
     check_int(pass.cfg.bin_count(), 6, "3 by 2 bins");
     pass.cfg.rect(2, rx0, ry0, rx1, ry1);
-    check(rx0 == 42 && ry0 == 20 && rx1 == 50 && ry1 == 36, $sformatf("bin 2 rectangle %0d %0d %0d %0d", rx0, ry0, rx1, ry1));
+    self_check(rx0 == 42 && ry0 == 20 && rx1 == 50 && ry1 == 36, $sformatf("bin 2 rectangle %0d %0d %0d %0d", rx0, ry0, rx1, ry1));
     pass.cfg.rect(5, rx0, ry0, rx1, ry1);
-    check(rx0 == 42 && ry0 == 36 && rx1 == 50 && ry1 == 40, $sformatf("bin 5 rectangle %0d %0d %0d %0d", rx0, ry0, rx1, ry1));
+    self_check(rx0 == 42 && ry0 == 36 && rx1 == 50 && ry1 == 40, $sformatf("bin 5 rectangle %0d %0d %0d %0d", rx0, ry0, rx1, ry1));
   endtask
 
   // One corruption or fault on the replay case: expected shape of bin 0 and the error counts
@@ -474,10 +464,10 @@ module car_bin_ref_selftest_tb;
     if (slot >= 0) store.write_entry(pass.entry_addr(0, slot), entry);
     if (fault_addr >= 0) store.add_fault(fault_addr, fault_addr + (name == "two faulted record beats" ? 64 : 32), 1'b0, 2'b10);
     model.replay_pass(pass, store, beats);
-    check(shape(beats) == {expected, {15{"B"}}, "E"}, {name, ": shape ", shape(beats)});
+    self_check(shape(beats) == {expected, {15{"B"}}, "E"}, {name, ": shape ", shape(beats)});
     check_int(model.cnt_rd_err, rd_err, {name, ": read errors"});
     check_int(model.cnt_list_err, list_err, {name, ": list errors"});
-    check(model.err[4] == (rd_err != 0) && model.err[5] == (list_err != 0), {name, ": flags"});
+    self_check(model.err[4] == (rd_err != 0) && model.err[5] == (list_err != 0), {name, ": flags"});
   endtask
 
   task automatic test_replay_faults();
@@ -513,7 +503,7 @@ module car_bin_ref_selftest_tb;
     pass  = model.ended[0];
     store = image(pass);
     check_int(pass.check_image(store, errors), 0, {name, ": image"});
-    check(same(pass.lists[0].chain, {0, 16}) && pass.lists[0].fill == 3, {name, ": chain"});
+    self_check(same(pass.lists[0].chain, {0, 16}) && pass.lists[0].fill == 3, {name, ": chain"});
     if (target >= 0) store.write_entry(pass.entry_addr(0, 63), {4'd3, 40'd0, 20'(target)});
     model.replay_pass(pass, store, beats);
     foreach (beats[i]) if (!beats[i].token) vertex_beats++;
@@ -534,7 +524,7 @@ module car_bin_ref_selftest_tb;
     model.replay_pass(pass, store, beats);
     expected      = token(5);
     expected[7]   = 1'b0;
-    check(beats[1].data == expected, "token with bit 7 set in memory sent with bit 7 clear");
+    self_check(beats[1].data == expected, "token with bit 7 set in memory sent with bit 7 clear");
 
     model = replay_case();
     pass  = model.ended[0];
@@ -543,8 +533,8 @@ module car_bin_ref_selftest_tb;
     void'(pass.check_image(store, errors));
     store.write_entry(pass.entry_addr(0, 0), tri_entry(0, 5));
     model.replay_pass(pass, store, beats);
-    check(shape(beats) == {"BT5VVVT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"triangle before any state: ", shape(beats)});
-    check(beats[1].data == {192'd0, 32'd5, 32'd0}, "the zero token with the triangle's ID");
+    self_check(shape(beats) == {"BT5VVVT5VVVVVVT9VVV", {15{"B"}}, "E"}, {"triangle before any state: ", shape(beats)});
+    self_check(beats[1].data == {192'd0, 32'd5, 32'd0}, "the zero token with the triangle's ID");
   endtask
 
   task automatic test_links();
@@ -561,15 +551,15 @@ module car_bin_ref_selftest_tb;
     car_bin_mem_store store = image(pass);
     string            errors[$];
     store.write_byte(pass.entry_addr(0, 1) + 2, 8'h55);
-    check(pass.check_image(store, errors) == 1, "changed entry byte found");
+    self_check(pass.check_image(store, errors) == 1, "changed entry byte found");
     store = image(pass);
     errors.delete();
     car_bin_pass::pass_byte(store, store.passes[0], pass.entry_addr(5, 0), 8'h00);
-    check(pass.check_image(store, errors) == 1, "stray byte found");
+    self_check(pass.check_image(store, errors) == 1, "stray byte found");
     store = image(pass);
     errors.delete();
     store.passes[0].mask[pass.rec_addr(1) >>> 5][3] = 1'b0;
-    check(pass.check_image(store, errors) == 1, "unwritten record byte found");
+    self_check(pass.check_image(store, errors) == 1, "unwritten record byte found");
   endtask
 
   // Frame with no triangle: one pass of token 0, all bins empty
@@ -584,9 +574,9 @@ module car_bin_ref_selftest_tb;
     check_int(model.ended[0].bytes(), 32, "token 0 only");
     store = image(model.ended[1]);
     model.replay_pass(model.ended[1], store, beats);
-    check(shape(beats) == {{16{"B"}}, "E"}, {"empty frame shape ", shape(beats)});
+    self_check(shape(beats) == {{16{"B"}}, "E"}, {"empty frame shape ", shape(beats)});
     check_int(beats[0].data[111:96], 1, "frame number 1");
-    check(beats[3].data[8] && beats[3].data[9] && beats[3].data[10], "first, last and empty");
+    self_check(beats[3].data[8] && beats[3].data[9] && beats[3].data[10], "first, last and empty");
   endtask
 
   initial begin
@@ -603,13 +593,7 @@ module car_bin_ref_selftest_tb;
     test_links();
     test_image_check();
     test_empty_frame();
-    $display("Self-test: %0d checks, %0d failed", checks, failures);
-    if (failures > 0) begin
-      $fatal(1, "self-test failed");
-    end else begin
-      $display("TEST PASSED");
-      $finish;
-    end
+    self_finish();
   end
 
 endmodule

@@ -212,6 +212,25 @@ package car_tb_common_pkg;
     return {bits[63], exp[7:0], man[22:0]};
   endfunction
 
+  // MODEL SELF-TESTS
+  int unsigned self_checks;
+  int unsigned self_failures;
+
+  function automatic void self_check(bit cond, string what);
+    self_checks++;
+    if (!cond) begin
+      self_failures++;
+      $display("SELFTEST FAIL %s", what);
+    end
+  endfunction
+
+  function automatic void self_finish();
+    $display("Self-test: %0d checks, %0d failed", self_checks, self_failures);
+    if (self_failures > 0) $fatal(1, "self-test failed");
+    $display("TEST PASSED");
+    $finish;
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -1,19 +1,9 @@
 module car_ref_selftest_tb;
   import car_pkg::*;
   import car_ref_pkg::*;
-
-  int unsigned failures = 0;
-  int unsigned checks = 0;
+  import car_tb_common_pkg::*;
 
   // HELPERS
-  function automatic void check(bit cond, string what);
-    checks++;
-    if (!cond) begin
-      failures++;
-      $display("SELFTEST FAIL %s", what);
-    end
-  endfunction
-
   function automatic bit near(real got, real expected, real bound);
     real diff = got - expected;
     if (diff < 0.0) diff = -diff;
@@ -256,7 +246,7 @@ module car_ref_selftest_tb;
     endcase
     feed(sb, beats);
     failed = sb.final_check();
-    check(failed > 0 && sb.errors > 0, $sformatf("scoreboard catches fault %0d (%s)", fault, name));
+    self_check(failed > 0 && sb.errors > 0, $sformatf("scoreboard catches fault %0d (%s)", fault, name));
   endfunction
 
   // TESTS
@@ -269,47 +259,47 @@ module car_ref_selftest_tb;
     for (int s = 0; s < 4; s++) begin
       if (int'(regs.pattern[s].x) != sx[s] || int'(regs.pattern[s].y) != sy[s]) ok = 1'b0;
     end
-    check(ok, "reset sample pattern is the rotated grid");
-    check(regs.pattern[1:0] == 32'h60e0_2060 && regs.pattern[3:2] == 32'he0a0_a020,
+    self_check(ok, "reset sample pattern is the rotated grid");
+    self_check(regs.pattern[1:0] == 32'h60e0_2060 && regs.pattern[3:2] == 32'he0a0_a020,
           "reset SAMPLE01 and SAMPLE23");
-    check(
+    self_check(
         int'(regs.vp_w) == 16384 && int'(regs.vp_h) == 16384 && regs.vp_x0 == '0
           && regs.vp_y0 == '0 && !regs.sc_en,
         "reset viewport and scissor");
   endtask
 
   task automatic test_snap();
-    check(car_ref_snap(32'h46ff_ffff) == 64'sd8388608, "32767.998046875 snaps to 2^23");
-    check(!car_ref_in_band(car_ref_snap(32'h46ff_ffff)), "32767.998046875 is outside");
-    check(car_ref_snap(32'h46ff_fffe) == 64'sd8388607, "32767.99609375 snaps to 2^23 - 1");
-    check(car_ref_in_band(car_ref_snap(32'h46ff_fffe)), "32767.99609375 is inside");
-    check(car_ref_snap(32'hc700_0000) == -64'sd8388608, "-32768.0 snaps to -2^23");
-    check(car_ref_in_band(car_ref_snap(32'hc700_0000)), "-32768.0 is inside");
+    self_check(car_ref_snap(32'h46ff_ffff) == 64'sd8388608, "32767.998046875 snaps to 2^23");
+    self_check(!car_ref_in_band(car_ref_snap(32'h46ff_ffff)), "32767.998046875 is outside");
+    self_check(car_ref_snap(32'h46ff_fffe) == 64'sd8388607, "32767.99609375 snaps to 2^23 - 1");
+    self_check(car_ref_in_band(car_ref_snap(32'h46ff_fffe)), "32767.99609375 is inside");
+    self_check(car_ref_snap(32'hc700_0000) == -64'sd8388608, "-32768.0 snaps to -2^23");
+    self_check(car_ref_in_band(car_ref_snap(32'hc700_0000)), "-32768.0 is inside");
     // -32768.001953125 has no FP32 encoding; it rounds to -32768.0. The next FP32 value
     // below -32768 is -32768.00390625, the first one outside the band.
-    check(fp(-32768.001953125) == 32'hc700_0000, "-32768.001953125 encodes as -32768.0");
-    check(car_ref_snap(32'hc700_0001) == -64'sd8388609, "-32768.00390625 snaps to -2^23 - 1");
-    check(!car_ref_in_band(car_ref_snap(32'hc700_0001)), "-32768.00390625 is outside");
+    self_check(fp(-32768.001953125) == 32'hc700_0000, "-32768.001953125 encodes as -32768.0");
+    self_check(car_ref_snap(32'hc700_0001) == -64'sd8388609, "-32768.00390625 snaps to -2^23 - 1");
+    self_check(!car_ref_in_band(car_ref_snap(32'hc700_0001)), "-32768.00390625 is outside");
 
-    check(car_ref_snap(fp(0.5 / 256.0)) == 0, "tie 0.5 subpixel to 0");
-    check(car_ref_snap(fp(1.5 / 256.0)) == 2, "tie 1.5 subpixel to 2");
-    check(car_ref_snap(fp(2.5 / 256.0)) == 2, "tie 2.5 subpixel to 2");
-    check(car_ref_snap(fp(3.5 / 256.0)) == 4, "tie 3.5 subpixel to 4");
-    check(car_ref_snap(fp(-2.5 / 256.0)) == -2, "tie -2.5 subpixel to -2");
-    check(car_ref_snap(fp(-3.5 / 256.0)) == -4, "tie -3.5 subpixel to -4");
-    check(car_ref_snap(fp(2.75 / 256.0)) == 3, "2.75 subpixel to 3");
-    check(car_ref_snap(fp(100.25)) == 25664, "100.25 pixels");
-    check(car_ref_snap(32'h0000_0001) == 0, "denormal flushes");
-    check(car_ref_snap(32'h8040_0000) == 0, "negative denormal flushes");
-    check(car_ref_snap(32'h7f7f_ffff) > 64'sd8388607, "largest float is outside");
+    self_check(car_ref_snap(fp(0.5 / 256.0)) == 0, "tie 0.5 subpixel to 0");
+    self_check(car_ref_snap(fp(1.5 / 256.0)) == 2, "tie 1.5 subpixel to 2");
+    self_check(car_ref_snap(fp(2.5 / 256.0)) == 2, "tie 2.5 subpixel to 2");
+    self_check(car_ref_snap(fp(3.5 / 256.0)) == 4, "tie 3.5 subpixel to 4");
+    self_check(car_ref_snap(fp(-2.5 / 256.0)) == -2, "tie -2.5 subpixel to -2");
+    self_check(car_ref_snap(fp(-3.5 / 256.0)) == -4, "tie -3.5 subpixel to -4");
+    self_check(car_ref_snap(fp(2.75 / 256.0)) == 3, "2.75 subpixel to 3");
+    self_check(car_ref_snap(fp(100.25)) == 25664, "100.25 pixels");
+    self_check(car_ref_snap(32'h0000_0001) == 0, "denormal flushes");
+    self_check(car_ref_snap(32'h8040_0000) == 0, "negative denormal flushes");
+    self_check(car_ref_snap(32'h7f7f_ffff) > 64'sd8388607, "largest float is outside");
 
-    check(fp(1.0) == 32'h3f80_0000, "encode 1.0");
-    check(fp(0.1) == 32'h3dcc_cccd, "encode 0.1");
-    check(fp(-2.5) == 32'hc020_0000, "encode -2.5");
-    check(fp(1.0e-45) == 32'h0000_0001, "encode smallest denormal");
-    check(fp(3.5e38) == 32'h7f80_0000, "encode overflow");
-    check(car_ref_fp_to_real(32'h3dcc_cccd) == 0.100000001490116119384765625, "decode 0.1");
-    check(car_ref_fp_to_real(32'h0000_0001) == 2.0 ** -149, "decode smallest denormal");
+    self_check(fp(1.0) == 32'h3f80_0000, "encode 1.0");
+    self_check(fp(0.1) == 32'h3dcc_cccd, "encode 0.1");
+    self_check(fp(-2.5) == 32'hc020_0000, "encode -2.5");
+    self_check(fp(1.0e-45) == 32'h0000_0001, "encode smallest denormal");
+    self_check(fp(3.5e38) == 32'h7f80_0000, "encode overflow");
+    self_check(car_ref_fp_to_real(32'h3dcc_cccd) == 0.100000001490116119384765625, "decode 0.1");
+    self_check(car_ref_fp_to_real(32'h0000_0001) == 2.0 ** -149, "decode smallest denormal");
   endtask
 
   task automatic test_reject();
@@ -320,17 +310,17 @@ module car_ref_selftest_tb;
     a = vtx(10, 10);
     a[31:0] = 32'h46ff_ffff;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 1 && model.err == 3'b100, "vertex at 32767.998046875 rejected");
+    self_check(model.cnt_rejected == 1 && model.err == 3'b100, "vertex at 32767.998046875 rejected");
     a[31:0] = 32'h46ff_fffe;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 1 && model.last_fate == "kept", "vertex at 32767.99609375 kept");
+    self_check(model.cnt_rejected == 1 && model.last_fate == "kept", "vertex at 32767.99609375 kept");
     a[31:0] = 32'hc700_0000;
     tri3(model, a, vtx(10, 0), vtx(10, 10));
-    check(model.cnt_rejected == 1 && model.last_fate == "kept", "vertex at -32768.0 kept");
+    self_check(model.cnt_rejected == 1 && model.last_fate == "kept", "vertex at -32768.0 kept");
     a[31:0] = 32'hc700_0001;
     tri3(model, a, vtx(10, 0), vtx(10, 10));
-    check(model.cnt_rejected == 2, "vertex at -32768.00390625 rejected");
-    check(model.cnt_tri_in == 4 && model.err == 3'b100, "guard band flags only");
+    self_check(model.cnt_rejected == 2, "vertex at -32768.00390625 rejected");
+    self_check(model.cnt_tri_in == 4 && model.err == 3'b100, "guard band flags only");
     drop_expected(model);
 
     // Invalid vertices
@@ -338,32 +328,32 @@ module car_ref_selftest_tb;
     a = vtx(1, 1);
     a[31:0] = 32'h7fc0_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.err == 3'b010 && model.cnt_rejected == 1, "NaN x rejected");
+    self_check(model.err == 3'b010 && model.cnt_rejected == 1, "NaN x rejected");
     a = vtx(1, 1, 0.5, 0.0);
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 2, "w = +0 rejected");
+    self_check(model.cnt_rejected == 2, "w = +0 rejected");
     a[127:96] = 32'h8000_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 3, "w = -0 rejected");
+    self_check(model.cnt_rejected == 3, "w = -0 rejected");
     a[127:96] = 32'h0000_0001;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 4, "denormal w rejected");
+    self_check(model.cnt_rejected == 4, "denormal w rejected");
     a[127:96] = fp(-1.0);
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 5, "negative w rejected");
+    self_check(model.cnt_rejected == 5, "negative w rejected");
     a[127:96] = 32'h7f80_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 6, "infinite w rejected");
+    self_check(model.cnt_rejected == 6, "infinite w rejected");
 
     // Only enabled uv sets are looked at
     model.push_beat(token(.uv_sets(1)), 1'b1, 1'b0);
     a = vtx(10, 10);
     a[223:192] = 32'h7fc0_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 6 && model.last_fate == "kept", "NaN in disabled set 1 ignored");
+    self_check(model.cnt_rejected == 6 && model.last_fate == "kept", "NaN in disabled set 1 ignored");
     a[159:128] = 32'hff80_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.cnt_rejected == 7, "infinite u in enabled set 0 rejected");
+    self_check(model.cnt_rejected == 7, "infinite u in enabled set 0 rejected");
 
     // Invalid wins over the guard band
     model.clear_err(3'b111);
@@ -371,10 +361,10 @@ module car_ref_selftest_tb;
     a[31:0] = 32'h4f00_0000;
     a[95:64] = 32'h7fc0_0000;
     tri3(model, vtx(0, 0), a, vtx(0, 10));
-    check(model.err == 3'b010 && model.cnt_rejected == 8, "invalid before guard band");
-    check(model.cnt_tri_in == 9 && model.cnt_culled == 0, "rejection counters");
+    self_check(model.err == 3'b010 && model.cnt_rejected == 8, "invalid before guard band");
+    self_check(model.cnt_tri_in == 9 && model.cnt_culled == 0, "rejection counters");
     model.clear_err(3'b010);
-    check(model.err == 3'b000, "clear_err clears");
+    self_check(model.err == 3'b000, "clear_err clears");
   endtask
 
   task automatic test_cull();
@@ -382,25 +372,25 @@ module car_ref_selftest_tb;
     car_state_regs_t regs;
 
     tri3(model, vtx(0, 0), vtx(4, 4), vtx(8, 8));
-    check(model.cnt_culled == 1 && model.last_fate == "culled zero area", "zero area");
+    self_check(model.cnt_culled == 1 && model.last_fate == "culled zero area", "zero area");
 
     // (0,0) (8,0) (0,8) runs clockwise on the screen, 2A > 0
     model.push_beat(token(.cull(1)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.cnt_culled == 2 && model.last_fate == "culled facing", "cull front, CW front");
+    self_check(model.cnt_culled == 2 && model.last_fate == "culled facing", "cull front, CW front");
     tri3(model, vtx(0, 0), vtx(0, 8), vtx(8, 0));
-    check(model.last_fate == "kept" && !model.last_prim.front, "cull front keeps CCW back");
+    self_check(model.last_fate == "kept" && !model.last_prim.front, "cull front keeps CCW back");
     model.push_beat(token(.cull(2)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.last_fate == "kept" && model.last_prim.front, "cull back keeps CW front");
+    self_check(model.last_fate == "kept" && model.last_prim.front, "cull back keeps CW front");
     model.push_beat(token(.cull(2), .front_ccw(1)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.last_fate == "culled facing", "front_ccw makes CW back");
+    self_check(model.last_fate == "culled facing", "front_ccw makes CW back");
     tri3(model, vtx(0, 0), vtx(0, 8), vtx(8, 0));
-    check(model.last_fate == "kept" && model.last_prim.front, "front_ccw makes CCW front");
+    self_check(model.last_fate == "kept" && model.last_prim.front, "front_ccw makes CCW front");
     model.push_beat(token(.cull(3)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.last_fate == "kept", "cull 3 is none");
+    self_check(model.last_fate == "kept", "cull 3 is none");
 
     // Empty box against the viewport and the scissor
     regs       = CarStateRegsReset;
@@ -410,14 +400,14 @@ module car_ref_selftest_tb;
     regs.vp_h  = 20;
     model.commit(regs);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.last_fate == "kept", "commit is not seen before the next token");
+    self_check(model.last_fate == "kept", "commit is not seen before the next token");
     model.push_beat(token(), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(8, 0), vtx(0, 8));
-    check(model.last_fate == "culled empty box", "box outside the viewport");
+    self_check(model.last_fate == "culled empty box", "box outside the viewport");
     tri3(model, vtx(119.9, 60), vtx(130, 60), vtx(125, 65));
-    check(model.last_fate == "kept without coverage", "box touches the viewport's last column");
+    self_check(model.last_fate == "kept without coverage", "box touches the viewport's last column");
     tri3(model, vtx(120.0, 60), vtx(130, 60), vtx(125, 65));
-    check(model.last_fate == "culled empty box", "box just right of the viewport");
+    self_check(model.last_fate == "culled empty box", "box just right of the viewport");
     regs.sc_en = 1'b1;
     regs.sc_x0 = 0;
     regs.sc_y0 = 0;
@@ -426,14 +416,14 @@ module car_ref_selftest_tb;
     model.commit(regs);
     model.push_beat(token(), 1'b1, 1'b0);
     tri3(model, vtx(110.0, 60), vtx(118, 60), vtx(115, 65));
-    check(model.last_fate == "culled empty box", "box right of the scissor");
+    self_check(model.last_fate == "culled empty box", "box right of the scissor");
     tri3(model, vtx(100.0, 60), vtx(118, 60), vtx(115, 68));
-    check(model.last_fate == "kept" && model.last_prim.box_x1 == 109, "scissor limits the box");
+    self_check(model.last_fate == "kept" && model.last_prim.box_x1 == 109, "scissor limits the box");
 
     // Kept without a covered sample
     tri3(model, vtx(104.6, 60.6), vtx(104.9, 60.6), vtx(104.6, 60.9));
-    check(model.last_fate == "kept without coverage", "no sample covered");
-    check(model.cnt_culled == 6 && model.cnt_tri_in == 14, "culled counter");
+    self_check(model.last_fate == "kept without coverage", "no sample covered");
+    self_check(model.cnt_culled == 6 && model.cnt_tri_in == 14, "culled counter");
   endtask
 
   task automatic test_fill_edge();
@@ -456,8 +446,8 @@ module car_ref_selftest_tb;
         if ((px + py <= 6) != pixel_covered(upper, px, py, 0)) ok = 1'b0;
       end
     end
-    check(ok, "diagonal edge: every center once, edge samples to the left edge's owner");
-    check(upper.size() == 10 && upper[car_ref_quad_key(0, 0)] == 16'h1111 && upper[car_ref_quad_key(
+    self_check(ok, "diagonal edge: every center once, edge samples to the left edge's owner");
+    self_check(upper.size() == 10 && upper[car_ref_quad_key(0, 0)] == 16'h1111 && upper[car_ref_quad_key(
           1, 2)] == 16'h0001 && upper[car_ref_quad_key(3, 0)] == 16'h0001,
           "diagonal triangle quads and masks");
 
@@ -475,7 +465,7 @@ module car_ref_selftest_tb;
         if (pixel_covered(upper, px, py, 0) && pixel_covered(lower, px, py, 0)) ok = 1'b0;
       end
     end
-    check(ok, "horizontal edge: top edge owns the samples");
+    self_check(ok, "horizontal edge: top edge owns the samples");
   endtask
 
   // Closed fan of eight triangles around a pixel center, alternating winding
@@ -543,10 +533,10 @@ module car_ref_selftest_tb;
     end
     key       = car_ref_quad_key(4, 4) * 16;
     ok_vertex = count.exists(key) && count[key] == 1;
-    check(ok_once, $sformatf("fan %0dx: no sample covered twice", msaa4x ? 4 : 1));
-    check(ok_inside && n > 0, $sformatf("fan %0dx: inner samples covered", msaa4x ? 4 : 1));
-    check(ok_vertex, $sformatf("fan %0dx: shared vertex covered once", msaa4x ? 4 : 1));
-    check(model.cnt_culled == 0 && model.expected.size() == 9, "fan: all eight kept");
+    self_check(ok_once, $sformatf("fan %0dx: no sample covered twice", msaa4x ? 4 : 1));
+    self_check(ok_inside && n > 0, $sformatf("fan %0dx: inner samples covered", msaa4x ? 4 : 1));
+    self_check(ok_vertex, $sformatf("fan %0dx: shared vertex covered once", msaa4x ? 4 : 1));
+    self_check(model.cnt_culled == 0 && model.expected.size() == 9, "fan: all eight kept");
   endtask
 
   task automatic test_malformed();
@@ -559,15 +549,15 @@ module car_ref_selftest_tb;
 
     model.push_beat(token(.base(100)), 1'b1, 1'b0);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == 100, "token loads the ID counter");
+    self_check(model.last_prim.prim_id == 100, "token loads the ID counter");
 
     // V0 V1 V2 without tlast, then A0 A1 A2: one damaged packet of six beats
     n = model.prim_counter();
     for (int i = 0; i < 5; i++) model.push_beat(good[i%3], 1'b0, 1'b0);
     model.push_beat(good[2], 1'b0, 1'b1);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == n + 2, "six damaged beats consume two IDs");
-    check(model.cnt_malformed == 1 && model.err == 3'b001, "one damaged packet");
+    self_check(model.last_prim.prim_id == n + 2, "six damaged beats consume two IDs");
+    self_check(model.cnt_malformed == 1 && model.err == 3'b001, "one damaged packet");
 
     // V0 V1, a token with base m, then V2 with tlast
     model.push_beat(good[0], 1'b0, 1'b0);
@@ -575,8 +565,8 @@ module car_ref_selftest_tb;
     model.push_beat(token(.base(500)), 1'b1, 1'b0);
     model.push_beat(good[2], 1'b0, 1'b1);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == 501, "token inside a packet: next good gets m + 1");
-    check(model.cnt_malformed == 3 && model.cnt_tokens == 2, "two damaged packets around it");
+    self_check(model.last_prim.prim_id == 501, "token inside a packet: next good gets m + 1");
+    self_check(model.cnt_malformed == 3 && model.cnt_tokens == 2, "two damaged packets around it");
 
     // tlast on the first and on the second beat
     n = model.prim_counter();
@@ -584,8 +574,8 @@ module car_ref_selftest_tb;
     model.push_beat(good[0], 1'b0, 1'b0);
     model.push_beat(good[1], 1'b0, 1'b1);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == n + 2, "short packets consume one ID each");
-    check(model.cnt_malformed == 5, "short packets counted");
+    self_check(model.last_prim.prim_id == n + 2, "short packets consume one ID each");
+    self_check(model.cnt_malformed == 5, "short packets counted");
 
     // Resynchronization after a token holds across a second token
     model.push_beat(good[0], 1'b0, 1'b0);
@@ -593,19 +583,19 @@ module car_ref_selftest_tb;
     model.push_beat(token(.base(800)), 1'b1, 1'b0);
     tri3(model, good[0], good[1], good[2]);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == 801, "damaged tail after two tokens");
-    check(model.cnt_malformed == 7 && model.cnt_tri_in == 5, "tail counted as damaged");
+    self_check(model.last_prim.prim_id == 801, "damaged tail after two tokens");
+    self_check(model.cnt_malformed == 7 && model.cnt_tri_in == 5, "tail counted as damaged");
 
     // Token tlast is ignored
     model.push_beat(token(.base(900)), 1'b1, 1'b1);
     tri3(model, good[0], good[1], good[2]);
-    check(model.last_prim.prim_id == 900 && model.cnt_malformed == 7, "token tlast ignored");
+    self_check(model.last_prim.prim_id == 900 && model.cnt_malformed == 7, "token tlast ignored");
 
     // Reset
     model.push_beat(good[0], 1'b0, 1'b0);
     model.reset();
     tri3(model, good[0], good[1], good[2]);
-    check(
+    self_check(
         model.last_prim.prim_id == 0 && model.cnt_tri_in == 1 && model.cnt_malformed == 0
           && model.expected.size() == 1 && model.cnt_tokens == 0,
         "reset clears the parser");
@@ -631,20 +621,20 @@ module car_ref_selftest_tb;
     tri3(model, vtx(0, 0, 0.5, 1.0, 0, 0), vtx(8, 0, 1.0, 2.0, 1, 0), vtx(0, 8, 0.25, 4.0, 0, 1));
     prim = model.last_prim;
     vals = prim.evaluate(0, 0, 16'h1111);
-    check(vals.checked[3] && !vals.fallback[3], "pixel (1,1) is checked");
-    check(vals.eval_x[3] == 384 && vals.eval_y[3] == 384, "1x evaluates at the center");
-    check(near(vals.b[3][0], 40.0 / 49.0, 1e-15), "b0 = 40/49");
-    check(near(vals.b[3][1], 6.0 / 49.0, 1e-15), "b1 = 6/49");
-    check(near(vals.b[3][2], 3.0 / 49.0, 1e-15), "b2 = 3/49");
-    check(near(vals.depth[3], 0.546875, 1e-15), "depth is linear in screen space");
-    check(near(vals.u[3][0], 6.0 / 49.0, 1e-15) && near(vals.v[3][0], 3.0 / 49.0, 1e-15),
+    self_check(vals.checked[3] && !vals.fallback[3], "pixel (1,1) is checked");
+    self_check(vals.eval_x[3] == 384 && vals.eval_y[3] == 384, "1x evaluates at the center");
+    self_check(near(vals.b[3][0], 40.0 / 49.0, 1e-15), "b0 = 40/49");
+    self_check(near(vals.b[3][1], 6.0 / 49.0, 1e-15), "b1 = 6/49");
+    self_check(near(vals.b[3][2], 3.0 / 49.0, 1e-15), "b2 = 3/49");
+    self_check(near(vals.depth[3], 0.546875, 1e-15), "depth is linear in screen space");
+    self_check(near(vals.u[3][0], 6.0 / 49.0, 1e-15) && near(vals.v[3][0], 3.0 / 49.0, 1e-15),
           "u and v");
-    check(near(vals.dudx[3][0], 27.5 / 300.125, 1e-13), "du/dx analytic");
-    check(near(vals.dvdx[3][0], 1.5 / 300.125, 1e-13), "dv/dx analytic");
-    check(near(vals.dudy[3][0], 4.5 / 300.125, 1e-13), "du/dy analytic");
-    check(near(vals.dvdy[3][0], 14.5 / 300.125, 1e-13), "dv/dy analytic");
+    self_check(near(vals.dudx[3][0], 27.5 / 300.125, 1e-13), "du/dx analytic");
+    self_check(near(vals.dvdx[3][0], 1.5 / 300.125, 1e-13), "dv/dx analytic");
+    self_check(near(vals.dudy[3][0], 4.5 / 300.125, 1e-13), "du/dy analytic");
+    self_check(near(vals.dvdy[3][0], 14.5 / 300.125, 1e-13), "dv/dy analytic");
     lod_hand = 0.5 * $ln(758.5) / $ln(2.0) - $ln(300.125) / $ln(2.0);
-    check(near(vals.lod[3][0], lod_hand, 1e-12), "analytic LOD");
+    self_check(near(vals.lod[3][0], lod_hand, 1e-12), "analytic LOD");
 
     // Same triangle, 8x8 texels and quad differences
     model.push_beat(token(.uv_sets(1), .deriv_quad(1), .log2_w0(3), .log2_h0(3)), 1'b1, 1'b0);
@@ -662,29 +652,29 @@ module car_ref_selftest_tb;
     dvdy = 8.0 * (vq[2] - vq[0]);
     lod_hand = 0.5 * $ln(((dudx * dudx + dvdx * dvdx) > (dudy * dudy + dvdy * dvdy))
                          ? (dudx * dudx + dvdx * dvdx) : (dudy * dudy + dvdy * dvdy)) / $ln(2.0);
-    check(near(vals.u[0][0], uq[0], 1e-15) && near(vals.u[3][0], uq[3], 1e-15),
+    self_check(near(vals.u[0][0], uq[0], 1e-15) && near(vals.u[3][0], uq[3], 1e-15),
           "u at the quad's centers");
-    check(near(vals.lod[0][0], lod_hand, 1e-12) && near(vals.lod[1][0], lod_hand, 1e-12),
+    self_check(near(vals.lod[0][0], lod_hand, 1e-12) && near(vals.lod[1][0], lod_hand, 1e-12),
           "quad-difference LOD of pixels 0 and 1");
 
     // 4x: partly covered pixel (3, 4) evaluates at its lowest covered sample
     model.push_beat(token(.msaa4x(1)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0, 0.5, 1.0), vtx(8, 0, 1.0, 2.0), vtx(0, 8, 0.25, 4.0));
     newest_quads(model, quads);
-    check(quads.exists(car_ref_quad_key(1, 2)) && quads[car_ref_quad_key(1, 2)][7:4] == 4'h5,
+    self_check(quads.exists(car_ref_quad_key(1, 2)) && quads[car_ref_quad_key(1, 2)][7:4] == 4'h5,
           "4x mask of pixel (3,4)");
     vals = model.last_prim.evaluate(1, 2, quads[car_ref_quad_key(1, 2)]);
-    check(vals.eval_x[1] == 3 * 256 + 96 && vals.eval_y[1] == 4 * 256 + 32,
+    self_check(vals.eval_x[1] == 3 * 256 + 96 && vals.eval_y[1] == 4 * 256 + 32,
           "4x partial pixel evaluates at sample 0");
-    check(vals.eval_x[0] == 2 * 256 + 128 && vals.checked[0], "4x full pixel at its center");
+    self_check(vals.eval_x[0] == 2 * 256 + 128 && vals.checked[0], "4x full pixel at its center");
 
     // Fallback where S <= 0 at a helper far outside a steep w gradient
     model.push_beat(token(.uv_sets(1)), 1'b1, 1'b0);
     tri3(model, vtx(0, 0, 0.5, 1.0e-6), vtx(8, 0, 1.0, 1.0), vtx(0, 8, 0.25, 1.0));
     vals = model.last_prim.evaluate(4, 4, 16'h0000);
-    check(!model.last_prim.ratio_ok, "w ratio above 2^16 is not bounded");
-    check(vals.fallback[3] && vals.lod[3][0] == CarRefLodMin, "fallback has zero derivatives");
-    check(near(vals.b[3][1], (9.5 * 256.0 * 2048.0) / (2048.0 * 2048.0), 1e-15),
+    self_check(!model.last_prim.ratio_ok, "w ratio above 2^16 is not bounded");
+    self_check(vals.fallback[3] && vals.lod[3][0] == CarRefLodMin, "fallback has zero derivatives");
+    self_check(near(vals.b[3][1], (9.5 * 256.0 * 2048.0) / (2048.0 * 2048.0), 1e-15),
           "fallback uses E / 2A");
   endtask
 
@@ -714,16 +704,16 @@ module car_ref_selftest_tb;
         vals = model.last_prim.evaluate(0, 0, 16'h1111);
         for (int p = 0; p < 4; p++) begin
           rel = 1e-12 * scale;
-          check(near(vals.dudx[p][0], scale * base[mode].dudx[p][0], rel)
+          self_check(near(vals.dudx[p][0], scale * base[mode].dudx[p][0], rel)
                 && near(vals.dudy[p][0], scale * base[mode].dudy[p][0], rel)
                 && near(vals.dvdx[p][0], scale * base[mode].dvdx[p][0], rel)
                 && near(vals.dvdy[p][0], scale * base[mode].dvdy[p][0], rel),
                 $sformatf("derivatives scale with uv at 2^%0d, mode %0d, pixel %0d", exponents[n],
                           mode, p));
-          check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n]), 1e-9),
+          self_check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n]), 1e-9),
                 $sformatf("LOD rises by %0d at 2^%0d, mode %0d, pixel %0d", exponents[n],
                           exponents[n], mode, p));
-          check(near(vals.u[p][0], scale * base[mode].u[p][0], 1e-15 * scale),
+          self_check(near(vals.u[p][0], scale * base[mode].u[p][0], 1e-15 * scale),
                 $sformatf("u scales at 2^%0d", exponents[n]));
         end
 
@@ -737,7 +727,7 @@ module car_ref_selftest_tb;
              vtx(0, 8, 0.25, 4.0, offset - 1.0 * scale, offset + scale));
         vals = model.last_prim.evaluate(0, 0, 16'h1111);
         for (int p = 0; p < 4; p++) begin
-          check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n] - 10),
+          self_check(near(vals.lod[p][0], base[mode].lod[p][0] + real'(exponents[n] - 10),
                      1e-6),
                 $sformatf("LOD with an offset of 2^%0d, mode %0d, pixel %0d", exponents[n], mode, p));
         end
@@ -815,83 +805,83 @@ module car_ref_selftest_tb;
     car_ref_quad_values vals;
 
     // Large vertex differences, rounded to FP32
-    check(set_judged(0.0, 1.5 * big, -1.5 * big) == 1'b0, "u2 - u1 of -3 * 2^127 is outside");
-    check(set_judged(0.0, big - 2.0 ** 103, -(big - 2.0 ** 103)) == 1'b1,
+    self_check(set_judged(0.0, 1.5 * big, -1.5 * big) == 1'b0, "u2 - u1 of -3 * 2^127 is outside");
+    self_check(set_judged(0.0, big - 2.0 ** 103, -(big - 2.0 ** 103)) == 1'b1,
           "u2 - u1 of -(2^128 - 2^104) is inside");
-    check(set_judged(0.0, big, -big) == 1'b0, "u2 - u1 of -2^128 is outside");
-    check(set_judged(0.0, top, -(2.0 ** 103 - 2.0 ** 79)) == 1'b1,
+    self_check(set_judged(0.0, big, -big) == 1'b0, "u2 - u1 of -2^128 is outside");
+    self_check(set_judged(0.0, top, -(2.0 ** 103 - 2.0 ** 79)) == 1'b1,
           "u2 - u1 of -(2^128 - 2^103 - 2^79) rounds to a finite value and is inside");
-    check(set_judged(0.0, top, -(2.0 ** 103)) == 1'b0,
+    self_check(set_judged(0.0, top, -(2.0 ** 103)) == 1'b0,
           "u2 - u1 of -(2^128 - 2^103) rounds to infinity and is outside");
-    check(set_judged(0.0, 0.0, 0.0, 0.0, 1.5 * big, -1.5 * big) == 1'b0, "a v difference counts");
+    self_check(set_judged(0.0, 0.0, 0.0, 0.0, 1.5 * big, -1.5 * big) == 1'b0, "a v difference counts");
 
     // Small vertex differences
-    check(set_judged(0.0, least, 1.0) == 1'b1, "a difference of exactly 2^-100 is inside");
-    check(set_judged(0.0, below, 1.0) == 1'b0, "a difference just below 2^-100 is outside");
-    check(set_judged(tiny, 1.25 * tiny, 1.0) == 1'b0, "a difference of 2^-127 is outside");
-    check(set_judged(2.0 ** -126, least, 1.0) == 1'b0,
+    self_check(set_judged(0.0, least, 1.0) == 1'b1, "a difference of exactly 2^-100 is inside");
+    self_check(set_judged(0.0, below, 1.0) == 1'b0, "a difference just below 2^-100 is outside");
+    self_check(set_judged(tiny, 1.25 * tiny, 1.0) == 1'b0, "a difference of 2^-127 is outside");
+    self_check(set_judged(2.0 ** -126, least, 1.0) == 1'b0,
           "a difference of 2^-100 - 2^-126 is outside, although FP32 rounds it to 2^-100");
-    check(set_judged(0.0, 2.0 ** -110, least) == 1'b0, "a difference of 2^-110 is outside");
-    check(set_judged(1.0, 1.0, 2.0) == 1'b1, "a zero difference is inside");
-    check(set_judged(0.0, 0.0, 0.0, 0.0, 0.0, 2.0 ** -110) == 1'b0,
+    self_check(set_judged(0.0, 2.0 ** -110, least) == 1'b0, "a difference of 2^-110 is outside");
+    self_check(set_judged(1.0, 1.0, 2.0) == 1'b1, "a zero difference is inside");
+    self_check(set_judged(0.0, 0.0, 0.0, 0.0, 0.0, 2.0 ** -110) == 1'b0,
           "a small v difference counts");
 
     // Largest coordinate
-    check(set_judged(0.0, least, 0.0) == 1'b1,
+    self_check(set_judged(0.0, least, 0.0) == 1'b1,
           "largest coordinate and differences of exactly 2^-100 are inside");
-    check(set_judged(below, -below, below) == 1'b0,
+    self_check(set_judged(below, -below, below) == 1'b0,
           "largest coordinate just below 2^-100 is outside with differences near 2^-99");
-    check(set_judged(2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
+    self_check(set_judged(2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
           "largest coordinate of 2^-101 is outside with differences of exactly 2^-100");
-    check(set_judged(0.0, 0.0, 0.0) == 1'b1, "an all-zero u is inside");
-    check(set_judged(2.0 ** -130, 0.0, 0.0) == 1'b1, "a denormal coordinate is flushed to zero");
-    check(set_judged(0.0, 1.0, 2.0, 2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
+    self_check(set_judged(0.0, 0.0, 0.0) == 1'b1, "an all-zero u is inside");
+    self_check(set_judged(2.0 ** -130, 0.0, 0.0) == 1'b1, "a denormal coordinate is flushed to zero");
+    self_check(set_judged(0.0, 1.0, 2.0, 2.0 ** -101, -(2.0 ** -101), 2.0 ** -101) == 1'b0,
           "the largest v coordinate counts");
 
     // Quad condition, products of a barycentric with a difference
     vals = helper_quad(1'b1, 0.0, 1.875 * (2.0 ** 126), 1.875 * (2.0 ** 126));
-    check(vals.checked[0] && !vals.checked[1] && !vals.checked[2] && !vals.checked[3],
+    self_check(vals.checked[0] && !vals.checked[1] && !vals.checked[2] && !vals.checked[3],
           "helper quad has one covered pixel");
-    check(near(quad_b_max(vals), 321.0 / 104.0, 1e-12), "largest barycentric of the helper quad");
-    check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
+    self_check(near(quad_b_max(vals), 321.0 / 104.0, 1e-12), "largest barycentric of the helper quad");
+    self_check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
           "review case of D2 is outside for the LOD by the product condition");
     vals = helper_quad(1'b1, 0.0, d_in, d_in);
-    check(quad_u_max(vals) < 0.5 * (2.0 ** 128), "u stays far below 2^128 in the product cases");
-    check(vals.lod_bounded[0][0], "b_R (u_R - u_A) just below 2^128 keeps the LOD bound");
+    self_check(quad_u_max(vals) < 0.5 * (2.0 ** 128), "u stays far below 2^128 in the product cases");
+    self_check(vals.lod_bounded[0][0], "b_R (u_R - u_A) just below 2^128 keeps the LOD bound");
     vals = helper_quad(1'b1, 0.0, d_out, d_out);
-    check(quad_u_max(vals) < 0.5 * (2.0 ** 128) && vals.uv_bounded[0][0]
+    self_check(quad_u_max(vals) < 0.5 * (2.0 ** 128) && vals.uv_bounded[0][0]
           && !vals.lod_bounded[0][0], "b_R (u_R - u_A) just above 2^128 drops the LOD bound only");
-    check(helper_quad(1'b1, 0.0, 0.0, d_in).lod_bounded[0][0],
+    self_check(helper_quad(1'b1, 0.0, 0.0, d_in).lod_bounded[0][0],
           "b_R (u_L - u_R) just below 2^128 is inside");
-    check(!helper_quad(1'b1, 0.0, 0.0, d_out).lod_bounded[0][0],
+    self_check(!helper_quad(1'b1, 0.0, 0.0, d_out).lod_bounded[0][0],
           "b_R (u_L - u_R) just above 2^128 is outside, although u uses b_L only");
-    check(helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_in, d_in).lod_bounded[0][0],
+    self_check(helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_in, d_in).lod_bounded[0][0],
           "b_R (v_R - v_A) just below 2^128 is inside");
-    check(!helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_out, d_out).lod_bounded[0][0],
+    self_check(!helper_quad(1'b1, 0.0, 0.0, 0.0, 0.0, d_out, d_out).lod_bounded[0][0],
           "b_R (v_R - v_A) just above 2^128 is outside");
     vals = helper_quad(1'b1, 0.0, d_out, d_out, 0.0, 0.0, 0.0, 1'b1);
-    check(near(car_ref_abs(vals.b[3][0]), 321.0 / 104.0, 1e-12) && !vals.lod_bounded[0][0],
+    self_check(near(car_ref_abs(vals.b[3][0]), 321.0 / 104.0, 1e-12) && !vals.lod_bounded[0][0],
           "b0 as the largest barycentric counts");
-    check(helper_quad(1'b1, 0.0, d_in, d_in, 0.0, 0.0, 0.0, 1'b1).lod_bounded[0][0],
+    self_check(helper_quad(1'b1, 0.0, d_in, d_in, 0.0, 0.0, 0.0, 1'b1).lod_bounded[0][0],
           "b0 just below the limit is inside");
-    check(helper_quad(1'b0, 0.0, d_out, d_out).lod_bounded[0][0],
+    self_check(helper_quad(1'b0, 0.0, d_out, d_out).lod_bounded[0][0],
           "analytic mode has no product condition");
 
     // Quad condition, u at the helper pixels
     vals = wide_quad(1'b1, c_edge - 2.0 ** 117, 2.0 ** 126);
-    check(vals.checked[0] && vals.checked[1] && !vals.checked[2] && !vals.checked[3],
+    self_check(vals.checked[0] && vals.checked[1] && !vals.checked[2] && !vals.checked[3],
           "wide quad has its upper row covered");
-    check(quad_b_max(vals) < 1.3 && quad_u_max(vals) < 2.0 ** 128
+    self_check(quad_b_max(vals) < 1.3 && quad_u_max(vals) < 2.0 ** 128
           && quad_u_max(vals) > (1.0 - 2.0 ** -10) * (2.0 ** 128), "helper u just below 2^128");
-    check(vals.lod_bounded[0][0] && vals.lod_bounded[1][0],
+    self_check(vals.lod_bounded[0][0] && vals.lod_bounded[1][0],
           "helper u just below 2^128 keeps the LOD bound");
     vals = wide_quad(1'b1, c_edge + 2.0 ** 117, 2.0 ** 126);
-    check(quad_u_max(vals) >= 2.0 ** 128 && quad_u_max(vals) < (1.0 + 2.0 ** -10) * (2.0 ** 128),
+    self_check(quad_u_max(vals) >= 2.0 ** 128 && quad_u_max(vals) < (1.0 + 2.0 ** -10) * (2.0 ** 128),
           "helper u just above 2^128");
-    check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
+    self_check(vals.uv_bounded[0][0] && !vals.lod_bounded[0][0],
           "helper u above 2^128 drops the LOD bound only");
     vals = wide_quad(1'b0, c_edge + 2.0 ** 117, 2.0 ** 126);
-    check(vals.lod_bounded[0][0], "analytic mode ignores u at the helper pixels");
+    self_check(vals.lod_bounded[0][0], "analytic mode ignores u at the helper pixels");
   endtask
 
   // An out-of-range set 1 beside an ordinary set 0. Faults in set 1 that keep u and v finite must
@@ -932,9 +922,9 @@ module car_ref_selftest_tb;
       endcase
     end
     feed(sb, beats);
-    check(done && sb.uv_unbounded > 0 && sb.lod_unbounded > 0 && sb.uv_checked > 0,
+    self_check(done && sb.uv_unbounded > 0 && sb.lod_unbounded > 0 && sb.uv_checked > 0,
           $sformatf("range run %0d has bounded and unbounded pixels", fault));
-    check(sb.uv_checked_set[0] == sb.uv_checked && sb.lod_checked_set[0] == sb.lod_checked
+    self_check(sb.uv_checked_set[0] == sb.uv_checked && sb.lod_checked_set[0] == sb.lod_checked
           && sb.uv_unbounded_set[1] == sb.uv_unbounded && sb.lod_unbounded_set[1] == sb.lod_unbounded
           && sb.uv_checked_set[1] == 0 && sb.uv_unbounded_set[0] == 0
           && sb.lod_within_set[0] == sb.lod_within && sb.uv_miss_set[0] == sb.uv_miss,
@@ -948,7 +938,7 @@ module car_ref_selftest_tb;
     bit    fails[6] = '{0, 1, 1, 0, 0, 1};
     for (int kind = 0; kind < 6; kind++) begin
       for (int mode = 0; mode < 2; mode++) begin
-        check((range_run(2 * kind + mode) > 0) == fails[kind],
+        self_check((range_run(2 * kind + mode) > 0) == fails[kind],
               $sformatf("out-of-range set, %s, mode %0d: scoreboard %s", names[kind], mode,
                         fails[kind] ? "fails" : "passes"));
       end
@@ -1026,7 +1016,7 @@ module car_ref_selftest_tb;
       else foreach (brute[k]) if (!quads.exists(k) || quads[k] != brute[k]) mismatches++;
       drop_expected(model);
     end
-    check(mismatches == 0 && kept > 100, $sformatf(
+    self_check(mismatches == 0 && kept > 100, $sformatf(
           "span coverage equals per-sample coverage (%0d kept, %0d differ)", kept, mismatches));
   endtask
 
@@ -1037,19 +1027,19 @@ module car_ref_selftest_tb;
 
     // Clean run, quads of each primitive in reverse order
     scenario(model);
-    check(model.expected.size() == 6, "scenario has six output items");
+    self_check(model.expected.size() == 6, "scenario has six output items");
     encode_items(model, 1'b1, beats);
-    check(model.count_pending() == model.pending && model.pending == model.cnt_quads + 3,
+    self_check(model.count_pending() == model.pending && model.pending == model.cnt_quads + 3,
           "pending count matches the items");
     feed(sb, beats);
-    check(sb.outstanding() == 0 && sb.errors == 0, "clean run has no errors");
-    check(sb.quads_seen == model.cnt_quads && sb.tokens_seen == 3, "packets counted");
-    check(
+    self_check(sb.outstanding() == 0 && sb.errors == 0, "clean run has no errors");
+    self_check(sb.quads_seen == model.cnt_quads && sb.tokens_seen == 3, "packets counted");
+    self_check(
         sb.bary_checked > 20 && sb.uv_checked > 20 && sb.lod_checked > 20 && sb.finite_checked > 0,
         "values checked");
-    check(sb.bary_worst < 2.0 ** -22, "FP32 rounding far inside the bary bound");
-    check(sb.lod_within == sb.lod_checked, "every encoded LOD within 1/32");
-    check(sb.final_check() == 0, "final check passes");
+    self_check(sb.bary_worst < 2.0 ** -22, "FP32 rounding far inside the bary bound");
+    self_check(sb.lod_within == sb.lod_checked, "every encoded LOD within 1/32");
+    self_check(sb.final_check() == 0, "final check passes");
 
     // Reset in the middle of a packet
     model.reset();
@@ -1058,10 +1048,10 @@ module car_ref_selftest_tb;
     sb.out_beat(beats[1].data, beats[1].user, beats[1].last);
     model.reset();
     sb.flush_reset();
-    check(sb.outstanding() == 0, "flush_reset drops expectations");
+    self_check(sb.outstanding() == 0, "flush_reset drops expectations");
     scenario(model);
     feed(sb, beats);
-    check(sb.errors == 0 && sb.outstanding() == 0, "run after reset has no errors");
+    self_check(sb.errors == 0 && sb.outstanding() == 0, "run after reset has no errors");
 
     // Each deliberate fault fails the scoreboard
     expect_fail(0, "coverage bit");
@@ -1110,54 +1100,54 @@ module car_ref_selftest_tb;
     // Enable off: bit 7 is ignored and the token loads modes and IDs
     model.push_beat(bin_token(0, 0, 4, 4) | token(.base(40), .msaa4x(1)), 1'b1, 1'b0);
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "kept" && model.last_prim.prim_id == 40 && model.last_prim.msaa4x,
+    self_check(model.last_fate == "kept" && model.last_prim.prim_id == 40 && model.last_prim.msaa4x,
           "bit 7 ignored while bin_en is 0");
-    check(!model.bin_clip_on() && model.bin_tokens == 0, "no bin clip while bin_en is 0");
+    self_check(!model.bin_clip_on() && model.bin_tokens == 0, "no bin clip while bin_en is 0");
 
     // Enable committed: a bin token clips, keeps the modes and the ID counter
     model.commit(regs, 1'b1);
     model.push_beat(token(.base(100), .uv_sets(1)), 1'b1, 1'b0);
     model.push_beat(bin_token(16, 8, 32, 24, 3, 4'b0011), 1'b1, 1'b0);
-    check(model.bin_clip_on() && model.bin_tokens == 1, "bin token turns the clip on");
+    self_check(model.bin_clip_on() && model.bin_tokens == 1, "bin token turns the clip on");
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "kept" && model.last_prim.prim_id == 100 && model.last_prim.nuv == 1,
+    self_check(model.last_fate == "kept" && model.last_prim.prim_id == 100 && model.last_prim.nuv == 1,
           "bin token keeps the draw modes and the ID counter");
-    check(model.last_prim.box_x0 == 16 && model.last_prim.box_x1 == 30
+    self_check(model.last_prim.box_x0 == 16 && model.last_prim.box_x1 == 30
             && model.last_prim.box_y0 == 10 && model.last_prim.box_y1 == 23,
           "box clipped to the bin");
     tri3(model, vtx(10, 10), vtx(40, 10), vtx(10, 40));
     newest_quads(model, quads);
-    check(pixel_covered(quads, 16, 11, 0) && !pixel_covered(quads, 15, 11, 0)
+    self_check(pixel_covered(quads, 16, 11, 0) && !pixel_covered(quads, 15, 11, 0)
             && !pixel_covered(quads, 12, 11, 0), "coverage stops at the bin's left edge");
-    check(pixel_covered(quads, 17, 23, 0) && !pixel_covered(quads, 17, 24, 0)
+    self_check(pixel_covered(quads, 17, 23, 0) && !pixel_covered(quads, 17, 24, 0)
             && pixel_covered(quads, 31, 12, 0) && !pixel_covered(quads, 32, 12, 0),
           "coverage stops at the bin's exclusive edges");
 
     // Box outside the bin is culled and counted; the ID is still consumed
     n = model.cnt_culled;
     tri3(model, vtx(40, 10), vtx(60, 10), vtx(40, 30));
-    check(model.last_fate == "culled empty box" && model.cnt_culled == n + 1
+    self_check(model.last_fate == "culled empty box" && model.cnt_culled == n + 1
             && model.last_prim.prim_id == 102, "triangle outside the bin");
     tri3(model, vtx(31.9, 30), vtx(40, 30), vtx(35, 40));
-    check(model.last_fate == "culled empty box", "box right of the bin, touching x1");
+    self_check(model.last_fate == "culled empty box", "box right of the bin, touching x1");
     tri3(model, vtx(31.5, 23.5), vtx(40, 23.5), vtx(35, 40));
-    check(model.last_fate != "culled empty box" && model.last_prim.box_x1 == 31
+    self_check(model.last_fate != "culled empty box" && model.last_prim.box_x1 == 31
             && model.last_prim.box_y1 == 23, "box touching the bin's last pixel");
 
     // Empty clips
     model.push_beat(bin_token(20, 8, 20, 24), 1'b1, 1'b0);
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 105, "x1 = x0 is empty");
+    self_check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 105, "x1 = x0 is empty");
     model.push_beat(bin_token(20, 30, 40, 12), 1'b1, 1'b0);
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "culled empty box", "y1 < y0 is empty");
+    self_check(model.last_fate == "culled empty box", "y1 < y0 is empty");
 
     // An ordinary token with bin_en on keeps the clip, bit 7 clear or not a bin token
     model.push_beat(bin_token(0, 0, 8, 8), 1'b1, 1'b0);
     model.push_beat(token(.base(200)), 1'b1, 1'b0);
-    check(model.bin_clip_on(), "ordinary token keeps the clip while bin_en is 1");
+    self_check(model.bin_clip_on(), "ordinary token keeps the clip while bin_en is 1");
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 200,
+    self_check(model.last_fate == "culled empty box" && model.last_prim.prim_id == 200,
           "clip kept across an ordinary token, which loads the ID counter");
 
     // The bin rectangle intersects the viewport and the scissor
@@ -1171,19 +1161,19 @@ module car_ref_selftest_tb;
     model.commit(regs, 1'b1);
     model.push_beat(bin_token(0, 0, 32, 32), 1'b1, 1'b0);
     tri3(model, vtx(0, 0), vtx(30, 0), vtx(0, 30));
-    check(model.last_prim.box_x0 == 4 && model.last_prim.box_x1 == 13 && model.last_prim.box_y0 == 6
+    self_check(model.last_prim.box_x0 == 4 && model.last_prim.box_x1 == 13 && model.last_prim.box_y0 == 6
             && model.last_prim.box_y1 == 30, "bin, viewport and scissor intersected");
     regs = CarStateRegsReset;
 
     // A token whose snapshot has bin_en 0 turns the clip off; the commit alone does not
     model.commit(regs, 1'b0);
-    check(model.bin_clip_on(), "commit alone leaves the clip");
+    self_check(model.bin_clip_on(), "commit alone leaves the clip");
     data = token(.base(300));
     data[7] = 1'b1;
     model.push_beat(data, 1'b1, 1'b0);
-    check(!model.bin_clip_on(), "token with bin_en 0 turns the clip off");
+    self_check(!model.bin_clip_on(), "token with bin_en 0 turns the clip off");
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_fate == "kept" && model.last_prim.prim_id == 300
+    self_check(model.last_fate == "kept" && model.last_prim.prim_id == 300
             && model.last_prim.box_x1 == 30, "immediate mode after the clip is off");
 
     // Damaged packet split by a bin token: the tail consumes n + 1
@@ -1194,18 +1184,18 @@ module car_ref_selftest_tb;
     model.push_beat(bin_token(0, 0, 64, 64), 1'b1, 1'b0);
     model.push_beat(vtx(0, 8), 1'b0, 1'b1);
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(model.last_prim.prim_id == 402, "bin token inside a packet: next good gets n + 2");
+    self_check(model.last_prim.prim_id == 402, "bin token inside a packet: next good gets n + 2");
 
     // Every token leaves with its payload, bin tokens included
     n = 0;
     foreach (model.expected[i]) if (model.expected[i].kind == CarRefItemToken) n++;
-    check(n == model.cnt_tokens && n == 11, "every token expected at the output");
+    self_check(n == model.cnt_tokens && n == 11, "every token expected at the output");
 
     // Reset turns the clip and the enable off
     model.reset();
     model.push_beat(bin_token(0, 0, 4, 4) | token(.base(7)), 1'b1, 1'b0);
     tri3(model, vtx(10, 10), vtx(30, 10), vtx(10, 30));
-    check(!model.bin_clip_on() && model.last_prim.prim_id == 7, "reset clears bin_en and the clip");
+    self_check(!model.bin_clip_on() && model.last_prim.prim_id == 7, "reset clears bin_en and the clip");
   endtask
 
   initial begin
@@ -1224,10 +1214,7 @@ module car_ref_selftest_tb;
     test_range_scoreboard();
     test_random_coverage();
     test_scoreboard();
-    $display("Self-test: %0d checks, %0d failed", checks, failures);
-    if (failures > 0) $error("self-test failed");
-    else $display("TEST PASSED");
-    $finish;
+    self_finish();
   end
 
 endmodule

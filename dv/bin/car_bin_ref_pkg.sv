@@ -49,6 +49,15 @@ package car_bin_ref_pkg;
     longint pool_base[2];
     longint pool_cap[2];
 
+    function void set_grid(int grid_x0, int grid_y0, int grid_w, int grid_h, int grid_bw_code, int grid_bh_code);
+      x0      = grid_x0;
+      y0      = grid_y0;
+      w       = grid_w;
+      h       = grid_h;
+      bw_code = grid_bw_code;
+      bh_code = grid_bh_code;
+    endfunction
+
     function int bw();
       return 16 << bw_code;
     endfunction

@@ -62,12 +62,7 @@ module car_bin_ref_selftest_tb;
   // 4 by 4 bins of 16 pixels at the origin, banks 1 MB apart
   function automatic car_bin_cfg grid_cfg(int rec_cap = 64, int tok_cap = 8, int pool_cap = 32);
     car_bin_cfg cfg = new();
-    cfg.x0 = 0;
-    cfg.y0 = 0;
-    cfg.w  = 64;
-    cfg.h  = 64;
-    cfg.bw_code = 0;
-    cfg.bh_code = 0;
+    cfg.set_grid(0, 0, 64, 64, 0, 0);
     for (int k = 0; k < 2; k++) begin
       cfg.rec_base[k]  = 64'h10_0000 + 64'h40_0000 * k;
       cfg.tok_base[k]  = 64'h20_0000 + 64'h40_0000 * k;

@@ -128,12 +128,7 @@ package car_bin_tb_pkg;
                                       longint rec_cap = 4096, longint tok_cap = 512,
                                       longint pool_extra = -1, bit high = 1'b0);
     car_bin_cfg cfg = new();
-    cfg.x0      = x0;
-    cfg.y0      = y0;
-    cfg.w       = w;
-    cfg.h       = h;
-    cfg.bw_code = bw_code;
-    cfg.bh_code = bh_code;
+    cfg.set_grid(x0, y0, w, h, bw_code, bh_code);
     if (pool_extra < 0) pool_extra = 2 * cfg.bin_count() + 256;
     layout(cfg, rec_cap, tok_cap, 2 * cfg.bin_count() + pool_extra, high);
     return cfg;

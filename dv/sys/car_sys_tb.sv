@@ -7,6 +7,7 @@ module car_sys_tb;
   import car_ref_pkg::*;
   import car_tb_common_pkg::*;
   import car_tb_pkg::*;
+  import car_bin_ref_pkg::car_bin_cfg;
 
   localparam int Ports     = 3;
   localparam int PortBin   = 0;
@@ -434,69 +435,26 @@ module car_sys_tb;
   endfunction
 
   // BINNER CONFIGURATION
-  typedef struct {
-    int     x0;
-    int     y0;
-    int     w;
-    int     h;
-    int     bw_code;
-    int     bh_code;
-    longint rec_base[2];
-    int     rec_cap[2];
-    longint tok_base[2];
-    int     tok_cap[2];
-    longint pool_base[2];
-    int     pool_cap[2];
-  } car_sys_cfg_t;
-
-  car_sys_cfg_t bin_staged;
-  car_sys_cfg_t bin_committed;
-  car_sys_cfg_t frame_cfg[int];      // the configuration each frame took at its first beat
+  // A configuration is never changed once made, so the handles below can share one.
+  car_bin_cfg   bin_staged = new();
+  car_bin_cfg   bin_committed = new();
+  car_bin_cfg   frame_cfg[int];      // the configuration each frame took at its first beat
   int unsigned  bin_commits;
   longint       bin_commit_cycle;
   longint       frame_end_cycle[int];   // edge that accepted each frame's frame-end beat
-
-  function automatic int cfg_bins_x(car_sys_cfg_t cfg);
-    int bw = 16 << cfg.bw_code;
-    return (cfg.w + bw - 1) / bw;
-  endfunction
-
-  function automatic int cfg_bins_y(car_sys_cfg_t cfg);
-    int bh = 16 << cfg.bh_code;
-    return (cfg.h + bh - 1) / bh;
-  endfunction
-
-  // Bin rectangle of a bin index, the last column and row cut at the grid edge
-  function automatic void cfg_bin_rect(car_sys_cfg_t cfg, int index, output int x0, output int y0,
-                                       output int x1, output int y1);
-    int bw = 16 << cfg.bw_code;
-    int bh = 16 << cfg.bh_code;
-    int nx = cfg_bins_x(cfg);
-    x0 = cfg.x0 + (index % nx) * bw;
-    y0 = cfg.y0 + (index / nx) * bh;
-    x1 = x0 + bw;
-    y1 = y0 + bh;
-    if (x1 > cfg.x0 + cfg.w) x1 = cfg.x0 + cfg.w;
-    if (y1 > cfg.y0 + cfg.h) y1 = cfg.y0 + cfg.h;
-  endfunction
 
   function automatic longint align(longint address);
     return (address + 511) & ~longint'(511);
   endfunction
 
   // Regions of both banks packed from base, each with a random gap
-  function automatic car_sys_cfg_t cfg_make(int x0, int y0, int w, int h, int bw_code, int bh_code,
-                                            int rec_cap, int tok_cap, int pool_extra, longint base);
-    car_sys_cfg_t cfg;
-    longint       next = base;
-    int           count;
-    cfg.x0      = x0;
-    cfg.y0      = y0;
-    cfg.w       = w;
-    cfg.h       = h;
-    cfg.bw_code = bw_code;
-    cfg.bh_code = bh_code;
-    count       = cfg_bins_x(cfg) * cfg_bins_y(cfg);
+  function automatic car_bin_cfg cfg_make(int x0, int y0, int w, int h, int bw_code, int bh_code,
+                                          int rec_cap, int tok_cap, int pool_extra, longint base);
+    car_bin_cfg cfg = new();
+    longint     next = base;
+    int         count;
+    cfg.set_grid(x0, y0, w, h, bw_code, bh_code);
+    count = cfg.bin_count();
     for (int k = 0; k < 2; k++) begin
       cfg.rec_cap[k]   = rec_cap;
       cfg.tok_cap[k]   = tok_cap;
@@ -511,12 +469,12 @@ module car_sys_tb;
     return cfg;
   endfunction
 
-  task automatic bin_configure(car_sys_cfg_t cfg);
+  task automatic bin_configure(car_bin_cfg cfg);
     bin_stage(cfg);
     apb_write(PortBin, CarBinRegCommit, 32'h1);
   endtask
 
-  task automatic bin_stage(car_sys_cfg_t cfg);
+  task automatic bin_stage(car_bin_cfg cfg);
     apb_write(PortBin, CarBinRegGridOrigin, {2'b00, 14'(cfg.y0), 2'b00, 14'(cfg.x0)});
     apb_write(PortBin, CarBinRegGridSize, {1'b0, 15'(cfg.h), 1'b0, 15'(cfg.w)});
     apb_write(PortBin, CarBinRegBinSize, {21'd0, 3'(cfg.bh_code), 5'd0, 3'(cfg.bw_code)});
@@ -558,7 +516,7 @@ module car_sys_tb;
     return r;
   endfunction
 
-  task automatic raster_stage_regs(int port, car_sys_cfg_t cfg, car_sys_raster_t r);
+  task automatic raster_stage_regs(int port, car_bin_cfg cfg, car_sys_raster_t r);
     apb_write(port, CarRegVpOrigin, {2'b00, 14'(cfg.y0), 2'b00, 14'(cfg.x0)});
     apb_write(port, CarRegVpSize, {1'b0, 15'(cfg.h), 1'b0, 15'(cfg.w)});
     apb_write(port, CarRegScCtrl, {31'd0, r.sc_en});
@@ -668,11 +626,11 @@ module car_sys_tb;
       bin_token_error($sformatf("bin token of frame %0d, which has not started", frame));
       return;
     end
-    if (index >= cfg_bins_x(frame_cfg[frame]) * cfg_bins_y(frame_cfg[frame])) begin
+    if (index >= frame_cfg[frame].bin_count()) begin
       bin_token_error($sformatf("bin token of frame %0d for bin %0d outside its grid", frame, index));
       return;
     end
-    cfg_bin_rect(frame_cfg[frame], index, x0, y0, x1, y1);
+    frame_cfg[frame].rect(index, x0, y0, x1, y1);
     if (int'(data[46:32]) != x0 || int'(data[62:48]) != y0 || int'(data[78:64]) != x1 || int'(data[94:80]) != y1) begin
       bin_token_error($sformatf("frame %0d bin %0d: rectangle [%0d, %0d) by [%0d, %0d), its grid gives [%0d, %0d) by [%0d, %0d)",
                                 frame, index, data[46:32], data[78:64], data[62:48], data[94:80], x0, x1, y0, y1));
@@ -933,7 +891,7 @@ module car_sys_tb;
     idle_cycle = cycle;
   endtask
 
-  car_sys_cfg_t    cfg_now;
+  car_bin_cfg    cfg_now;
   car_sys_raster_t raster_now;
   bit              scissor_used;   // the binner's culling then differs from immediate mode's
 
@@ -943,7 +901,7 @@ module car_sys_tb;
   longint busy_fall_cycle;
   longint tiled_commit_cycle;
 
-  task automatic raster_change(car_sys_cfg_t cfg, car_sys_raster_t r);
+  task automatic raster_change(car_bin_cfg cfg, car_sys_raster_t r);
     cfg_now    = cfg;
     raster_now = r;
     if (r.sc_en) scissor_used = 1'b1;
@@ -965,7 +923,7 @@ module car_sys_tb;
   // Default setup: the binner's grid and both viewports equal, the tiled rasterizer's bin
   // tokens enabled
 
-  task automatic setup(car_sys_cfg_t cfg, car_sys_raster_t r);
+  task automatic setup(car_bin_cfg cfg, car_sys_raster_t r);
     cfg_now    = cfg;
     raster_now = r;
     if (r.sc_en) scissor_used = 1'b1;

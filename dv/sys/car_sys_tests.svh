@@ -4,7 +4,7 @@ function automatic car_tb_vtx_t vtx_px(real x, real y);
   return vtx_sub($rtoi(x * 256.0), $rtoi(y * 256.0));
 endfunction
 
-function automatic car_sys_cfg_t default_cfg();
+function automatic car_bin_cfg default_cfg();
   return cfg_make(13, 7, 320, 200, 1, 0, 4096, 256, 4096, 40'h00_0010_0000);
 endfunction
 
@@ -235,7 +235,7 @@ endtask
 task automatic test_sys_reg_change();
   car_tb_draw_t    draw = draw_default();
   car_sys_raster_t r = raster_default();
-  car_sys_cfg_t    cfg = default_cfg();
+  car_bin_cfg      cfg = default_cfg();
   setup(cfg, r);
 
   // A slow sink keeps beats of the last bins waiting in front of the tiled rasterizer, where a
@@ -275,9 +275,9 @@ endtask
 // take C3, whose grid the rasterizers' viewports follow from B on.
 
 task automatic test_sys_config_commit();
-  car_sys_cfg_t    c1 = cfg_make(13, 7, 320, 200, 1, 0, 24, 3, 8, 40'h00_0070_0000);
-  car_sys_cfg_t    c2 = cfg_make(29, 3, 256, 160, 0, 2, 32, 4, 16, 40'h00_0070_2000);
-  car_sys_cfg_t    c3 = cfg_make(5, 11, 288, 176, 2, 1, 40, 4, 12, 40'h00_0070_1000);
+  car_bin_cfg      c1 = cfg_make(13, 7, 320, 200, 1, 0, 24, 3, 8, 40'h00_0070_0000);
+  car_bin_cfg      c2 = cfg_make(29, 3, 256, 160, 0, 2, 32, 4, 16, 40'h00_0070_2000);
+  car_bin_cfg      c3 = cfg_make(5, 11, 288, 176, 2, 1, 40, 4, 12, 40'h00_0070_1000);
   car_sys_raster_t r = raster_default();
   int              frame_a;
   int              frame_b;

@@ -1,6 +1,6 @@
 package car_bin_ref_pkg;
   import car_bin_mem_pkg::*;
-  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip;
+  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip, car_tb_common_pkg::bin_token_rect;
 
   // Snapping and integer helpers of the rasterizer's model
   `include "car_ref_util.svh"
@@ -535,15 +535,11 @@ package car_bin_ref_pkg;
       logic [255:0] data = '0;
       int rx0, ry0, rx1, ry1;
       cfg.rect(bin, rx0, ry0, rx1, ry1);
-      data[7]       = 1'b1;
+      data          = bin_token_rect(data, rx0, ry0, rx1, ry1);
       data[8]       = first;
       data[9]       = last;
       data[10]      = empty;
       data[27:16]   = 12'(bin);
-      data[46:32]   = 15'(rx0);
-      data[62:48]   = 15'(ry0);
-      data[78:64]   = 15'(rx1);
-      data[94:80]   = 15'(ry1);
       data[111:96]  = 16'(frame);
       data[119:112] = 8'(number);
       return data;

@@ -231,6 +231,17 @@ package car_tb_common_pkg;
     $finish;
   endfunction
 
+  // BIN TOKENS
+  // The token bit and the bin rectangle in the binner's layout, over the other bits of data
+  function automatic logic [255:0] bin_token_rect(logic [255:0] data, int x0, int y0, int x1, int y1);
+    data[7]     = 1'b1;
+    data[46:32] = 15'(x0);
+    data[62:48] = 15'(y0);
+    data[78:64] = 15'(x1);
+    data[94:80] = 15'(y1);
+    return data;
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -1080,14 +1080,9 @@ module car_ref_selftest_tb;
   function automatic logic [255:0] bin_token(int x0, int y0, int x1, int y1, int bin = 0,
                                              logic [3:0] flags = '0);
     logic [255:0] data = '0;
-    data[7]     = 1'b1;
     data[11:8]  = flags;
     data[27:16] = 12'(bin);
-    data[46:32] = 15'(x0);
-    data[62:48] = 15'(y0);
-    data[78:64] = 15'(x1);
-    data[94:80] = 15'(y1);
-    return data;
+    return bin_token_rect(data, x0, y0, x1, y1);
   endfunction
 
   task automatic test_bin_tokens();

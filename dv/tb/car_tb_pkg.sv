@@ -111,12 +111,7 @@ package car_tb_pkg;
       data[27:16]  = 12'(rng.range(0, 4095));
       data[119:96] = 24'(rng.u32());
     end
-    data[7]     = 1'b1;
-    data[46:32] = 15'(x0);
-    data[62:48] = 15'(y0);
-    data[78:64] = 15'(x1);
-    data[94:80] = 15'(y1);
-    return data;
+    return bin_token_rect(data, x0, y0, x1, y1);
   endfunction
 
   function automatic logic [255:0] vertex_data(car_tb_vtx_t vertex);

@@ -3,6 +3,7 @@ package car_bin_replay_model;
 
   import car_pkg::*;
   import car_bin_pkg::*;
+  import car_tb_common_pkg::bin_token_rect;
 
   typedef struct {
     logic [CarAxisDataW-1:0] data;
@@ -90,15 +91,11 @@ package car_bin_replay_model;
     int unsigned y1 = y0 + bh;
     if (x1 > pass.grid.x0 + pass.grid.w) x1 = pass.grid.x0 + pass.grid.w;
     if (y1 > pass.grid.y0 + pass.grid.h) y1 = pass.grid.y0 + pass.grid.h;
-    tok[7]       = 1'b1;
+    tok          = bin_token_rect(tok, x0, y0, x1, y1);
     tok[8]       = pass.first;
     tok[9]       = pass.last;
     tok[10]      = empty;
     tok[27:16]   = 12'(bin);
-    tok[46:32]   = 15'(x0);
-    tok[62:48]   = 15'(y0);
-    tok[78:64]   = 15'(x1);
-    tok[94:80]   = 15'(y1);
     tok[111:96]  = pass.frame;
     tok[119:112] = pass.pass;
     return tok;

@@ -403,6 +403,15 @@ module car_fine_tb;
     end
   endfunction
 
+  // A random pattern in base and a point on one of its sample positions
+  function automatic void random_sample_point(Prim base, bit msaa4x, output int s, output longint x,
+                                              output longint y);
+    random_pattern(base, msaa4x);
+    s = msaa4x ? $urandom_range(3) : 0;
+    x = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
+    y = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+  endfunction
+
   // SHARED VERTEX FAN
   // A closed fan around a sample position. Each spoke passes through further sample positions.
   function automatic void add_fan(int group);
@@ -420,10 +429,7 @@ module car_fine_tb;
     longint vx;
     longint vy;
 
-    random_pattern(base, msaa4x);
-    s  = msaa4x ? $urandom_range(3) : 0;
-    vx = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
-    vy = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+    random_sample_point(base, msaa4x, s, vx, vy);
     for (int i = 0; i < spokes; i++) len[i] = 1 + $urandom_range(5);
 
     for (int i = 0; i < spokes; i++) begin
@@ -464,10 +470,7 @@ module car_fine_tb;
     longint cx;
     longint cy;
 
-    random_pattern(base, msaa4x);
-    s  = msaa4x ? $urandom_range(3) : 0;
-    ax = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
-    ay = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+    random_sample_point(base, msaa4x, s, ax, ay);
     bx = ax + SampleGrid * len * dirs[d][0];
     by = ay + SampleGrid * len * dirs[d][1];
     cx = at_end ? bx : ax;

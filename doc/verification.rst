@@ -186,11 +186,14 @@ Shared testbench code
 ---------------------
 
 The top-level testbenches of the rasterizer (``dv/tb``), the binner (``dv/bin``) and the system
-(``dv/sys``) take their common parts from ``dv/common/``:
+(``dv/sys``), the unit testbenches and the model self-tests take their common parts from
+``dv/common/``:
 
 - ``car_tb_common_pkg`` holds the random number generator, the error count, the handshake pacer,
-  the stream hold check, the plusargs every test reads, and the watchdog and verdict of the
-  binner's front-end and walk unit testbenches,
+  the stream hold check, the plusargs every test reads, the watchdog and verdict of the unit
+  testbenches, the check count and verdict of the model self-tests, the edge functions of a
+  triangle, the FP32 helpers (class tests, value, rounding) and the packer of a bin token's
+  rectangle,
 - ``car_tb_apb_host`` is the APB requester, with ``car_tb_apb.svh`` adding it and the
   ``apb_access``, ``apb_write`` and ``apb_read`` tasks to a single-block testbench,
 - ``car_tb_axis_driver`` offers the input stream, back to back, with random gaps or in bursts.
@@ -198,6 +201,9 @@ The top-level testbenches of the rasterizer (``dv/tb``), the binner (``dv/bin``)
 Both modules take the testbench's own wires by reference, so a test can still drive the bus or
 the stream by hand. The driver has no process of its own. The testbench calls it from its
 always block, which keeps the order of the random draws and so the stimulus of every seed.
+
+The system testbench holds the binner's configuration in ``car_bin_cfg``, the class of the
+binner's model, so the grid and bin arithmetic is written once.
 
 Self-test
 ---------

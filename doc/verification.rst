@@ -210,7 +210,7 @@ Self-test
 
 ``dv/ref/car_ref_selftest.sv`` tests the model and the scoreboard without the RTL, under both
 the simulator and Verilator, from ``dv/ref/selftest.f``. It prints ``TEST PASSED`` last, or ends
-in ``$error``. It covers:
+in ``$fatal``. It covers:
 
 - the reset values of ``car_pkg`` against the register map,
 - snapping at the band edges (0x46FFFFFF outside, 0x46FFFFFE inside, 0xC7000000 inside,

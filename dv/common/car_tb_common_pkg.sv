@@ -143,6 +143,105 @@ package car_tb_common_pkg;
     $finish;
   endfunction
 
+  // EDGE FUNCTIONS
+  // Edge i runs from vertex i+1 to vertex i+2 as E = alpha*x + beta*y + gamma, in the units of the
+  // vertex coordinates. The sum of the gammas is twice the signed area.
+  function automatic longint edge_setup(input longint x[3], input longint y[3], output longint alpha[3],
+                                        output longint beta[3], output longint gamma[3]);
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3;
+      int k = (i + 2) % 3;
+      alpha[i] = y[j] - y[k];
+      beta[i]  = x[k] - x[j];
+      gamma[i] = x[j] * y[k] - x[k] * y[j];
+    end
+    return gamma[0] + gamma[1] + gamma[2];
+  endfunction
+
+  // Turns the edges round, for a triangle whose inside was E < 0
+  function automatic void edge_flip(inout longint alpha[3], inout longint beta[3], inout longint gamma[3]);
+    for (int i = 0; i < 3; i++) begin
+      alpha[i] = -alpha[i];
+      beta[i]  = -beta[i];
+      gamma[i] = -gamma[i];
+    end
+  endfunction
+
+  // FP32 HELPERS
+  function automatic bit fp_is_nan(logic [31:0] f);
+    return (f[30:23] == '1) && (f[22:0] != '0);
+  endfunction
+
+  function automatic bit fp_is_inf(logic [31:0] f);
+    return (f[30:23] == '1) && (f[22:0] == '0);
+  endfunction
+
+  function automatic bit fp_is_zero(logic [31:0] f);
+    return f[30:23] == '0;
+  endfunction
+
+  // Value of a finite pattern, zero for a zero exponent
+  function automatic real fp_value(logic [31:0] f);
+    real mag;
+    if (f[30:23] == '0) return 0.0;
+    mag = (1.0 + real'(f[22:0]) / 8388608.0) * (2.0 ** real'(int'(f[30:23]) - 127));
+    return f[31] ? -mag : mag;
+  endfunction
+
+  // A real rounded to FP32 with an unbounded exponent, then flushed to zero or saturated to infinity
+  function automatic logic [31:0] fp_round(real x);
+    logic [63:0] bits;
+    int          exp;
+    logic [23:0] man;
+    logic [28:0] rest;
+    bits = $realtobits(x);
+    if (x == 0.0) return {bits[63], 31'd0};
+    exp  = int'(bits[62:52]) - 1023 + 127;
+    man  = {1'b1, bits[51:29]};
+    rest = bits[28:0];
+    if ((rest > 29'h1000_0000) || ((rest == 29'h1000_0000) && man[0])) begin
+      if (man == '1) begin
+        man = 24'h80_0000;
+        exp++;
+      end else begin
+        man++;
+      end
+    end
+    if (exp >= 255) return {bits[63], 8'hff, 23'd0};
+    if (exp <= 0) return {bits[63], 31'd0};
+    return {bits[63], exp[7:0], man[22:0]};
+  endfunction
+
+  // MODEL SELF-TESTS
+  int unsigned self_checks;
+  int unsigned self_failures;
+
+  function automatic void self_check(bit cond, string what);
+    self_checks++;
+    if (!cond) begin
+      self_failures++;
+      $display("SELFTEST FAIL %s", what);
+    end
+  endfunction
+
+  function automatic void self_finish();
+    $display("Self-test: %0d checks, %0d failed", self_checks, self_failures);
+    if (self_failures > 0) $fatal(1, "self-test failed");
+    $display("TEST PASSED");
+    $finish;
+  endfunction
+
+  // BIN TOKENS
+  // The token bit and the bin rectangle in the binner's layout, over the other bits of data
+  function automatic logic [255:0] bin_token_rect(logic [255:0] data, int x0, int y0, int x1, int y1);
+    data[7]     = 1'b1;
+    data[46:32] = 15'(x0);
+    data[62:48] = 15'(y0);
+    data[78:64] = 15'(x1);
+    data[94:80] = 15'(y1);
+    return data;
+  endfunction
+
   // REGISTER HELPERS
   // Write data merged into a register value under the byte strobes
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);

@@ -425,6 +425,9 @@ machine under a load average above 80:
      - under 1 min
      - both reached, by step 12
 
+Run again as ``make formal-car_tex_tag`` and ``make formal-car_tex_data`` side by side, with their
+tasks in parallel, the two targets passed in 1 min 9 s and 1 min 43 s.
+
 Before the harness stated its invariants, ``abc pdr`` on the tag harness had not finished after
 six minutes, and a bounded check of 16 steps from reset took nine minutes with ``smtbmc yices``.
 

@@ -288,8 +288,8 @@ where a build for speed would have several hundred picoseconds to spare.
      - 7,886.5 um2
    * - ``car_tex_fill``
      - ``make synth SYNTH_TOP=car_tex_fill``
-     - +307.5 ps (``miss_o`` from ``arready``)
-     - 1,280.8 um2
+     - +267.1 ps (``miss_o`` from ``arready``)
+     - 1,262.6 um2
    * - ``car_tex_data``, RAMs cut to one word
      - ``make synth SYNTH_TOP=car_tex_data``
      - +99.9 ps

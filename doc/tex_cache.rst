@@ -353,23 +353,24 @@ output always ready.
      - stimulus
      - checked
    * - one read
-     - two nearest probes back to back on block (10, 10), not in the cache
-     - one read of the block, both passes with its texels
+     - Two nearest probes go back to back on block (10, 10), which is not in the cache.
+     - The block is read once, and both passes have its texels.
    * - waiting hit
-     - answers withheld; probe A reads X = (0, 0) and Y = (1, 0); C1 to C4 fill set 8 of bank 2
-       with (8, 1), (16, 1), (24, 1) and (0, 9); probe B reads X and Z = (0, 1) of that set, so it
-       waits in stage 2 with a hit on X until C1 leaves, after A; the first read of X fails
+     - Answers are withheld. Probe A reads X = (0, 0) and Y = (1, 0). C1 to C4 fill set 8 of
+       bank 2 with (8, 1), (16, 1), (24, 1) and (0, 9). Probe B reads X and Z = (0, 1) of that
+       set, so it waits in stage 2 with a hit on X until C1 leaves, which is after A. The first
+       read of X fails.
      - A carries the error, X is read twice, B has no error and X's texels, and a waiting stage 2
-       lost a hit on a dropped line
+       lost a hit on a dropped line.
    * - compare at drop
-     - probe A reads X and Y, the first read of Y fails; the same probe C follows after 0 to 23
-       cycles, one run each
-     - in every run, C has the error exactly when Y was read once; in the run where C is compared
+     - Probe A reads X and Y, and the first read of Y fails. The same probe C follows after 0 to
+       23 cycles, one run each.
+     - In every run, C has the error exactly when Y was read once. In the run where C is compared
        in the cycle of Y's drop and moves to stage 2 at that edge, C has no error and Y is read
-       again; that run must occur
+       again. That run must occur.
    * - full FIFO
-     - answers withheld, 140 nearest probes on one block
-     - the latency FIFO is full for 16 cycles before the answers come, every pass correct
+     - Answers are withheld while 140 nearest probes go to one block.
+     - The latency FIFO is full for 16 cycles before the answers come, and every pass is correct.
 
 The two drop timings are seen from the tag unit's own signals (``stage2_drops``,
 ``stage1_drops`` in the testbench), which show that a case met its timing. What the timing

@@ -70,3 +70,46 @@ unit testbenches (``make unit``); all are in ``dv/regress.list`` and run by ``ma
      - the overhead target is max(beats, probes plus extra passes) cycles, with the T1 split
        rule
      - ``tex_overhead``, ``tex_perf_overhead``
+
+Decisions of the protocol models
+--------------------------------
+
+The two Murphi models (``doc/tex_model.rst``) were written before the RTL of the tag, fill and
+data units. Both passed at their first complete run, so they found no fault in the plan, but
+three rules had to be decided for them, and each trace that needs one of those rules is a
+directed case of the cache testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 12 28 20
+
+   * - id
+     - case
+     - severity without the rule
+     - rule
+     - test or run
+   * - M1
+     - two probes back to back miss on one block, and the second is compared before the first's
+       allocation reaches the tags
+     - a second line and a second read of the block
+     - stage 2's allocation is forwarded to stage 1, so the second probe hits the line being
+       filled
+     - ``model/car_tex_lookup.m``; unit ``tex_tag`` (directed case: one read, both probes get
+       its data); counter check ``CNT_MISSES`` against the reads in every ``tex_*`` test
+   * - M2
+     - a probe waits in stage 2 with a hit on a line whose fill fails, while another of its
+       lookups waits for a set without a free way
+     - the waiting probe keeps a hit on a line that has been dropped and reads another block's
+       data or a stale error
+     - a probe waiting in stage 2 loses its hit on a line dropped at that edge and misses
+       instead; an error line is dropped only when its count reaches zero
+     - ``model/car_tex_miss.m``, ``model/car_tex_lookup.m``; unit ``tex_tag`` (directed case and
+       the assertion ``tag_hit_holds_block_a``); ``tex_read_errors``, ``tex_read_error_once``
+   * - M3
+     - a release, a fill and an allocation of one line in one cycle, with a probe compared in
+       the cycle in which the line's last waiting probe releases it
+     - a line replaced while a probe still counts on it, or a probe that hits a dropped line
+     - the victim choice sees the counts before the edge, so a released line is a victim from
+       the next cycle on, and a line dropped at the edge is no hit (interface, Collisions)
+     - ``model/car_tex_lookup.m``; proof ``formal/car_tex_tag.sby``; unit ``tex_tag`` (directed
+       case swept until the compare falls in the drop cycle)

@@ -247,14 +247,14 @@ three ways at the one seed tried, the model's ``CNT_RD_ERR`` two above the desig
 
 ``commit_checking`` reaches the cover point ``commit_while_checking_c`` (a commit during the
 three-cycle configuration check) with commits two edges apart, as the coverage run of that line
-alone shows, so its exclusion is removed. ``ring_full`` does not reach ``ring_full_c`` (the front
-end's record and token ring full). In every round the input stopped after at most 32 accepted
-beats, 35 when only AW was held and W beats could drain into the memory, also when they were ten
-records and two tokens in a row and when overflows opened passes, and the coverage run of the
-line leaves the point unhit. We read this as the input being held by a count of the ring's space
-taken at the input, ahead of the beats still in the front end, which cannot be seen at the
-ports. The specification says only that the input stalls once the front end's pipeline is full,
-so it neither requires nor rules out a full ring, and the point stays excluded.
+alone shows, so its exclusion is removed. ``ring_full`` never saw the front end's record and
+token ring full. In every round the input stopped after at most 32 accepted beats, 35 when only
+AW was held and W beats could drain into the memory, also when they were ten records and two
+tokens in a row and when overflows opened passes. The proof ``formal/car_bin_ring.sby`` shows why:
+the ring holds at most 25 words, the job queue's and the stages', and the pipeline stops before
+the ring does. The ring's stall and its cover point ``ring_full_c`` were therefore removed from
+the RTL, and so was the exclusion (``doc/formal.rst``). ``ring_full`` stays as the test of the
+input held back by a held write port.
 
 ``commit_checking`` passed under the simulator at its seed 416, at 1001 to 1005 and with bursty
 memory, and under Verilator (the coverage build) at 416, 1001 and 1002. ``ring_full`` passed
@@ -270,8 +270,9 @@ test now sets its limit to 200 cycles a frame and fails when no frame-end token 
 first frame-end token. The line passed under the simulator at seed 230. Under Verilator, the
 coverage build at seed 230 and scale 30 was cut by the coverage target's 2,400 s wall-clock limit
 on a machine shared with other jobs, before the test ended and without a watchdog or check
-failure, and ``make vbin`` was not run because its build had not finished. The line stays
-marked known until a Verilator run ends.
+failure, and ``make vbin`` was not run because its build had not finished. The line now lives in
+``dv/long.list`` and runs in ``make long``, under the simulator and then under Verilator at full
+size with no time limit (the README gives its last results).
 
 Error, configuration, reset and performance tests
 -------------------------------------------------

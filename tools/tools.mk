@@ -27,7 +27,7 @@ regress_cmd = tools/regress.sh $(1) $(2)
 synth_cmd = mkdir -p $(1) && \
   { gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
-  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] && [ $(2) != car_tex_top ] || \
     { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
 # Synthesis with the register-file macros kept as cells, timed with them. $(1) output folder,
@@ -35,7 +35,7 @@ synth_cmd = mkdir -p $(1) && \
 synth_macros_top_cmd = mkdir -p $(1) && \
   { SYNTH_RAMS=macros gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
-  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] || \
+  { [ $(2) != car_top ] && [ $(2) != car_bin_top ] && [ $(2) != car_tex_top ] || \
     { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
 
 # Proofs. $(1) job file in formal/, $(2) tasks; work folders go under $(BUILD)/formal
@@ -48,6 +48,10 @@ tools_check_cmd = for tool in poppy gatesyn verilator slang sby; do \
 
 # Line and branch coverage of every regression test under Verilator
 coverage_cmd = tools/coverage.sh $(1) $(2)
+
+# The long tests under Verilator with coverage on, at full size and with no time limit. Their
+# coverage is not judged, since they are a handful of tests.
+coverage_long_cmd = COVERAGE_SCALE=100 COVERAGE_TIMEOUT=0 COVERAGE_REPORT=off tools/coverage.sh $(1) $(2)
 
 # LAYOUT
 # The stock flow's make on the router. $(1) work folder, $(2) module

@@ -1,5 +1,6 @@
 package car_bin_ref_pkg;
   import car_bin_mem_pkg::*;
+  import car_tb_common_pkg::edge_setup, car_tb_common_pkg::edge_flip, car_tb_common_pkg::bin_token_rect;
 
   // Snapping and integer helpers of the rasterizer's model
   `include "car_ref_util.svh"
@@ -47,6 +48,15 @@ package car_bin_ref_pkg;
     longint tok_cap[2];
     longint pool_base[2];
     longint pool_cap[2];
+
+    function void set_grid(int grid_x0, int grid_y0, int grid_w, int grid_h, int grid_bw_code, int grid_bh_code);
+      x0      = grid_x0;
+      y0      = grid_y0;
+      w       = grid_w;
+      h       = grid_h;
+      bw_code = grid_bw_code;
+      bh_code = grid_bh_code;
+    endfunction
 
     function int bw();
       return 16 << bw_code;
@@ -188,14 +198,7 @@ package car_bin_ref_pkg;
       end
 
       // Edges, area and facing
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = y[j] - y[k];
-        beta[i]  = x[k] - x[j];
-        gamma[i] = x[j] * y[k] - x[k] * y[j];
-      end
-      area2 = gamma[0] + gamma[1] + gamma[2];
+      area2 = edge_setup(x, y, alpha, beta, gamma);
       if (area2 == 0) begin
         fate = CarBinCulledArea;
         return;
@@ -207,11 +210,7 @@ package car_bin_ref_pkg;
         return;
       end
       if (!cw) begin
-        for (int i = 0; i < 3; i++) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
+        edge_flip(alpha, beta, gamma);
         area2 = -area2;
       end
 
@@ -536,15 +535,11 @@ package car_bin_ref_pkg;
       logic [255:0] data = '0;
       int rx0, ry0, rx1, ry1;
       cfg.rect(bin, rx0, ry0, rx1, ry1);
-      data[7]       = 1'b1;
+      data          = bin_token_rect(data, rx0, ry0, rx1, ry1);
       data[8]       = first;
       data[9]       = last;
       data[10]      = empty;
       data[27:16]   = 12'(bin);
-      data[46:32]   = 15'(rx0);
-      data[62:48]   = 15'(ry0);
-      data[78:64]   = 15'(rx1);
-      data[94:80]   = 15'(ry1);
       data[111:96]  = 16'(frame);
       data[119:112] = 8'(number);
       return data;

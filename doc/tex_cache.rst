@@ -272,7 +272,10 @@ Timing
 ------
 
 Each unit was synthesized alone at the slow corner with the unit constraints (400 MHz, ports at a
-fifth of the period). Synthesis trades spare time for area, so the worst slack stays small even
+fifth of the period). The figures below were taken before the reference counts were changed to
+flip their trailing bits and the release lines were made to leave the head without its go, so the
+``car_tex_data`` path named below no longer exists. The whole unit's figures after those changes
+are in the texture synthesis note (``doc/tex_synthesis.rst``). Synthesis trades spare time for area, so the worst slack stays small even
 where a build for speed would have several hundred picoseconds to spare.
 
 .. list-table::

@@ -31,8 +31,8 @@ never stalled.
    * - ``car_tex_lod``
      - ``car_tex_pixel_t``
      - ``car_tex_foot_t``
+     - 22
      - 23
-     - 24
    * - ``car_tex_probe``
      - ``car_tex_foot_t``
      - ``car_tex_probe_t``
@@ -102,14 +102,14 @@ One pixel a cycle goes through these stages.
      - their squares on four multipliers
    * - length (5)
      - Lx and Ly on two adders
-   * - log table
-     - the table entries of Lx and Ly
    * - log
-     - Qx = lg(Lx) and Qy = lg(Ly) from the compares
+     - the log2 table entries of Lx and Ly
    * - major
-     - major axis, D = Qmax - Qmin, Qmax >> 1, whether anisotropy is enabled
+     - Qx = lg(Lx) and Qy = lg(Ly) from the table compares, major axis, Qx - Qy, Qmax >> 1,
+       whether anisotropy is enabled
    * - count
-     - N0 from the 15 thresholds as a thermometer code, N = min(N0, A)
+     - N0 from D = Qmax - Qmin, the magnitude of Qx - Qy, and the 15 thresholds as a
+       thermometer code, N = min(N0, A)
    * - bias
      - B = R + both biases, with C_N from a 16-entry constant
    * - clamp
@@ -129,10 +129,10 @@ candidate c_i and the offset of the threshold 2^((c_i + 1)/256), rounded up to 2
 start of the interval, in units of 2^-23. When the threshold lies beyond the interval the offset is
 written as 2^14, which no remainder reaches, so one compare of the low 14 fraction bits decides
 c_i or c_i + 1. The generator works in integers only. Because the steps are a concatenation,
-lg(x) = {exponent - 127, steps} for a normal x. The module's table read and compare meet at a
-pair of ports, and ``car_tex_lod`` registers between them, because in one cycle after the
-adder's output register the two missed the clock at the slow corner (see Texture unit synthesis,
-Timing closure). The unit test connects the ports directly.
+lg(x) = {exponent - 127, steps} for a normal x. The table read and the compare meet at a pair
+of ports, and ``car_tex_lod`` registers between them, because in one cycle after the adder's
+output register the two missed the clock at the slow corner (see Texture unit synthesis, Timing
+closure). The unit test connects the ports directly.
 
 car_tex_probe
 -------------
@@ -218,7 +218,9 @@ Synthesis
 
 Each unit synthesized alone by ``make synth SYNTH_TOP=<unit>`` (balanced goal, ASAP7 RVT at the
 slow corner, 2,500 ps clock, ports at 500 ps). Every output FIFO is at most 4,096 bits and stays
-in flops.
+in flops. The rows of ``car_tex_lod`` and ``car_tex_addr`` are from their RTL after the timing
+closure of the whole unit (Texture unit synthesis), the other two from before it, when those
+units were already as they are now.
 
 .. list-table::
    :header-rows: 1
@@ -237,10 +239,10 @@ in flops.
      - 6,708
    * - ``car_tex_lod``
      - 0
-     - +52.3
-     - 7,512.6
-     - 52,645
-     - 12,705
+     - +64.9
+     - 7,533.3
+     - 52,780
+     - 12,764
    * - ``car_tex_probe``
      - 0
      - +203.5
@@ -249,7 +251,7 @@ in flops.
      - 4,177
    * - ``car_tex_addr``
      - 0
-     - +270.9
-     - 1,374.3
-     - 10,015
+     - +423.7
+     - 1,365.4
+     - 9,831
      - 1,866

@@ -20,13 +20,14 @@ module car_tex_lod
   localparam int unsigned Grads = 4;  // dudx, dvdx, dudy, dvdy
   localparam int unsigned Thresholds = CarTexAnisoMax - 1;
   localparam int unsigned DiffW = CarTexLog2W;  // Qmax - Qmin, unsigned
+  localparam int unsigned SpanW = CarTexLog2W + 1;  // Qx - Qy, signed
   localparam int unsigned SumW = CarTexLog2W + 2;  // LOD before the clamps
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
   localparam int unsigned FpLat = 2 * CarFmulLat + CarFaddLat;
-  // An item holds its credit through the operand register, the FP chain, six integer stages
+  // An item holds its credit through the operand register, the FP chain, five integer stages
   // and the FIFO head, and this is the least depth that accepts one item a cycle.
-  localparam int unsigned OutDepth = FpLat + 9;
+  localparam int unsigned OutDepth = FpLat + 8;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam logic [ExpW-1:0] ExpBias = 8'd127;
@@ -241,51 +242,30 @@ module car_tex_lod
       .q_o    (side_late)
   );
 
-  // AXIS LOG TABLES
-  // The log2 is cut after its table read: the read and the compare behind it did not fit one
-  // cycle after the adder's output register.
+  // AXIS LOGS
+  // The stage registers the log2 table reads, and the compares that finish the logs run at the
+  // head of the major stage. Table read and compare together did not fit one cycle after the
+  // adder's output register.
   car_tex_log2_split_t split_x;
   car_tex_log2_split_t split_y;
-  logic                table_valid_q;
-  side_t               table_side_q;
-  car_tex_log2_split_t table_x_q;
-  car_tex_log2_split_t table_y_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_valid_q <= 1'b0;
-    end else begin
-      table_valid_q <= side_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (side_valid) begin
-      table_side_q <= side_late;
-      table_x_q    <= split_x;
-      table_y_q    <= split_y;
-    end
-  end
-
-  // AXIS LOGS
-  car_tex_log2_t log_x;
-  car_tex_log2_t log_y;
-  logic          log_valid_q;
-  side_t         log_side_q;
-  car_tex_log2_t log_x_q;
-  car_tex_log2_t log_y_q;
+  car_tex_log2_t       log_x;
+  car_tex_log2_t       log_y;
+  logic                log_valid_q;
+  side_t               log_side_q;
+  car_tex_log2_split_t split_x_q;
+  car_tex_log2_split_t split_y_q;
 
   car_tex_lod_log2 u_log_x (
       .value_i(length[0]),
       .split_o(split_x),
-      .split_i(table_x_q),
+      .split_i(split_x_q),
       .log2_o (log_x)
   );
 
   car_tex_lod_log2 u_log_y (
       .value_i(length[1]),
       .split_o(split_y),
-      .split_i(table_y_q),
+      .split_i(split_y_q),
       .log2_o (log_y)
   );
 
@@ -293,15 +273,15 @@ module car_tex_lod
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
     end else begin
-      log_valid_q <= table_valid_q;
+      log_valid_q <= side_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (table_valid_q) begin
-      log_side_q <= table_side_q;
-      log_x_q    <= log_x;
-      log_y_q    <= log_y;
+    if (side_valid) begin
+      log_side_q <= side_late;
+      split_x_q  <= split_x;
+      split_y_q  <= split_y;
     end
   end
 
@@ -312,11 +292,11 @@ module car_tex_lod
   major_t                      major;
   logic                        major_valid_q;
   major_t                      major_q;
-  logic            [DiffW-1:0] diff_q;
+  logic signed     [SpanW-1:0] span_q;
   car_tex_log2_t               half_q;
   logic                        aniso_q;
 
-  assign x_major = log_x_q >= log_y_q;
+  assign x_major = log_x >= log_y;
   assign log_min_filter = desc_i[log_side_q.slot].min_filter;
   assign log_max_aniso = desc_i[log_side_q.slot].max_aniso;
 
@@ -346,8 +326,8 @@ module car_tex_lod
   always_ff @(posedge clk_i) begin
     if (log_valid_q) begin
       major_q <= major;
-      diff_q <= x_major ? DiffW'(log_x_q - log_y_q) : DiffW'(log_y_q - log_x_q);
-      half_q <= (x_major ? log_x_q : log_y_q) >>> 1;
+      span_q <= SpanW'(log_x) - SpanW'(log_y);
+      half_q <= (x_major ? log_x : log_y) >>> 1;
       aniso_q <= !log_side_q.lod_mode && log_min_filter == CarTexFilterLinear &&
                  log_max_aniso > CarTexAnisoW'(1);
     end
@@ -364,10 +344,14 @@ module car_tex_lod
 
   assign major_max_aniso = desc_i[major_q.pass.slot].max_aniso;
 
-  // The thresholds rise, so the compares form a thermometer code.
+  // The thresholds rise, so the compares form a thermometer code. The major stage keeps the
+  // signed Qx - Qy, so that no choice of operands by the major axis stands in front of its
+  // subtract, and the compares here take both signs.
   always_comb begin
     for (int unsigned n = 0; n < Thresholds; n++) begin
-      above[n] = diff_q > AnisoThreshold[n];
+      logic signed [SpanW-1:0] bound;
+      bound    = signed'(SpanW'(AnisoThreshold[n]));
+      above[n] = span_q > bound || span_q < -bound;
     end
     probes_table = CarTexAnisoW'(1);
     for (int unsigned n = 0; n < Thresholds; n++) begin

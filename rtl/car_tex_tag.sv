@@ -349,6 +349,32 @@ module car_tex_tag
     assign drop[l] = lower[l] && !raise[l] && count_q[l] == CarTexRefW'(1) && error_q[l];
   end
 
+  // The raise and the release come late, from the go and the FIFO head, so they only choose
+  // which bits of the count flip: the trailing ones for a raise, the trailing zeros for a
+  // release. Written as an add, synthesis shared one adder behind them and put its carry chain
+  // after the go.
+  logic [Lines-1:0][CarTexRefW-1:0] flip_up;
+  logic [Lines-1:0][CarTexRefW-1:0] flip_down;
+  logic [Lines-1:0][CarTexRefW-1:0] count_next;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      flip_up[l][0]   = 1'b1;
+      flip_down[l][0] = 1'b1;
+      for (int i = 1; i < CarTexRefW; i++) begin
+        flip_up[l][i]   = flip_up[l][i-1] && count_q[l][i-1];
+        flip_down[l][i] = flip_down[l][i-1] && !count_q[l][i-1];
+      end
+      unique case ({
+        raise[l], lower[l]
+      })
+        2'b10:   count_next[l] = count_q[l] ^ flip_up[l];
+        2'b01:   count_next[l] = count_q[l] ^ flip_down[l];
+        default: count_next[l] = count_q[l];
+      endcase
+    end
+  end
+
   // LINE UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +388,7 @@ module car_tex_tag
       error_q  <= '0;
     end else begin
       for (int l = 0; l < Lines; l++) begin
-        count_q[l] <= count_q[l] + CarTexRefW'(raise[l]) - CarTexRefW'(lower[l]);
+        count_q[l] <= count_next[l];
         if (allocate[l]) begin
           valid_q[l]  <= 1'b1;
           filled_q[l] <= 1'b0;
@@ -600,6 +626,29 @@ module car_tex_tag
                   pass_o.line[t] == pass_o.line[u])
     end
   end
+
+`ifndef SYNTHESIS
+  // Passes pushed with lines and not yet released. The FIFO head releases every line of a pass in
+  // one cycle, so a cycle with a release is one pass leaving.
+  int unsigned      holding_q;
+  logic [Lines-1:0] count_bounded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 0;
+    end else begin
+      holding_q <= holding_q + 32'(go && s2_q.look != '0) - 32'(release_valid_i != '0);
+    end
+  end
+
+  for (genvar l = 0; l < Lines; l++) begin : gen_count_bounded
+    assign count_bounded[l] = 32'(count_q[l]) <= holding_q;
+  end
+
+  `CAR_ASSERT(tag_counts_drained_a, holding_q == 0 |-> count_q == '0)
+  `CAR_ASSERT(tag_count_bounded_a, &count_bounded)
+  `CAR_ASSERT(tag_release_held_a, release_valid_i != '0 |-> holding_q != 0)
+`endif
 
   `CAR_COVER(tag_fifo_full_c, s2_valid_q && fifo_full_i)
   `CAR_COVER(tag_miss_full_c, s2_valid_q && !miss_room)

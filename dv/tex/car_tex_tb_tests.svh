@@ -75,12 +75,42 @@ task automatic wait_maintenance(longint limit = 400_000);
   if (status[1]) tex_fail("maintenance sequence never ended");
 endtask
 
-// Requests answered and the input idle
+// Requests answered and the input idle. The state is sampled at the falling edge, after the
+// driver's update, because a beat that it has just popped is on the wire but not yet accepted.
+function automatic bit requests_open();
+  return shader.beats.size() > 0 || s_axis_tvalid_i === 1'b1 || pkt != null || expect_q.size() > 0;
+endfunction
+
 task automatic wait_answered(longint limit = 400_000);
   longint start = cycle;
-  while ((shader.beats.size() > 0 || expect_q.size() > 0 || pkt != null) && cycle - start < limit) @(posedge clk_i);
-  if (expect_q.size() > 0) tex_fail("requests still unanswered");
+  @(negedge clk_i);
+  while (requests_open() && cycle - start < limit) @(negedge clk_i);
+  if (requests_open()) begin
+    tex_fail($sformatf("requests still unanswered: %0d beats unsent, %0d responses due", shader.beats.size(),
+                       expect_q.size()));
+  end
+  @(posedge clk_i);
 endtask
+
+// Faults planted while requests are in flight
+// A fill that an accepted request waits for can take the new fault, so each request in flight is
+// predicted again and its pixels that now read a faulted block may carry the error bit.
+function automatic void faults_planted();
+  foreach (expect_q[i]) begin
+    car_tex_ref_rsp again = model.predict(expect_q[i].req, expect_q[i].set);
+    expect_q[i].rsp.maybe_err |= again.maybe_err | (again.user[23:20] & ~expect_q[i].rsp.user[23:20]);
+  end
+endfunction
+
+function automatic void plant_once(longint beat_addr, logic [1:0] resp);
+  model.mem.add_once(beat_addr, resp);
+  faults_planted();
+endfunction
+
+function automatic void plant_fault(longint beat_addr, logic [1:0] resp);
+  model.mem.add_fault(beat_addr, resp);
+  faults_planted();
+endfunction
 
 car_tex_ref_desc slot_desc[8];
 
@@ -505,10 +535,11 @@ task automatic test_invalid_slot();
   end
 endtask
 
-// desc_check: a descriptor failing each commit check, then a commit that clears DESC_ERR
+// desc_check: a descriptor failing each commit check, one ending exactly at 2^40 that passes and
+// one 64 bytes above it that fails, then a commit that clears DESC_ERR
 task automatic test_desc_check();
   car_tex_ref_desc d;
-  for (int kind = 0; kind < 16; kind++) begin
+  for (int kind = 0; kind < 17; kind++) begin
     for (int s = 0; s < 8; s++) begin
       d = random_desc(alloc, 128);
       if (s == kind % 8) begin
@@ -545,7 +576,15 @@ task automatic test_desc_check();
             d.srgb   = 1'b0;
             d.base   = (64'sd1 << 40) - 64;
           end
-          14: d.levels = 15;
+          14: begin
+            d.width  = 4;
+            d.height = 8;
+            d.levels = 1;
+            d.format = FmtRgba8;
+            d.srgb   = 1'b0;
+            d.base   = (64'sd1 << 40) - 64;
+          end
+          15: d.levels = 15;
           default: d.enable = 1'b0;
         endcase
         d.encode();
@@ -558,7 +597,8 @@ task automatic test_desc_check();
     check_reg(RegDescErr, {24'd0, model.committed.desc_err}, $sformatf("DESC_ERR after check %0d", kind));
     check_reg(RegSlotOk, {24'd0, model.committed.valid}, $sformatf("SLOT_OK after check %0d", kind));
     check_reg(RegErr, {28'd0, err_expected()}, $sformatf("ERR after check %0d", kind));
-    if (kind < 14) goal(model.committed.desc_err[kind % 8], $sformatf("check %0d fails", kind));
+    if (kind == 13) goal(model.committed.valid[kind % 8], "a texture ending exactly at 2^40 passes");
+    else if (kind < 15) goal(model.committed.desc_err[kind % 8], $sformatf("check %0d fails", kind));
     for (int i = 0; i < scaled(20); i++) begin
       int s = rng.range(0, 7);
       shader.push(quad_on(s, slot_desc[s], random_mode(), log_uniform(-2.0, 4.0)));
@@ -611,7 +651,7 @@ task automatic test_read_errors();
     for (int i = 0; i < 6; i++) begin
       longint read = d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1)));
       int     beat = d.read_beats() == 2 && rng.chance(50) ? 1 : 0;
-      model.mem.add_fault(read + 32 * beat, rng.chance(50) ? 2'b10 : 2'b11);
+      plant_fault(read + 32 * beat, rng.chance(50) ? 2'b10 : 2'b11);
     end
   end
   commit();
@@ -648,7 +688,7 @@ task automatic test_read_error_once();
       int              level = rng.range(0, d.levels - 1);
       longint          read = d.read_addr(d.block_addr(level, rng.range(0, d.blocks_x[level] - 1),
                                                        rng.range(0, d.blocks_y[level] - 1)));
-      model.mem.add_once(read + (d.read_beats() == 2 && rng.chance(50) ? 32 : 0), 2'b10);
+      plant_once(read + (d.read_beats() == 2 && rng.chance(50) ? 32 : 0), 2'b10);
     end
     invalidate();
     for (int i = 0; i < scaled(60); i++) begin
@@ -692,10 +732,9 @@ task automatic test_commit_inflight();
   slot_desc[1] = make_desc(alloc, 2048, 2048, FmtRgba8, 1);
   load_desc(0, slot_desc[0]);
   load_desc(1, slot_desc[1]);
+  fill_texture(slot_desc[0]);
   commit();
   for (int round = 0; round < scaled(8); round++) begin
-    fill_texture(slot_desc[0]);
-
     // Lines of the small texture resident, then misses outstanding on the large one
     for (int i = 0; i < 30; i++) shader.push(quad_on(0, slot_desc[0], random_mode(), log_uniform(-2.0, 1.0)));
     wait_answered();
@@ -1078,8 +1117,7 @@ task automatic test_random();
     if (rng.chance(20)) begin
       int              s = rng.range(0, 7);
       car_tex_ref_desc d = slot_desc[s];
-      model.mem.add_once(d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1))),
-                         2'b11);
+      plant_once(d.read_addr(d.block_addr(0, rng.range(0, d.blocks_x[0] - 1), rng.range(0, d.blocks_y[0] - 1))), 2'b11);
     end
     wait_cycles(rng.range(0, 2000));
   end

@@ -1,5 +1,6 @@
 module car_fine_tb;
   import car_pkg::*;
+  import car_tb_common_pkg::*;
 
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned MaxErrors  = 20;
@@ -39,24 +40,10 @@ module car_fine_tb;
       vy[1] = y1;
       vx[2] = x2;
       vy[2] = y2;
-      area2 = 0;
-      for (int i = 0; i < 3; i++) begin
-        int j = (i + 1) % 3;
-        int k = (i + 2) % 3;
-        alpha[i] = vy[j] - vy[k];
-        beta[i]  = vx[k] - vx[j];
-        gamma[i] = vx[j] * vy[k] - vx[k] * vy[j];
-        area2 += gamma[i];
-      end
+      area2 = edge_setup(vx, vy, alpha, beta, gamma);
       if (area2 == 0) return 0;
-      for (int i = 0; i < 3; i++) begin
-        if (area2 < 0) begin
-          alpha[i] = -alpha[i];
-          beta[i]  = -beta[i];
-          gamma[i] = -gamma[i];
-        end
-        top_left[i] = (alpha[i] > 0) || (alpha[i] == 0 && beta[i] > 0);
-      end
+      if (area2 < 0) edge_flip(alpha, beta, gamma);
+      for (int i = 0; i < 3; i++) top_left[i] = (alpha[i] > 0) || (alpha[i] == 0 && beta[i] > 0);
       return 1;
     endfunction
 
@@ -384,6 +371,17 @@ module car_fine_tb;
     p.clip_y1 = 32767;
   endfunction
 
+  // A triangle of a group with the modes of base, random weights, no clip and up to two uv sets
+  function automatic void add_group_prim(Prim p, Prim base, int group);
+    p.msaa4x = base.msaa4x;
+    p.sx     = base.sx;
+    p.sy     = base.sy;
+    random_weights(p);
+    full_clip(p);
+    p.nuv = $urandom_range(2);
+    add_prim(p, group);
+  endfunction
+
   // RATE TRIANGLES
   // A large triangle clipped to four tiles that it covers fully, modes alternating.
   function automatic void add_rate_prims(int count);
@@ -405,6 +403,15 @@ module car_fine_tb;
     end
   endfunction
 
+  // A random pattern in base and a point on one of its sample positions
+  function automatic void random_sample_point(Prim base, bit msaa4x, output int s, output longint x,
+                                              output longint y);
+    random_pattern(base, msaa4x);
+    s = msaa4x ? $urandom_range(3) : 0;
+    x = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
+    y = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+  endfunction
+
   // SHARED VERTEX FAN
   // A closed fan around a sample position. Each spoke passes through further sample positions.
   function automatic void add_fan(int group);
@@ -422,10 +429,7 @@ module car_fine_tb;
     longint vx;
     longint vy;
 
-    random_pattern(base, msaa4x);
-    s  = msaa4x ? $urandom_range(3) : 0;
-    vx = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
-    vy = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+    random_sample_point(base, msaa4x, s, vx, vy);
     for (int i = 0; i < spokes; i++) len[i] = 1 + $urandom_range(5);
 
     for (int i = 0; i < spokes; i++) begin
@@ -435,13 +439,7 @@ module car_fine_tb;
                     vy + SampleGrid * len[i] * dirs[shape][i][1],
                     vx + SampleGrid * len[j] * dirs[shape][j][0],
                     vy + SampleGrid * len[j] * dirs[shape][j][1]));
-      p.msaa4x = base.msaa4x;
-      p.sx     = base.sx;
-      p.sy     = base.sy;
-      random_weights(p);
-      full_clip(p);
-      p.nuv = $urandom_range(2);
-      add_prim(p, group);
+      add_group_prim(p, base, group);
     end
 
     must_once.push_back(sample_key(group, vx, vy, s));
@@ -472,10 +470,7 @@ module car_fine_tb;
     longint cx;
     longint cy;
 
-    random_pattern(base, msaa4x);
-    s  = msaa4x ? $urandom_range(3) : 0;
-    ax = SampleGrid * (64 + $urandom_range(30000)) + base.off_x(s);
-    ay = SampleGrid * (64 + $urandom_range(30000)) + base.off_y(s);
+    random_sample_point(base, msaa4x, s, ax, ay);
     bx = ax + SampleGrid * len * dirs[d][0];
     by = ay + SampleGrid * len * dirs[d][1];
     cx = at_end ? bx : ax;
@@ -485,13 +480,7 @@ module car_fine_tb;
       Prim p = new();
       int  sign = n == 0 ? 1 : -1;
       void'(p.setup(ax, ay, bx, by, cx + sign * side[d][0], cy + sign * side[d][1]));
-      p.msaa4x = base.msaa4x;
-      p.sx     = base.sx;
-      p.sy     = base.sy;
-      random_weights(p);
-      full_clip(p);
-      p.nuv = $urandom_range(2);
-      add_prim(p, group);
+      add_group_prim(p, base, group);
     end
 
     for (int t = 1; t < len; t++) begin

@@ -56,18 +56,28 @@ has not been laid out.
 
 ## Running
 
-The CI command is:
+The CI command is `.ci/run`, which installs what the flow needs and then runs:
 
 ```
-make lint test elab coverage formal mutants
+make -k -j $(nproc) --output-sync=target coverage test lint elab formal mutants
 ```
+
+All the steps share the one pool of jobs (the test and coverage runners take their slots from
+the make's jobserver), so the coverage builds overlap the simulator's tests and the proofs.
 
 - `make lint`: Verilator -Wall and slang on the simulation and synthesis builds.
 - `make test`: every unit and top-level test in `dv/regress.list` under the simulator, including
   smoke, random and token tests with the RAM wrapper on its register-file macro models.
 - `make elab`: the whole design read by synthesis, refusing latches, loops, undriven and multiply
   driven nets, and any warning that is not waived with a reason (`tools/README.rst`).
-- `make coverage`, `make formal`, `make mutants`: coverage, proofs and the mutation run.
+- `make coverage`: every test of `dv/regress.list` under Verilator with line, branch and
+  cover-point coverage, each testbench built once, judged per block (rasterizer, binner, texture
+  unit) against 90% of lines and branches and every cover point.
+- `make formal`, `make mutants`: the proofs (`doc/formal.rst`) and the mutation run
+  (`doc/mutants.rst`).
+- `make long`: the tests too long for CI, listed in `dv/long.list`, under the simulator and then
+  under Verilator at full size. It runs before each release and after a change to the RTL that
+  they cover.
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator. `make bin TEST=name` and `make sys TEST=name` (`vbin`, `vsys` under
   Verilator) run one test of the binner's testbench and of the system testbench.
@@ -83,9 +93,32 @@ make lint test elab coverage formal mutants
   GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
   outside CI (`doc/layout.rst`).
 
-Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores, lint,
-test and elab took 8 minutes, coverage 52 (its longest test, `binner_frames_wrap` under Verilator, about 37),
-formal 2 and the mutation run 10.
+Which tool runs each step is written in `tools/README.rst`.
+
+### CI time
+
+The requirement is CI within half an hour once every unit runs at the top level, and never over
+two hours. Before the runners were reworked, `.ci/run` took 50 to 66 minutes on 8 cores on a
+clean clone, most of it in the coverage run, whose builds were compiled unoptimized and in which
+`binner_frames_wrap` alone ran up to 37 minutes. The coverage builds now compile the design at
+`-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
+`binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
+
+No CI time on a quiet machine has been measured since. A clean-clone run of `.ci/run` at the
+commit that made these changes was started with the machine's load at 27, which other jobs then
+raised to 86; its jobs, at lower priority, had about one and a half of the eight cores, and it had
+not finished after an hour. The texture unit's top-level and system tests joined the list after
+that commit, so their time is not in any figure here.
+
+### Long tests
+
+`make long` runs the tests of `dv/long.list` under the simulator and then under Verilator at full
+size, with coverage on and no time limit. It runs before each release and at the end of a landing
+that changes the RTL that they cover.
+
+| test | what it checks | last results |
+| --- | --- | --- |
+| `binner_frames_wrap` | 65,540 empty frames, about 1.49 million cycles, so that the 16-bit frame number wraps | 2026-12-21: passed under the simulator in 26 s; under Verilator the test ended with `TEST PASSED` after 1,490,182 cycles and 65,540 frames, but its runner had been stopped, so its exit status was not recorded |
 
 ## Measured results
 
@@ -104,11 +137,11 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
+| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +462.5 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test, measured before the beat ring change and the texture unit's tests | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
@@ -135,7 +168,12 @@ design, balanced goal). "Before" is the design before the valid-bit rework of th
 | between units | 72, 955, 0, 0 | 106, 1,691, 0, 0 |
 | whole design | 140,349, 806,458, 127,786, 89,363 | 134,448, 882,672, 3,268, 193,761 |
 
-Before the rework the whole design missed the clock under this goal by 116.1 ps.
+Before the rework the whole design missed the clock under this goal by 116.1 ps. The `car_setup`
+and `car_bary` rows predate the depth change and the trimmed setup storage. Alone, at this commit,
+`make synth SYNTH_TOP=car_setup` gives 197,265 cells and 28,900.1 um2 against 197,027 and
+28,927.8 before, and `make synth SYNTH_TOP=car_bary` 293,171 cells, 43,625.2 um2 and 58,735 flops,
+each meeting the clock (WNS 0). The whole design was not synthesized again, because the run ran
+out of memory on the shared machine.
 
 ### Layout per unit
 
@@ -149,13 +187,15 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
 | car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
 | car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
-| car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | cell part 720, routing part not run | 0 | 37,811 | 0 | no answer (known issue) |
+| car_setup | 494.7 | 64.9 | 1,087.5 | 14.9 | 0 | cell part 732, routing part not finished | 0 | 37,862 | 0 | equivalent |
 | car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
-| car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | cell part 719, routing part not run | 0 | 59,791 | 16 | equivalent |
+| car_bary | 462.5 | 11.0 | 1,199.9 | 11.3 | 0 | cell part 723, routing part not finished | 0 | 60,977 | 16 | equivalent |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
 
-`car_regs` was laid out again at this commit, after its APB access decode moved to the shared
-`car_apb_access`. The other six units were laid out from the RTL before that, which for them
+`car_setup` and `car_bary` were laid out again at this commit, after the depth change, the
+trimmed setup storage and the shared front-end modules. `car_regs` was laid out after its APB
+access decode moved to the shared `car_apb_access`, before its error and counter block moved to
+`car_event_regs`. The other four units were laid out from the RTL before both, which for them
 differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
 
 ## Tile binner
@@ -207,7 +247,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
-| proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
+| proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
 
 ## Known issues
 
@@ -236,16 +276,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
-- The equivalence check of the routed `car_setup`, with the check free to choose the unreset
-  registers' values after reset as it proposed, had no answer on the final netlist after 5,282 s
-  of its 5,400 s budget, when the run was stopped, so that unit is not proved equal to its RTL. On
-  the netlist before the bin-token merge the same job ran out of 1,800 s with no answer
-  (`doc/layout.rst`). These were the two attempts that the sign-off allows, so the miss stands. Synthesis merges
-  copies of its unreset data registers and removes unread and constant ones, which leaves 8,792
-  reference registers without a partner. Release 1.0 goes ahead with this miss listed.
-- The layout runs of this commit shared the machine with other jobs and took up to eight times as
-  long as before; the first equivalence check of `car_bary` ran out of its 1,800 s and a second
-  run proved it (`doc/layout.rst`).
+- The first equivalence check of `car_bary` ran out of its 1,800 s on a loaded machine, at this
+  commit as at the one before, and a second run proved it (`doc/layout.rst`).
 - The KLayout DRC of the platform's deck runs in two parts (`doc/layout.rst`), because the deck in
   one run would take hours on every unit but `car_regs`. Both parts finished on `car_regs`. On the
   other units the cell part finished but the routing part, which checks the router's wires and
@@ -259,10 +291,14 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - The whole block is not laid out as one; each unit is laid out alone with its port constraints
   standing in for its neighbours (`doc/layout.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
-  1.49 million cycles at any scale. It has a limit of 200 cycles a frame and a watchdog on
-  frame-end tokens, and passes under the simulator. Under Verilator in `make coverage` it passed
-  in the clean-clone run of this commit, but it runs for about 37 of the 40 minutes that the
-  coverage target allows a test, so the line stays marked known.
+  1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
+  wrap is not in the coverage figures.
+- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. With
+  the four unit tests alone that were in the list before its top-level tests, the block reached
+  88.3% of lines (1,146 of 1,298), 99.0% of branches and 22 of 22 cover points. The miss is in
+  `car_tex_probe_coef_table.sv`, whose 120 rows with an index above the probe count, and its
+  default row, are never asked for (`car_tex_probe`'s assertion `probe_index_a`). The block has
+  not been measured with the top-level and system tests.
 - Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
   at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
   reached, were removed with their exclusion. A commit during the three-cycle configuration
@@ -274,6 +310,6 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
   (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
   (`car_event_regs`) with the binner,
-  and `car_setup_edge` masks its multiplier selects for a random start state. Their layout,
-  equivalence and DRC figures above were measured on the RTL before these changes, and the two
-  units have not been laid out again.
+  and `car_setup_edge` masks its multiplier selects for a random start state. `car_setup` was laid
+  out again after these changes. The layout, equivalence and DRC figures of `car_regs` were
+  measured on its RTL before them, and it has not been laid out again.

@@ -9,7 +9,7 @@ product.
 The table
 ---------
 
-The table holds 61 live rows, 33 of them in control logic. ``dv/mutants/draw.py`` collects the
+The table holds 81 live rows, 43 of them in control logic. ``dv/mutants/draw.py`` collects the
 statements of a unit's files that one of its fault operators can change, splits them into control
 lines (those that name a valid, ready, pointer, count, state or similar signal) and data lines, and
 draws each group with ``shuf`` from a seeded random source. ``--files`` narrows a draw to some files
@@ -28,7 +28,8 @@ one live control row and one live data row. Rows M01 to M39 were drawn over the 
 which put most of them in setup and coarse, so M40 to M55 were drawn unit by unit to fill the
 gaps. M56 to M63 were drawn for the four binner units that have a testbench of their own, and
 M64 to M71 for the binner's AXI ports, bank and registers, whose faults go to the binner's
-top-level tests.
+top-level tests. M83 to M103 were drawn for the texture unit, one control and one data row for
+each of its units with code of its own, the texel cache's three units last.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +43,8 @@ top-level tests.
    * - ``old``, ``new``
      - the statement, stripped, and its faulty form
    * - ``test``
-     - ``unit:NAME`` runs ``make unit UNIT=NAME``, ``top:NAME`` runs ``make top TEST=NAME``
+     - ``unit:NAME`` runs ``make unit UNIT=NAME``, ``top:NAME`` runs ``make top TEST=NAME``,
+       ``bin:NAME`` and ``tex:NAME`` run ``make bin`` and ``make tex`` with ``TEST=NAME``
    * - ``result``
      - outcome of the last run, the reason for a proof, or the reason for a waiver
 
@@ -164,14 +166,69 @@ exercises that file. The table lists the live rows of each file group.
      - bin_replay
      - M62
      - M63
+   * - ``car_tex_in``
+     - ``unit:tex_front``
+     - tex_in
+     - M83
+     - M84
+   * - ``car_tex_lod``
+     - ``unit:tex_front``
+     - tex_lod
+     - M85
+     - M86 (proved)
+   * - ``car_tex_lod_log2``
+     - ``unit:tex_log2``
+     - tex_lod
+     - none
+     - M97
+   * - ``car_tex_probe``
+     - ``unit:tex_front``
+     - tex_probe
+     - M88
+     - M89
+   * - ``car_tex_addr``
+     - ``unit:tex_front``
+     - tex_addr
+     - M90
+     - M91
+   * - ``car_tex_filter``
+     - ``unit:tex_filter``
+     - tex_filter
+     - M92
+     - M93
+   * - ``car_tex_regs``
+     - ``unit:tex_regs``
+     - tex_regs
+     - M94 (waived)
+     - M95
+   * - ``car_tex_tag``
+     - ``unit:tex_tag``
+     - tex_tag
+     - M98
+     - M99 (proved)
+   * - ``car_tex_fill``
+     - ``unit:tex_tag``
+     - tex_fill
+     - M100
+     - M101 (proved)
+   * - ``car_tex_data``
+     - ``unit:tex_tag``
+     - tex_data
+     - M102
+     - M103
+   * - ``car_tex_top``
+     - ``unit:tex_reset``
+     - tex_top
+     - M96
+     - none
 
 A row's test is the unit testbench of its file, or the extra testbench of that unit
-(``coarse_extra``, ``lod_extra``) that was written for it. ``car_issue`` is instantiated by the
-``order`` testbench, so its faults go there. Before M40 its faults were to go to
+(``coarse_extra``, ``lod_extra``, ``tex_reset``) that was written for it. ``car_issue`` is
+instantiated by the ``order`` testbench, so its faults go there. Before M40 its faults were to go to
 ``top:random``, but no row was ever drawn in it. The delay line, the FIFO and the RAM wrapper are
 used by several units, so they form a unit of their own.
 
-Three file groups fall short of the rule, for reasons of the draw rather than of the tests:
+Five file groups fall short of the rule, for reasons of the draw rather than of the tests:
 
 - ``car_fifo`` has no data line. Every candidate names a pointer, count, push, pop or pending
   signal, and its data moves (``out_q[0] <= out_q[1]``, ``head_o``) hold no operator of the list.
@@ -181,6 +238,10 @@ Three file groups fall short of the rule, for reasons of the draw rather than of
   own and no row.
 - ``car_setup`` joins the front end and the weighting stage and gives one candidate line, its
   busy output. It has no testbench of its own and no row.
+- ``car_tex_lod_log2`` has no control line. Its five candidates are the compares and sums of the
+  logarithm.
+- ``car_tex_top`` has no data line. Its two candidates are the reset and the load of the drain
+  flag ``empty_q``.
 
 The binner's AXI ports, bank and registers have no testbench of their own, so their rows name a
 test of the binner's top-level testbench (``bin:mesh``, ``bin:frames``, ``bin:regs``, run as
@@ -189,6 +250,17 @@ test of the binner's top-level testbench (``bin:mesh``, ``bin:frames``, ``bin:re
 ``car_recip_table`` and ``car_lod_log2_table`` are generated constant tables. ``car_top`` only
 connects the units. The register-file macro models in ``dv/models/`` are simulation models of the
 kit's macros, not RTL, and the ``ram`` testbench checks one of them directly.
+
+The texture unit's front end (``car_tex_in``, ``car_tex_lod``, ``car_tex_probe`` and
+``car_tex_addr``) shares the ``tex_front`` testbench, and the texel cache (``car_tex_tag``,
+``car_tex_fill`` and ``car_tex_data``) the ``tex_tag`` testbench. Each of these files is a unit of
+``draw.py`` of its own, so that each gets a row of each class. The log2 block of ``car_tex_lod`` is
+drawn with that unit, and its faults go to ``tex_log2``. The drain flag of ``car_tex_top`` was given
+the top-level test ``tex:invalidate_full``, whose invalidates wait for that flag. Its row survived
+there, and it is now run against ``tex_reset`` (see New tests). ``car_tex_pkg`` is not drawn from.
+It holds types and two small functions, and its candidates are two enum values, whose fault would
+not build, and the level size that only ``car_tex_addr`` calls. ``car_tex_lod_log2_table``,
+``car_tex_probe_coef_table`` and ``car_tex_srgb_table`` are generated constant tables.
 
 Draws
 ~~~~~
@@ -310,6 +382,43 @@ Draws
    * - M82
      - ``draw.py --units shared --files car_skid.sv --control 1 --data 0 --seed 67 --prefix S``
      - ``car_skid`` had no row; to be numbered on when the table is merged
+   * - M83, M84
+     - ``draw.py --units tex_in --control 1 --data 1 --seed 69``
+     - texture input stage, first draw
+   * - M85, M86
+     - ``draw.py --units tex_lod --files car_tex_lod.sv --control 1 --data 1 --seed 71``
+     - texture LOD stage, first draw
+   * - M87
+     - ``draw.py --units tex_lod --files car_tex_lod_log2.sv --control 0 --data 1 --seed 73``
+     - log2 block of the LOD stage, first draw, killed and then retired when its line went with
+       the cut of that block
+   * - M88, M89
+     - ``draw.py --units tex_probe --control 1 --data 1 --seed 75``
+     - texture probe stage, first draw
+   * - M90, M91
+     - ``draw.py --units tex_addr --control 1 --data 1 --seed 77``
+     - texel addressing, first draw
+   * - M92, M93
+     - ``draw.py --units tex_filter --control 1 --data 1 --seed 79``
+     - texture filter, first draw
+   * - M94, M95
+     - ``draw.py --units tex_regs --control 1 --data 1 --seed 81``
+     - texture register file, first draw
+   * - M96
+     - ``draw.py --units tex_top --control 1 --data 0 --seed 83``
+     - drain flag of the texture unit's top, which has no data line
+   * - M97
+     - ``draw.py --units tex_lod --files car_tex_lod_log2.sv --control 0 --data 1 --seed 85``
+     - in place of M87
+   * - M98, M99
+     - ``draw.py --units tex_tag --control 1 --data 1 --seed 87``
+     - texel cache tag lookup, first draw, after its timing work had been merged
+   * - M100, M101
+     - ``draw.py --units tex_fill --control 1 --data 1 --seed 89``
+     - texel cache line fills, first draw, after its timing work had been merged
+   * - M102, M103
+     - ``draw.py --units tex_data --control 1 --data 1 --seed 91``
+     - texel cache data banks, first draw
 
 In the draw of M31 to M36 the ``<<`` operator still matched inside ``<<<``, which gave M36 a
 fault that does not build. ``draw.py`` was then changed so that ``<<`` and ``>>`` match only as
@@ -321,7 +430,12 @@ the ``regs`` unit, and ``--prefix`` was added, in a commit of their own ahead of
 M74, and ``car_event_regs`` joined it the same way ahead of M76. ``car_packet_parse`` joined the
 ``setup`` unit, with the ``setup_front`` testbench as its test, ahead of M78, and the new files of
 the binner's front end and bin walk joined their units ahead of M79 and M80, and ``car_skid`` joined
-the ``shared`` unit, with the ``setup_front`` testbench as its test, ahead of M81 and M82. Each draw from M40 on was committed before its rows were run.
+the ``shared`` unit, with the ``setup_front`` testbench as its test, ahead of M81 and M82. The
+texture unit's ten units joined ``draw.py`` in a commit of their own, and the ``tex:`` tests of
+``run.sh`` in the next one, ahead of M83. Each draw from M40 on was committed before its rows were
+run. M83 to M96 were committed and run first. The cache rows M98 to M103 were drawn once the cache's
+timing work (tags in flops, a registered input ready, the fill's block shift a stage earlier) had
+reached the main line, and were committed with M97 before they were run.
 
 M54 was drawn from the weighting term blocks only, not from ``car_setup_weight.sv``, because that
 file is to be split into several files, and a row drawn in it would lose its line.
@@ -374,6 +488,10 @@ Retired rows
    * - M15
      - ``car_setup_front.sv``
      - line gone, the skid and its valid moved to ``car_skid.sv``
+   * - M87
+     - ``car_tex_lod_log2.sv``
+     - line gone, the log2 block was cut after its table read and reads the exponent from its
+       split record
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -447,6 +565,19 @@ these changes. The four proofs passed in the same run, and ``make mutants`` exit
 16 minutes of wall-clock time and 18 minutes of processor time on a machine shared with other jobs
 (load average of about 32 to 36 on 8 cores), 5 minutes for the 54 rows and 11 for the four proofs,
 most of it M32. An earlier run of the same proofs under a lighter load took 7 minutes.
+
+The texture unit's rows were run with ``dv/mutants/run.sh`` and their ids, not in a run of the
+whole table. M83 to M96 were run first, on the RTL from before the cache's timing work and the cut
+of the LOD stage's log2 block. Both then reached the main line, M87 lost its line, and M97 to M103
+were drawn. The 20 live rows were run together with ``MUTANT_JOBS=4``, which took about one minute
+of wall-clock time with the tests on the unchanged tree. 15 were killed and M86, M94, M96, M99 and
+M101 survived. The new ``tex_reset`` testbench was written for M96. The main line then changed the
+tag unit's reference counts and the address, data, LOD and register units, every row still found
+its text, and the 20 rows were run once more on that RTL, M96 against ``tex_reset``. 16 were
+killed, M86, M99 and M101 survived and were proved equivalent, and M94 survived and is waived. Each
+unit test takes one or two seconds under the simulator, so these rows add little to ``make
+mutants``, and the three proofs took 6, 24 and 14 seconds. So 81 live rows stand: 72 killed, 7
+proved equivalent and 2 waived.
 
 .. list-table::
    :header-rows: 1
@@ -824,8 +955,128 @@ most of it M32. An earlier run of the same proofs under a lighter load took 7 mi
      - skid register resets full
      - ``unit:setup_front``
      - killed (assertion)
+   * - M83
+     - tex_in
+     - control
+     - ``op_valid_q`` resets to one
+     - ``unit:tex_front``
+     - killed (assertion)
+   * - M84
+     - tex_in
+     - data
+     - infinity and NaN test of an input inverted
+     - ``unit:tex_front``
+     - killed
+   * - M85
+     - tex_lod
+     - control
+     - ``major_valid_q`` resets to one
+     - ``unit:tex_front``
+     - killed
+   * - M86
+     - tex_lod
+     - data
+     - minimum LOD taken with ``<=``
+     - ``unit:tex_front``
+     - proved equivalent, survives its test
+   * - M88
+     - tex_probe
+     - control
+     - output FIFO popped with ``||``
+     - ``unit:tex_front``
+     - killed (assertion)
+   * - M89
+     - tex_probe
+     - data
+     - ``upper_q`` resets to one
+     - ``unit:tex_front``
+     - killed
+   * - M90
+     - tex_addr
+     - control
+     - ``align_valid_q`` resets to one
+     - ``unit:tex_front``
+     - killed (assertion)
+   * - M91
+     - tex_addr
+     - data
+     - texel outside flag set by default
+     - ``unit:tex_front``
+     - killed
+   * - M92
+     - tex_filter
+     - control
+     - ``m_axis_tlast_o`` low
+     - ``unit:tex_filter``
+     - killed
+   * - M93
+     - tex_filter
+     - data
+     - FP16 rounding up with ``||``
+     - ``unit:tex_filter``
+     - killed (assertion)
+   * - M94
+     - tex_regs
+     - control
+     - ``p2_valid_q`` resets to one
+     - ``unit:tex_regs``
+     - waived, survives its test
+   * - M95
+     - tex_regs
+     - data
+     - queued sequence set at the end of each sequence
+     - ``unit:tex_regs``
+     - killed (watchdog)
+   * - M96
+     - tex_top
+     - control
+     - drain flag resets to zero
+     - ``unit:tex_reset``
+     - killed, survived ``tex:invalidate_full``
+   * - M97
+     - tex_lod
+     - data
+     - exponent bias added
+     - ``unit:tex_log2``
+     - killed
+   * - M98
+     - tex_tag
+     - control
+     - stage 1 takes a pass only while it is full
+     - ``unit:tex_tag``
+     - killed (watchdog)
+   * - M99
+     - tex_tag
+     - data
+     - error bit set as a line is allocated (drawn at its drop)
+     - ``unit:tex_tag``
+     - proved equivalent, survives its test
+   * - M100
+     - tex_fill
+     - control
+     - stage B moves only while stage C is full
+     - ``unit:tex_tag``
+     - killed (assertion)
+   * - M101
+     - tex_fill
+     - data
+     - level clamp with ``>``
+     - ``unit:tex_tag``
+     - proved equivalent, survives its test
+   * - M102
+     - tex_data
+     - control
+     - ``rd_valid_q`` resets to one
+     - ``unit:tex_tag``
+     - killed
+   * - M103
+     - tex_data
+     - data
+     - head error starts at one
+     - ``unit:tex_tag``
+     - killed
 
-Every live row but the waived M48 is killed or proved, and each file group of the units
+Every live row but the waived M48 and M94 is killed or proved, and each file group of the units
 table with a testbench of its own has at least one killed or proved row of each class, apart
 from the gaps named there. The ``ram`` testbench kills no control fault, because the wrapper's
 only control line is the row select, and M44 proves that fault harmless at every shape of the
@@ -838,7 +1089,7 @@ line it used.
 New tests
 ---------
 
-Three testbenches were added for rows that survived their first test. Their expected values
+Four testbenches were added for rows that survived their first test. Their expected values
 come from the interface specification, not from the RTL.
 
 - ``make unit UNIT=coarse_extra`` sends tokens to ``car_coarse`` with random output stalls and
@@ -854,16 +1105,26 @@ come from the interface specification, not from the RTL.
   the pipeline fills after a reset, and the exact results that follow (Arithmetic, Reset). It
   resets both blocks 40 times and drives negative operands and -0 from the first cycle. It was
   written for M24, which has left the table, and it stays in the regression.
+- ``make unit UNIT=tex_reset`` resets ``car_tex_top`` 300 times, between random register writes
+  that load descriptors and IRQ_EN, set the descriptor error flag and start commits and
+  invalidates, so that about 130 of the resets fall inside a sequence. It takes the register
+  addresses and reset values from the Registers section of the texture interface, not from the
+  package. It checks the outputs that Clock and reset names, in reset, in cycle 1 and from cycle 2
+  on, and reads ``STATUS`` once in cycles 2 to 12, with the access phase in cycle 1 (one wait
+  state), in cycle 2 or later. ``STATUS`` must read zero, because no request has been accepted and
+  no sequence written since the reset. It then reads the reset value of every register. M96 left
+  the drain flag low in cycle 1, so ``STATUS.busy`` read one in cycle 2.
 
 No new test was needed for M31 to M63. Each of them was killed by its own unit test, or by
-``top:regs`` for ``car_regs``, or was proved or waived.
+``top:regs`` for ``car_regs``, or was proved or waived. Of M83 to M103 only M96 needed one.
 
 Equivalence proofs
 ------------------
 
-M20, M32, M38 and M44 cannot be killed by any test, because the faulty design computes the same
-outputs. Each has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold)
-with the copy in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every
+M20, M32, M38, M44, M86, M99 and M101 cannot be killed by any test, because the faulty design
+computes the same outputs, or the same outputs for every input that its neighbours can give. Each
+has an eqy job in ``dv/mutants/equiv/ID.eqy`` that compares the product tree (gold) with the copy
+in ``build/mutants/ID`` (gate). ``dv/mutants/equiv/prove.sh`` runs the job of every
 row whose result starts with ``proved:``, or of the ids given. It first checks that the copy
 differs from ``rtl/`` in the row's file alone, and runs ``dv/mutants/run.sh ID`` to remake it when
 not. A row is proved only when eqy ends with ``DONE (PASS, rc=0)``. A failed or undecided
@@ -895,9 +1156,23 @@ by default, and the jobs run side by side, as many as the cores hold at that cou
      - ``car_ram_1r1w`` at the block's five RAM shapes, macro path
      - registers matched by name, ``sat`` strategy
      - 24 s
+   * - M86
+     - ``car_tex_lod``
+     - combinational, registers matched by name, ``sat`` strategy
+     - 6 s
+   * - M99
+     - ``car_tex_tag`` at 2 sets and 2 ways, read through ``tag_filled.sv``
+     - from reset, the two bits of every line in one merged partition, ``abc pdr`` there and
+       ``sat`` elsewhere
+     - 24 s
+   * - M101
+     - ``car_tex_fill`` read through ``fill_levels.sv``
+     - combinational, registers matched by name, ``sat`` strategy
+     - 14 s
 
 Run times are wall-clock times of the ``prove.sh`` run named under Results, with ``EQY_JOBS=2``
-on a shared machine.
+on a shared machine. The times of M86, M99 and M101 are from ``dv/mutants/equiv/prove.sh M86 M99
+M101``.
 
 The jobs of M20 and M32 keep ``car_setup_edge`` and ``car_setup_vertex`` as black boxes. Their
 sources are the same in both trees, which the copy check ensures, so their outputs are matched by
@@ -942,11 +1217,50 @@ X there in both designs. As a check of the method, the job was run on a copy tha
 loads the inverted row, so that the register holds row 1 after a read. eqy failed the ``rdata_o``
 partition of all five shapes and failed the job.
 
+M86 changes the compare that raises the biased level to the descriptor's minimum from ``<`` to
+``<=``. The two differ only where the level equals the minimum, and either arm then gives that
+value. The job keeps the FP32 blocks, the delay line, the log2 blocks and the output FIFO of
+``car_tex_lod`` as black boxes (their module names carry the instance path, hence the wildcards)
+and proves the registers one cycle deep. As a check of the method, the job was run on a copy with
+the compare turned into ``>``, and eqy failed the ``raised`` partition.
+
+M99 was drawn at the clear of the error bit when a line is dropped (line 373 at the draw). The
+reference count rework then moved that statement, and the runner's nearest match for its text is
+now the same clear in the allocation branch, so the fault sets the error bit of a line as it is
+allocated. In both places the bit is set on a line that is not filled, and the line's fill or its
+next allocation sets the bit again before it can be read. The bit is seen only through
+``line_error_o``, and ``car_tex_data`` reads the error bits of a pass's lines only once all of them
+are filled. A release names only a filled line, because the FIFO head waits for its lines, which
+``tag_release_filled_a`` checks in every test that holds the tag unit. The job reads both trees
+through ``dv/mutants/equiv/tag_filled.sv``, which holds these two rules: it passes a release on
+only for a filled line, and shows an error bit only while its line is filled. The tag unit is
+elaborated with 2 sets and 2 ways a bank (16 lines), the size of the w2 task of its formal proof,
+because at the full size of 256 lines the partition of the tag writes had not ended after 18
+minutes, and the solver ran out of memory on it. Every register starts from its reset value, as in
+the job of M32. The error and filled bits, the drop and release nets and the ports between them are
+left unmatched, so that one partition holds both bits of every line in both designs. The partitions
+that read a drop or an error bit (the valid bits, the two outputs and stage 2's hits and ways) are
+merged into it, because a matched net is a free input of every partition that does not drive it.
+That partition is proved with ``abc pdr`` and the others with the ``sat`` strategy. A first version
+without the merge failed, with the filled bits free in the partitions of ``line_error_o`` and stage
+2's hits. As a check of the method, the job was run on a copy that carries M99 and also keeps the
+error bit when the line is filled, so that it shows. eqy found the merged partition not equivalent
+and failed the job. A run of the same job at 2 sets and 4 ways proved every partition but
+stage 1's hits within two minutes and was stopped after twelve minutes on that one.
+
+M101 changes the level clamp of ``car_tex_fill`` from ``>=`` to ``>``, which differs only for
+level 15. A descriptor has at most 15 levels (1 + floor(log2(16384))) and the LOD stage clamps the
+level to the last one, so no miss carries level 15. The job reads both trees through
+``dv/mutants/equiv/fill_levels.sv``, which maps a level of 15 to 14 at the miss input, and leaves
+that mapped input unmatched, so that it stays inside the partitions that read it. The registers
+are then matched by name and proved one cycle deep. As a check of the method, the job was run on a
+copy whose clamp starts at level 13, and eqy failed it.
+
 Waived rows
 -----------
 
-M48 is waived, the only waiver of the table. Its line lies in the simulation-only checks of
-``car_recip`` (inside ```ifndef SYNTHESIS``) and feeds only the assertion
+M48 and M94 are waived, and the table allows no further waiver. M48's line lies in the
+simulation-only checks of ``car_recip`` (inside ```ifndef SYNTHESIS``) and feeds only the assertion
 ``estimate_in_range_a``, which checks that the second Newton-Raphson estimate lies in [0.5, 1). The
 design and its outputs are unchanged, so neither a test nor a proof of the design can tell the two
 apart. The fault moves the range check from normal operands to zero, infinite and NaN ones, which
@@ -954,14 +1268,32 @@ go through the same mantissa path, and the ``recip`` testbench sends both kinds.
 run and survives its test. M55 was drawn so that ``car_recip`` keeps a control row that measures
 its testbench.
 
+M94 resets ``p2_valid_q``, the valid bit of the second stage of the level table's pipeline in
+``car_tex_regs``, to one. In cycle 2 after a reset the third stage then writes one entry of the
+table, at the slot and level held by the stage registers, which have no reset. Every slot is
+invalid after a reset until a commit, and a commit's 120 steps rewrite every entry of the table
+before its descriptor check sets ``SLOT_OK``. The units read the table only for a valid slot, so
+no test can see the entry. The tables of the two designs differ, so a proof of
+``car_tex_regs`` alone must fail, and a proof that reads the table only for valid slots needs the
+invariant that each valid slot's entries match its committed descriptor, which holds the running
+sums of a commit. No such proof was attempted. The row is still run and survives its test, and
+M95 measures the same testbench.
+
 Known limits
 ------------
 
 - ``draw.py`` skips the lines of an assertion but not the other simulation-only code inside
   ```ifndef SYNTHESIS``, which is how M48 was drawn. Excluding those blocks would change the
   candidate lists of later draws, so it has not been done.
-- The units table has three gaps: no data row for ``car_fifo`` and no row for ``car_delay`` or
-  ``car_setup``, for the reasons given there.
+- The units table has five gaps: no data row for ``car_fifo`` or ``car_tex_top``, no control row
+  for ``car_tex_lod_log2``, and no row for ``car_delay`` or ``car_setup``, for the reasons given
+  there. ``car_tex_pkg`` is not drawn from.
+- M99 is proved for a tag unit of 16 lines, not for the product's 256, and under two rules of its
+  neighbours, that a release names a filled line and that an error bit is read only for a filled
+  line. The first is checked by the assertion ``tag_release_filled_a`` in every test that holds the
+  tag unit, the second is how ``car_tex_data`` is written, and neither is proved.
+- M101 is proved for misses of levels 0 to 14. That no miss has level 15 follows from the
+  descriptor check and the LOD clamp, and is not proved.
 - M44 is proved for the five RAM shapes of the block at their present widths and depths, not for
   every parameter of the wrapper, and from the first read on.
 - ``make unit UNIT=bin_front`` and ``make unit UNIT=bin_walk`` exit with zero after ``TEST

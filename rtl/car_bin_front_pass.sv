@@ -367,12 +367,29 @@ module car_bin_front_pass
   pend_t        pend_base;
   slack_t       slack_base;
   car_bin_num_t unl_wait_base;
+  pend_t        pend_old_less;
+  car_bin_num_t unl_wait_old_less;
+  logic         move_q;
+
+  // The counts of an ended pass move to the old counts in the cycle after the pass end is sent.
+  // The move was made in the same cycle, which put the output ready at the head of the old
+  // count's adder. Credits of that cycle still find the pass in pend_q, and nothing is admitted
+  // before the next pass opens.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_q <= 1'b0;
+    end else begin
+      move_q <= end_send;
+    end
+  end
 
   always_comb begin
     pend_base     = pend_q - (unl_cur ? pend_t'(unlisted_i) : '0) - pend_t'(res_cur);
     slack_base    = slack_q + (unl_cur ? slack_t'(unlisted_i) : '0)
                   + slack_t'(res_cur && !resolved_alloc_i);
     unl_wait_base = unl_wait_q - car_bin_num_t'(unl_cur);
+    pend_old_less = pend_old_q - (unl_old ? pend_t'(unlisted_i) : '0) - pend_t'(res_old);
+    unl_wait_old_less = unl_wait_old_q - car_bin_num_t'(unl_old);
     pend_d        = pend_base + pend_new_q;
     slack_d       = admit ? slack_base - slack_t'(item_bins_i) : slack_base;
     unl_wait_d    = admit ? unl_wait_base + 1'b1 : unl_wait_base;
@@ -392,18 +409,18 @@ module car_bin_front_pass
     end else begin
       slack_q    <= slack_d;
       pend_new_q <= admit ? pend_t'(item_bins_i) : '0;
-      // No triangle is admitted while the pass end is sent, so the base counts are the final ones.
-      if (end_send) begin
+      // No triangle is admitted from the pass end to the next open, so the base counts are the
+      // final ones.
+      if (move_q) begin
         pend_q         <= '0;
         unl_wait_q     <= '0;
-        pend_old_q     <= pend_old_q - (unl_old ? pend_t'(unlisted_i) : '0) - pend_t'(res_old)
-                        + pend_base + pend_new_q;
-        unl_wait_old_q <= unl_wait_old_q - car_bin_num_t'(unl_old) + unl_wait_base;
+        pend_old_q     <= pend_old_less + pend_d;
+        unl_wait_old_q <= unl_wait_old_less + unl_wait_base;
       end else begin
         pend_q         <= pend_d;
         unl_wait_q     <= unl_wait_d;
-        pend_old_q     <= pend_old_q - (unl_old ? pend_t'(unlisted_i) : '0) - pend_t'(res_old);
-        unl_wait_old_q <= unl_wait_old_q - car_bin_num_t'(unl_old);
+        pend_old_q     <= pend_old_less;
+        unl_wait_old_q <= unl_wait_old_less;
       end
     end
   end
@@ -554,6 +571,7 @@ module car_bin_front_pass
   `CAR_ASSERT(open_free_bank_a, pass_open_o |-> bank_free_i[pass_bank_o])
   `CAR_ASSERT(open_close_apart_a, !(pass_open_o && pass_close_o))
   `CAR_ASSERT(no_admit_at_end_a, !(admit && end_send))
+  `CAR_ASSERT(no_admit_at_move_a, !(admit && move_q))
   `CAR_ASSERT(rec_room_a, open_q && state_q == StateRun |->
               32'(rec_left_q) + 32'(rec_q) == 32'(region.rec_cap))
   `CAR_ASSERT(tok_room_a, open_q && state_q == StateRun |->

@@ -38,27 +38,74 @@ module car_setup_edge
   localparam int unsigned ProductRows = 5;
   localparam int unsigned GammaRows = 2 * ProductRows + 1;
   localparam int unsigned EmulRows = 2 * CarTileW;  // one per tile coordinate bit
+  localparam int unsigned GammaCarryLow = 2;
+  localparam int unsigned ECarryLow = TileExp + 4;
 
   typedef logic signed [ClipW-1:0] clip_t;
   typedef logic signed [BoxW-1:0] box_coord_t;
 
-  // Nine partial products of a 24 by 24 product, indexed by the digits of the two operands.
-  // The top digit of each operand is signed and the others are not.
+  // Nine partial products of a 24 by 24 product, named by the digits of the two operands.
+  // The top digit of each operand is signed and the others are not. A piece of two low digits
+  // is never negative, and the top piece lands at bit 32, where gamma keeps 16 bits of it, so
+  // these five are held without a sign bit.
   typedef logic signed [DigitW:0] digit_t;
   typedef logic signed [2*DigitW:0] piece_t;
-  typedef piece_t [Digits-1:0][Digits-1:0] pp_t;
+  typedef logic [2*DigitW-1:0] low_piece_t;
+
+  typedef struct packed {
+    low_piece_t p22;
+    piece_t     p21;
+    piece_t     p20;
+    piece_t     p12;
+    low_piece_t p11;
+    low_piece_t p10;
+    piece_t     p02;
+    low_piece_t p01;
+    low_piece_t p00;
+  } pp_t;
 
   typedef struct packed {
     logic [CarEdgeW-1:0] sum;
     logic [CarEdgeW-1:0] carry;
   } csa_t;
 
+  // Gamma in carry-save form. Its two low carry bits are zero, because the reduction tree shifts
+  // every carry at least two places, so they are not held.
+  typedef struct packed {
+    logic [CarGammaW-1:0]             sum_row;
+    logic [CarGammaW-1:GammaCarryLow] carry_row;
+  } gamma_csa_t;
+
+  // First-tile sum before gamma. The rows start at bit TileExp, and the tree shifts every carry
+  // four more places, so the low bits are zero and are not held.
+  typedef struct packed {
+    logic [CarEdgeW-1:TileExp]   sum_row;
+    logic [CarEdgeW-1:ECarryLow] carry_row;
+  } e_part_t;
+
+  // E with gamma added, whose carries start one place above the rows
+  typedef struct packed {
+    logic [CarEdgeW-1:0]         sum_row;
+    logic [CarEdgeW-1:TileExp+1] carry_row;
+  } e_csa_t;
+
   typedef struct packed {
     car_fix_t a;
     car_fix_t b;
   } operands_t;
 
-  // Values handed from group to group, each group register serving three stages
+  // Values handed from group to group, each group register serving three stages. The middle
+  // group holds only the first E, and the late group takes the other two from the adder.
+  typedef struct packed {
+    car_ab_t [2:0]    alpha;
+    car_ab_t [2:0]    beta;
+    car_tile_box_t    tiles;
+    logic             empty;
+    car_gamma_t [2:0] gamma;
+    car_edge_t        e0;
+    car_edge_t        area;
+  } mid_t;
+
   typedef struct packed {
     car_ab_t [2:0]    alpha;
     car_ab_t [2:0]    beta;
@@ -67,7 +114,7 @@ module car_setup_edge
     car_gamma_t [2:0] gamma;
     car_edge_t [2:0]  e;
     car_edge_t        area;
-  } geom_t;
+  } late_t;
 
   function automatic digit_t digit(car_fix_t value, int unsigned k);
     if (k == Digits - 1) begin
@@ -78,29 +125,42 @@ module car_setup_edge
 
   // Pieces of 8 by 8 bits, because a 12 by 12 piece was mapped to an array multiplier that left
   // no margin at the clock
+  function automatic piece_t digit_product(car_fix_t a, car_fix_t b, int unsigned i,
+                                           int unsigned j);
+    return piece_t'(digit(a, i) * digit(b, j));
+  endfunction
+
   function automatic pp_t partial(car_fix_t a, car_fix_t b);
     pp_t pp;
-    for (int i = 0; i < Digits; i++) begin
-      for (int j = 0; j < Digits; j++) begin
-        pp[i][j] = piece_t'(digit(a, i) * digit(b, j));
-      end
-    end
+    pp.p22 = low_piece_t'(digit_product(a, b, 2, 2));
+    pp.p21 = digit_product(a, b, 2, 1);
+    pp.p20 = digit_product(a, b, 2, 0);
+    pp.p12 = digit_product(a, b, 1, 2);
+    pp.p11 = low_piece_t'(digit_product(a, b, 1, 1));
+    pp.p10 = low_piece_t'(digit_product(a, b, 1, 0));
+    pp.p02 = digit_product(a, b, 0, 2);
+    pp.p01 = low_piece_t'(digit_product(a, b, 0, 1));
+    pp.p00 = low_piece_t'(digit_product(a, b, 0, 0));
     return pp;
   endfunction
 
-  function automatic logic [CarEdgeW-1:0] place(piece_t piece, int unsigned shift);
-    return CarEdgeW'(piece) << shift;
+  function automatic logic [CarGammaW-1:0] place(piece_t piece, int unsigned shift);
+    return CarGammaW'(piece) << shift;
+  endfunction
+
+  function automatic logic [CarGammaW-1:0] place_low(low_piece_t piece, int unsigned shift);
+    return CarGammaW'(piece) << shift;
   endfunction
 
   // Five rows of one product. Pieces of two low digits are never negative and are shorter than
   // the gap above them, so they share a row with a higher piece.
-  function automatic logic [ProductRows-1:0][CarEdgeW-1:0] product_rows(pp_t pp);
-    logic [ProductRows-1:0][CarEdgeW-1:0] rows;
-    rows[0] = place(pp[2][2], 4 * DigitW) | place(pp[1][1], 2 * DigitW) | place(pp[0][0], 0);
-    rows[1] = place(pp[2][1], 3 * DigitW) | place(pp[1][0], DigitW);
-    rows[2] = place(pp[1][2], 3 * DigitW) | place(pp[0][1], DigitW);
-    rows[3] = place(pp[2][0], 2 * DigitW);
-    rows[4] = place(pp[0][2], 2 * DigitW);
+  function automatic logic [ProductRows-1:0][CarGammaW-1:0] product_rows(pp_t pp);
+    logic [ProductRows-1:0][CarGammaW-1:0] rows;
+    rows[0] = place_low(pp.p22, 4 * DigitW) | place_low(pp.p11, 2 * DigitW) | place_low(pp.p00, 0);
+    rows[1] = place(pp.p21, 3 * DigitW) | place_low(pp.p10, DigitW);
+    rows[2] = place(pp.p12, 3 * DigitW) | place_low(pp.p01, DigitW);
+    rows[3] = place(pp.p20, 2 * DigitW);
+    rows[4] = place(pp.p02, 2 * DigitW);
     return rows;
   endfunction
 
@@ -224,13 +284,14 @@ module car_setup_edge
   // Stage i multiplies the operands of gamma_i, registered one stage ahead (the first pair on
   // entry). Stage i + 1 compresses both products and the subtraction to two rows, and stage
   // i + 2 adds them.
-  operands_t                                op_d       [2];
-  operands_t                                op_q       [2];
-  pp_t                                      pp_q       [2];
-  logic       [GammaRows-1:0][CarEdgeW-1:0] gamma_rows;
-  csa_t                                     gamma_csa;
-  csa_t                                     gamma_q;
-  car_gamma_t                               gamma_new;
+  operands_t                                 op_d        [2];
+  operands_t                                 op_q        [2];
+  pp_t                                       pp_q        [2];
+  logic       [GammaRows-1:0][CarGammaW-1:0] gamma_rows;
+  logic       [CarGammaW-1:0]                gamma_sum;
+  logic       [CarGammaW-1:0]                gamma_carry;
+  gamma_csa_t                                gamma_q;
+  car_gamma_t                                gamma_new;
 
   always_comb begin
     unique case (1'b1)
@@ -251,24 +312,24 @@ module car_setup_edge
 
   // The second product is subtracted as its inverted rows plus one for each row.
   always_comb begin
-    logic [ProductRows-1:0][CarEdgeW-1:0] first_rows;
-    logic [ProductRows-1:0][CarEdgeW-1:0] second_rows;
+    logic [ProductRows-1:0][CarGammaW-1:0] first_rows;
+    logic [ProductRows-1:0][CarGammaW-1:0] second_rows;
     first_rows  = product_rows(pp_q[0]);
     second_rows = product_rows(pp_q[1]);
     for (int r = 0; r < ProductRows; r++) begin
       gamma_rows[r]             = first_rows[r];
       gamma_rows[ProductRows+r] = ~second_rows[r];
     end
-    gamma_rows[2*ProductRows] = CarEdgeW'(ProductRows);
+    gamma_rows[2*ProductRows] = CarGammaW'(ProductRows);
   end
 
   car_setup_weight_csa #(
       .Rows (GammaRows),
-      .Width(CarEdgeW)
+      .Width(CarGammaW)
   ) u_gamma_csa (
       .rows_i (gamma_rows),
-      .sum_o  (gamma_csa.sum),
-      .carry_o(gamma_csa.carry)
+      .sum_o  (gamma_sum),
+      .carry_o(gamma_carry)
   );
 
   always_ff @(posedge clk_i) begin
@@ -280,11 +341,13 @@ module car_setup_edge
       pp_q[1] <= partial(op_q[1].a, op_q[1].b);
     end
     if (adv_i && (|stage_i[3:1])) begin
-      gamma_q <= gamma_csa;
+      gamma_q <= '{sum_row: gamma_sum, carry_row: gamma_carry[CarGammaW-1:GammaCarryLow]};
     end
   end
 
-  assign gamma_new = car_gamma_t'(segment_add(gamma_q.sum, gamma_q.carry));
+  assign gamma_new = car_gamma_t'(segment_add(
+      CarEdgeW'(gamma_q.sum_row), CarEdgeW'({gamma_q.carry_row, GammaCarryLow'(0)})
+  ));
 
   // STAGE 1: BOX AGAINST CLIP
   clip_t         inter_x0;
@@ -315,17 +378,20 @@ module car_setup_edge
   // E_i = 2048 (alpha_i x0 + beta_i y0) + gamma_i. Stage 2 + i reduces one row per tile
   // coordinate bit, with alpha_i and beta_i registered a stage ahead. Stage 3 + i adds gamma_i
   // in carry-save form, and stage 4 + i resolves the sum.
-  geom_t                                   mid_q;  // stages 3 to 5
-  geom_t                                   late_q;  // stages 6 and 7
+  mid_t                                    mid_q;  // stages 3 to 5
+  late_t                                   late_q;  // stages 6 and 7
   car_ab_t                                 e_alpha_d;
   car_ab_t                                 e_beta_d;
   car_ab_t                                 e_alpha_q;
   car_ab_t                                 e_beta_q;
   logic       [EmulRows-1:0][CarEdgeW-1:0] e_rows;
-  csa_t                                    e_part;
-  csa_t                                    e_part_q;
+  logic       [CarEdgeW-1:0]               e_part_sum;
+  logic       [CarEdgeW-1:0]               e_part_carry;
+  e_part_t                                 e_part_q;
   car_gamma_t                              e_gamma;
-  csa_t                                    e_q;
+  e_csa_t                                  e_q;
+  csa_t                                    e_full;
+  logic       [CarEdgeW-1:0]               e_full_carry;
   car_edge_t                               e_new;
 
   always_comb begin
@@ -357,8 +423,8 @@ module car_setup_edge
       .Width(CarEdgeW)
   ) u_e_csa (
       .rows_i (e_rows),
-      .sum_o  (e_part.sum),
-      .carry_o(e_part.carry)
+      .sum_o  (e_part_sum),
+      .carry_o(e_part_carry)
   );
 
   always_comb begin
@@ -375,14 +441,21 @@ module car_setup_edge
       e_beta_q  <= e_beta_d;
     end
     if (adv_i && (|stage_i[4:2])) begin
-      e_part_q <= e_part;
+      e_part_q <= '{
+          sum_row: e_part_sum[CarEdgeW-1:TileExp],
+          carry_row: e_part_carry[CarEdgeW-1:ECarryLow]
+      };
     end
     if (adv_i && (|stage_i[5:3])) begin
-      e_q <= compress(e_part_q.sum, e_part_q.carry, CarEdgeW'(e_gamma));
+      e_q <= '{sum_row: e_full.sum, carry_row: e_full_carry[CarEdgeW-1:TileExp+1]};
     end
   end
 
-  assign e_new = car_edge_t'(segment_add(e_q.sum, e_q.carry));
+  assign e_full = compress(
+      {e_part_q.sum_row, TileExp'(0)}, {e_part_q.carry_row, ECarryLow'(0)}, CarEdgeW'(e_gamma)
+  );
+  assign e_full_carry = e_full.carry;
+  assign e_new = car_edge_t'(segment_add(e_q.sum_row, {e_q.carry_row, (TileExp + 1)'(0)}));
 
   // AREA
   car_edge_t area_first;
@@ -395,7 +468,6 @@ module car_setup_edge
   // GROUP REGISTERS
   always_ff @(posedge clk_i) begin
     if (adv_i && stage_i[2]) begin
-      mid_q          <= '0;
       mid_q.alpha    <= alpha_q;
       mid_q.beta     <= beta_q;
       mid_q.tiles    <= tiles_q;
@@ -407,13 +479,18 @@ module car_setup_edge
     end
     if (adv_i && stage_i[4]) begin
       mid_q.gamma[2] <= gamma_new;
-      mid_q.e[0]     <= e_new;
+      mid_q.e0       <= e_new;
       mid_q.area     <= area_first;
     end
     if (adv_i && stage_i[5]) begin
-      late_q      <= mid_q;
-      late_q.e[1] <= e_new;
-      late_q.area <= area_all;
+      late_q.alpha <= mid_q.alpha;
+      late_q.beta  <= mid_q.beta;
+      late_q.tiles <= mid_q.tiles;
+      late_q.empty <= mid_q.empty;
+      late_q.gamma <= mid_q.gamma;
+      late_q.e[0]  <= mid_q.e0;
+      late_q.e[1]  <= e_new;
+      late_q.area  <= area_all;
     end
     if (adv_i && stage_i[6]) begin
       late_q.e[2] <= e_new;
@@ -453,6 +530,11 @@ module car_setup_edge
 
   `CAR_ASSERT_INIT(edge_fits_adder_a, CarEdgeW <= CarSegAddW)
   `CAR_ASSERT(entry_spacing_a, entry_i |-> !(|stage_i[Window-2:0]))
+  // The low bits that the carry-save registers drop
+  `CAR_ASSERT(gamma_carry_low_a, |stage_i[3:1] |-> gamma_carry[GammaCarryLow-1:0] == '0)
+  `CAR_ASSERT(e_part_low_a,
+              |stage_i[4:2] |-> e_part_sum[TileExp-1:0] == '0 && e_part_carry[ECarryLow-1:0] == '0)
+  `CAR_ASSERT(e_carry_low_a, |stage_i[5:3] |-> e_full_carry[TileExp:0] == '0)
   `CAR_ASSERT(cull_inputs_known_a, stage_i[6] |-> !$isunknown({area_zero_o, area_neg_o, empty_o}))
   `CAR_ASSERT(result_known_a, stage_i[7] |-> !$isunknown({alpha_o, beta_o, gamma_o, e_o, area2_o}))
 

@@ -35,12 +35,13 @@ module car_setup_front
   typedef logic signed [ClipW-1:0] clip_t;
   typedef logic [BeatIndexW-1:0] beat_index_t;
 
-  // Inclusive pixel bounds, empty when x0 > x1 or y0 > y1
+  // Inclusive pixel bounds, empty when x0 > x1 or y0 > y1. Only the upper bounds can go
+  // below zero.
   typedef struct packed {
-    clip_t y1;
-    clip_t x1;
-    clip_t y0;
-    clip_t x0;
+    clip_t    y1;
+    clip_t    x1;
+    car_pix_t y0;
+    car_pix_t x0;
   } clip_box_t;
 
   // Bin clip that is off, wider than any viewport, so the intersection leaves the clip as it is
@@ -54,8 +55,8 @@ module car_setup_front
     car_draw_t                    draw;
     clip_t                        y1;
     clip_t                        x1;
-    clip_t                        y0;
-    clip_t                        x0;
+    car_pix_t                     y0;
+    car_pix_t                     x0;
     car_offset_t [CarSamples-1:0] pattern;
     car_sbox_t                    sbox;  // box of the 4x pattern, used only in 4x
   } draw_info_t;
@@ -73,9 +74,17 @@ module car_setup_front
     logic [CarUvSets-1:0] set_bad;
   } checks_t;
 
+  // A held vertex keeps the snapped x and y at their fixed-point width
   typedef struct packed {
-    car_vertex_beat_t vertex;
-    checks_t          checks;
+    car_fp_t  v1;
+    car_fp_t  u1;
+    car_fp_t  v0;
+    car_fp_t  u0;
+    car_fp_t  w;
+    car_fp_t  z;
+    car_fix_t y;
+    car_fix_t x;
+    checks_t  checks;
   } held_vertex_t;
 
   // Everything a triangle carries past the edge arithmetic
@@ -90,8 +99,25 @@ module car_setup_front
     car_fp_t [2:0] v1;
   } carry_t;
 
+  // The same past the edge unit, which alone reads the clip below zero
+  typedef struct packed {
+    car_prim_id_t prim_id;
+    car_draw_t draw;
+    car_pix_box_t clip;
+    car_offset_t [CarSamples-1:0] pattern;
+    car_sbox_t sbox;
+    car_fp_t [2:0] z;
+    car_fp_t [2:0] w;
+    car_fp_t [2:0] u0;
+    car_fp_t [2:0] v0;
+    car_fp_t [2:0] u1;
+    car_fp_t [2:0] v1;
+  } late_carry_t;
+
   function automatic draw_info_t make_draw(car_token_t token, car_state_regs_t regs);
     draw_info_t info;
+    clip_t      x0;
+    clip_t      y0;
     clip_t      scissor_x1;
     clip_t      scissor_y1;
     info.draw.tex        = token.tex;
@@ -102,18 +128,20 @@ module car_setup_front
     info.draw.msaa4x     = token.msaa4x;
 
     // Viewport, then scissor
-    info.x0              = clip_t'(regs.vp_x0);
-    info.y0              = clip_t'(regs.vp_y0);
+    x0                   = clip_t'(regs.vp_x0);
+    y0                   = clip_t'(regs.vp_y0);
     info.x1              = clip_t'(regs.vp_x0) + clip_t'(regs.vp_w) - clip_t'(1);
     info.y1              = clip_t'(regs.vp_y0) + clip_t'(regs.vp_h) - clip_t'(1);
     scissor_x1           = clip_t'(regs.sc_x1) - clip_t'(1);
     scissor_y1           = clip_t'(regs.sc_y1) - clip_t'(1);
     if (regs.sc_en) begin
-      if (clip_t'(regs.sc_x0) > info.x0) info.x0 = clip_t'(regs.sc_x0);
-      if (clip_t'(regs.sc_y0) > info.y0) info.y0 = clip_t'(regs.sc_y0);
+      if (clip_t'(regs.sc_x0) > x0) x0 = clip_t'(regs.sc_x0);
+      if (clip_t'(regs.sc_y0) > y0) y0 = clip_t'(regs.sc_y0);
       if (scissor_x1 < info.x1) info.x1 = scissor_x1;
       if (scissor_y1 < info.y1) info.y1 = scissor_y1;
     end
+    info.x0 = car_pix_t'(x0);
+    info.y0 = car_pix_t'(y0);
 
     // Sample box of the pattern. A bin token keeps the 4x mode of the token before it, so the
     // box is formed whatever the mode and the record picks the pixel center in 1x.
@@ -133,8 +161,8 @@ module car_setup_front
 
   function automatic clip_box_t make_bin(car_bin_token_t token);
     clip_box_t bin;
-    bin.x0 = clip_t'(token.x0);
-    bin.y0 = clip_t'(token.y0);
+    bin.x0 = token.x0;
+    bin.y0 = token.y0;
     bin.x1 = clip_t'(token.x1) - clip_t'(1);
     bin.y1 = clip_t'(token.y1) - clip_t'(1);
     return bin;
@@ -146,6 +174,31 @@ module car_setup_front
 
   function automatic clip_t min_clip(clip_t a, clip_t b);
     return (a < b) ? a : b;
+  endfunction
+
+  function automatic car_pix_t max_pix(car_pix_t a, car_pix_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic late_carry_t narrow(carry_t carry);
+    late_carry_t late;
+    late.prim_id = carry.prim_id;
+    late.draw = carry.info.draw;
+    late.clip = '{
+        y1: carry.info.y1[CarPixW-1:0],
+        x1: carry.info.x1[CarPixW-1:0],
+        y0: carry.info.y0,
+        x0: carry.info.x0
+    };
+    late.pattern = carry.info.pattern;
+    late.sbox = carry.info.sbox;
+    late.z = carry.z;
+    late.w = carry.w;
+    late.u0 = carry.u0;
+    late.v0 = carry.v0;
+    late.u1 = carry.u1;
+    late.v1 = carry.v1;
+    return late;
   endfunction
 
   localparam draw_info_t DrawReset = make_draw(car_token_t'('0), CarStateRegsReset);
@@ -352,8 +405,8 @@ module car_setup_front
     end
 
     draw_next    = b2_info_q;
-    draw_next.x0 = max_clip(b2_info_q.x0, bin_next.x0);
-    draw_next.y0 = max_clip(b2_info_q.y0, bin_next.y0);
+    draw_next.x0 = max_pix(b2_info_q.x0, bin_next.x0);
+    draw_next.y0 = max_pix(b2_info_q.y0, bin_next.y0);
     draw_next.x1 = min_clip(b2_info_q.x1, bin_next.x1);
     draw_next.y1 = min_clip(b2_info_q.y1, bin_next.y1);
     if (b2_bin_q) begin
@@ -373,7 +426,17 @@ module car_setup_front
 
   always_ff @(posedge clk_i) begin
     if (hold) begin
-      held_q[pkt_index[0]] <= '{vertex: b2_vertex, checks: b2_checks_q};
+      held_q[pkt_index[0]] <= '{
+          v1: b2_vertex.v1,
+          u1: b2_vertex.u1,
+          v0: b2_vertex.v0,
+          u0: b2_vertex.u0,
+          w: b2_vertex.w,
+          z: b2_vertex.z,
+          y: car_fix_t'(b2_vertex.y),
+          x: car_fix_t'(b2_vertex.x),
+          checks: b2_checks_q
+      };
     end
   end
 
@@ -403,32 +466,28 @@ module car_setup_front
   end
 
   // Group registers, each held for three stages, the closest spacing of two triangles
-  car_fix_t [2:0] entry_x;
-  car_fix_t [2:0] entry_y;
-  carry_t         entry_q;
-  carry_t         mid_q;
-  carry_t         late_q;
+  car_fix_t    [2:0] entry_x;
+  car_fix_t    [2:0] entry_y;
+  carry_t            entry_q;
+  late_carry_t       mid_q;
+  late_carry_t       late_q;
 
-  assign entry_x = {
-    car_fix_t'(b2_vertex.x), car_fix_t'(held_q[1].vertex.x), car_fix_t'(held_q[0].vertex.x)
-  };
-  assign entry_y = {
-    car_fix_t'(b2_vertex.y), car_fix_t'(held_q[1].vertex.y), car_fix_t'(held_q[0].vertex.y)
-  };
+  assign entry_x = {car_fix_t'(b2_vertex.x), held_q[1].x, held_q[0].x};
+  assign entry_y = {car_fix_t'(b2_vertex.y), held_q[1].y, held_q[0].y};
 
   always_ff @(posedge clk_i) begin
     if (adv && tri_keep) begin
       entry_q.prim_id <= first_id;
       entry_q.info <= draw_q;
-      entry_q.z <= {b2_vertex.z, held_q[1].vertex.z, held_q[0].vertex.z};
-      entry_q.w <= {b2_vertex.w, held_q[1].vertex.w, held_q[0].vertex.w};
-      entry_q.u0 <= {b2_vertex.u0, held_q[1].vertex.u0, held_q[0].vertex.u0};
-      entry_q.v0 <= {b2_vertex.v0, held_q[1].vertex.v0, held_q[0].vertex.v0};
-      entry_q.u1 <= {b2_vertex.u1, held_q[1].vertex.u1, held_q[0].vertex.u1};
-      entry_q.v1 <= {b2_vertex.v1, held_q[1].vertex.v1, held_q[0].vertex.v1};
+      entry_q.z <= {b2_vertex.z, held_q[1].z, held_q[0].z};
+      entry_q.w <= {b2_vertex.w, held_q[1].w, held_q[0].w};
+      entry_q.u0 <= {b2_vertex.u0, held_q[1].u0, held_q[0].u0};
+      entry_q.v0 <= {b2_vertex.v0, held_q[1].v0, held_q[0].v0};
+      entry_q.u1 <= {b2_vertex.u1, held_q[1].u1, held_q[0].u1};
+      entry_q.v1 <= {b2_vertex.v1, held_q[1].v1, held_q[0].v1};
     end
     if (adv && stage_tri[2]) begin
-      mid_q <= entry_q;
+      mid_q <= narrow(entry_q);
     end
     if (adv && stage_tri[5]) begin
       late_q <= mid_q;
@@ -458,9 +517,9 @@ module car_setup_front
       .stage_i    (stage_tri),
       .x_i        (entry_x),
       .y_i        (entry_y),
-      .clip_x0_i  (entry_q.info.x0),
+      .clip_x0_i  (clip_t'(entry_q.info.x0)),
       .clip_x1_i  (entry_q.info.x1),
-      .clip_y0_i  (entry_q.info.y0),
+      .clip_y0_i  (clip_t'(entry_q.info.y0)),
       .clip_y1_i  (entry_q.info.y1),
       .area_zero_o(area_zero),
       .area_neg_o (area_neg),
@@ -477,11 +536,11 @@ module car_setup_front
   // CULLING
   logic front_facing;
 
-  assign front_facing = late_q.info.draw.front_ccw ? area_neg : ~area_neg;
+  assign front_facing = late_q.draw.front_ccw ? area_neg : ~area_neg;
   assign cull = area_zero
               | box_empty
-              | ((late_q.info.draw.cull == CarCullFront) & front_facing)
-              | ((late_q.info.draw.cull == CarCullBack) & ~front_facing);
+              | ((late_q.draw.cull == CarCullFront) & front_facing)
+              | ((late_q.draw.cull == CarCullBack) & ~front_facing);
 
   // SLOT RING
   logic                   slots_full;
@@ -510,9 +569,15 @@ module car_setup_front
              & ~(stage_tri[StageLast] & slots_full);
 
   // OUTPUT REGISTER
-  car_edge_rec_t record;
-  car_edge_rec_t edge_q;
-  logic          edge_valid_q;
+  // The top bit of the item kind is zero for a triangle and a token, so it is not stored. The
+  // kind is the first field of the record.
+  localparam int unsigned RecordW = $bits(car_edge_rec_t);
+
+  // verilator lint_off UNUSEDSIGNAL
+  car_edge_rec_t               record;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [RecordW-2:0] edge_q;
+  logic                        edge_valid_q;
 
   always_comb begin
     record = '0;
@@ -530,21 +595,16 @@ module car_setup_front
       record.e = edge_value;
       record.top_left = top_left;
       record.tiles = tiles;
-      record.clip = '{
-          y1: late_q.info.y1[CarPixW-1:0],
-          x1: late_q.info.x1[CarPixW-1:0],
-          y0: late_q.info.y0[CarPixW-1:0],
-          x0: late_q.info.x0[CarPixW-1:0]
-      };
-      record.msaa4x = late_q.info.draw.msaa4x;
-      record.pattern = late_q.info.pattern;
-      record.sbox = late_q.info.draw.msaa4x ? late_q.info.sbox : '{
+      record.clip = late_q.clip;
+      record.msaa4x = late_q.draw.msaa4x;
+      record.pattern = late_q.pattern;
+      record.sbox = late_q.draw.msaa4x ? late_q.sbox : '{
           y1: CarPixelCenter.y,
           y0: CarPixelCenter.y,
           x1: CarPixelCenter.x,
           x0: CarPixelCenter.x
       };
-      record.draw = late_q.info.draw;
+      record.draw = late_q.draw;
       record.z = late_q.z;
       record.w = late_q.w;
       record.u0 = late_q.u0;
@@ -567,12 +627,12 @@ module car_setup_front
 
   always_ff @(posedge clk_i) begin
     if (adv && stage_valid_q[StageLast]) begin
-      edge_q <= record;
+      edge_q <= record[RecordW-2:0];
     end
   end
 
   assign edge_valid_o = edge_valid_q;
-  assign edge_o       = edge_q;
+  assign edge_o       = car_edge_rec_t'({1'b0, edge_q});
 
   // EVENTS
   car_setup_events_t events_q;

@@ -7,7 +7,9 @@ export DESIGN_NAME = $(UNIT)
 # SOURCES
 CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
-export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/car.f))) \
+# A binner unit reads the binner's file list
+CAR_RTL_LIST := $(if $(filter car_bin_%,$(UNIT)),car_bin.f,car.f)
+export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/$(CAR_RTL_LIST)))) \
                               $(wildcard $(CAR_SYN_DIR)/$(UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc

@@ -137,6 +137,11 @@ reserved chunks. This holds because the walk sends a triangle's unlisted count b
 any later item, and the list resolves refs in order and takes a pass's refs only after the
 previous pass's flush.
 
+The remaining reservations move in the cycle after the pass end item is sent, not with it,
+because the send depends on the walk's ready and the move sits behind an adder of the old
+counts. A credit in that cycle still finds the ended pass in the first set, and no triangle is
+admitted before the next pass opens, so the sum of the two sets is the same either way.
+
 A pass ends at an overflow or a frame end. Pass control sends the pass end item to the walk,
 waits until the writer holds no job and no beat, and pulses ``pass_close_o`` with the record and
 token counts, in the cycle after the last write beat was taken. A frame end is taken when the
@@ -171,8 +176,7 @@ Figures
 
 The unit is synthesized alone at the slow corner against ``syn/car_unit.sdc`` (2,500 ps clock,
 ports at 500 ps) under the balanced goal, with ``car_setup_vertex`` and ``car_setup_edge``
-inside it. The file list of this branch names binner units that are not present yet, so the run
-read a copy of ``rtl/car_bin.f`` without them. The beat ring is above the flow's 4,096-bit limit
+inside it. The beat ring is above the flow's 4,096-bit limit
 and becomes a register-file macro in layout, so synthesis cuts it to one word and its area is not
 in the table.
 
@@ -189,20 +193,22 @@ in the table.
    * - ``make synth SYNTH_TOP=car_bin_front``
      - 0
      - 0
-     - 60.7
-     - 5,145.8
-     - 35,066
-     - 7,362
+     - 106.8
+     - 5,149.4
+     - 34,765
+     - 7,404
 
-The worst endpoints are the job queue's entries, reached from ``bank_free_i`` through the open
-decision (60.7 ps). The 100 worst endpoints end at 142.9 ps.
+The worst endpoints are the old reservation counts (``pend_old_q``), reached from
+``unlisted_valid_i`` (106.8 ps). The 100 worst endpoints end at 397.3 ps.
 
 Earlier runs of the same synthesis missed the clock. A 25 by 9 multiply for each corner offset
 and a three-term 52-bit sum missed by 92.9 ps, which the offset-bit rows and the segmented add
 cleared. The reservation counts then missed by 27.2 ps from ``bank_free_i`` and by 38.9 ps and
 17.1 ps from the open bank's region through the record test and the admit select. The pool limit
 and the room and addresses of the open pass are now registers, and the credits are summed before
-the admit and open decisions select.
+the admit and open decisions select. The move of an ended pass's reservations to the old counts
+was then made with the pass end and missed by up to 162.9 ps from ``tri_ready_i`` in some runs.
+It now waits a cycle.
 
 Verification
 ------------

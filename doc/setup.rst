@@ -100,6 +100,16 @@ which had stopped such runs at time 0.
 - Registers written in one stage and read at most three stages later are single registers,
   not one per stage. The triangle data (vertices, attributes, draw state, ID) is held in three
   group registers, loaded on entry to T0, T3 and T6.
+- Each register holds only the bits that are read and can change. The held vertices keep x and y
+  at 24 bits, the lower clip bounds are unsigned pixel coordinates, and the group registers past
+  T2 keep the upper bounds at 15 bits. Gamma is summed at its own 48 bits, the partial products
+  of two low digits and the top one have no sign bit, and the carry-save registers leave out the
+  low bits that the compressor trees always give as zero (two of gamma's carry, 11 of the E sum
+  and 15 of its carry), each checked by an assertion. The edge record does not store the top bit
+  of its kind. The record still carries gamma, the cull mode and the winding, which the weighting
+  stage does not read, so synthesis removes these 291 bits of the T6 group and the output
+  register (``removed.txt`` of ``make synth SYNTH_TOP=car_setup``). Dropping them changes the
+  record format.
 
 Tokens travel through the same stages as a kind bit only. Their payload is pushed into the token
 FIFO from B2, and the draw state and register snapshot are applied there, so every beat is
@@ -144,18 +154,19 @@ ports at 500 ps) under the balanced goal, which is the default. The figures cove
    * - TNS (ps)
      - 0
    * - worst endpoint slack (ps)
-     - 177.9
+     - 227.0
    * - worst endpoint slack in ``car_setup_edge`` (ps)
-     - above 327.9
+     - above 365.2
    * - area (um^2)
-     - 28,447.9
+     - 28,909.3
    * - cells
-     - 194,160
+     - 197,352
    * - registers
-     - 44,422
+     - 45,081
 
-The worst endpoint is in the A-hat multiplier of the weighting stage (``u_weight.u_ahat_mul``).
-No endpoint of ``car_setup_edge`` is among the 100 worst, which end at 327.9 ps. With 12x12
+The worst endpoint is in the W alpha multiplier of the weighting stage
+(``u_weight.u_terms.u_walpha_mul``). No endpoint of ``car_setup_edge`` or ``car_setup_front`` is
+among the 100 worst, which end at 365.2 ps. With 12x12
 pieces the gamma multipliers had 79.4 ps of slack in the same run (28,346.1 um^2), and in the
 whole design ``pp_q[1][47]`` missed the clock by 0.1 ps, which is why they were split into 8x8
 pieces. After that split the plain negate of the orientation kept 36.7 ps in the whole design

@@ -5,7 +5,8 @@ We lay out each unit of the block alone with the stock OpenROAD flow scripts on 
 block's clock of 400 MHz (2,500 ps). The whole block comes to about 900,000 cells after synthesis
 (``make synth``), so it is laid out unit by unit and not as one. Every unit
 uses the same settings (``syn/config.mk``) and the same constraints (``syn/car_layout.sdc``). The
-unit is chosen by the make variable ``UNIT``, which sets the design name. The issue point, the two
+unit is chosen by the make variable ``UNIT``, which sets the design name. A binner unit
+(``car_bin_*``) reads ``rtl/car_bin.f`` and the others ``rtl/car.f``. The issue point, the two
 order queues and the token FIFO are laid out together through a wrapper, ``syn/car_order_group.sv``,
 which wires them as ``car_top`` does. The wrapper is used by layout and the equivalence check only.
 
@@ -18,7 +19,7 @@ Running
   the flow from floorplan to the final GDS, the equivalence check of the routed netlist against
   the RTL, the KLayout DRC of the final GDS and the unit's row of the layout table.
 - ``make pnr``: every unit in turn, then the whole table. ``make -k pnr`` goes on past a unit that
-  fails.
+  fails. ``car_bin_front`` is not in this list and is laid out with ``UNIT=bin_front``.
 - ``make layout-car_regs``: the layout alone, without the equivalence check and the DRC.
 - ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
   existing layout.
@@ -59,6 +60,9 @@ Units
    * - ``car_lod``
      - level of detail
      - 17 x ``fakeregfile_32x46``
+   * - ``car_bin_front``
+     - binner front end
+     - 6 x ``fakeregfile_32x46``
 
 Flow settings
 -------------
@@ -194,10 +198,20 @@ which it proposed), a weaker claim, and still had no answer after 1,800 s and, o
 netlist, after 5,282 s.
 
 The setup weighting stage now stores none of these registers but one deliberate copy of the w
-fractions (Setup weighting stage, section Context store). On the layout of this commit the
-reference of ``car_setup`` has 46,005 register bits and the routed netlist 45,164, which leaves 841
-without a partner: that copy (69 bits), unread fields of the front end's registers and copies
-inside the shared FP32 blocks. The common job proved it in 102 s.
+fractions (Setup weighting stage, section Context store). The front end and edge unit store no
+constant bit, and no unread one but the 291 bits of gamma, cull mode and winding that the edge
+record carries to the weighting stage, which does not read them (Setup front end, section
+Sharing over three cycles). On the layout of this commit the reference of ``car_setup`` has
+45,782 register bits and the routed netlist 45,164, which leaves 618 without a partner: that copy
+(69 bits), those record bits (291), and merged copies in the front end and inside the shared FP32
+blocks. Before the front end was trimmed the reference had 46,005. The common job proved it in
+262 s.
+
+The reference of ``car_bin_front`` has 7,297 register bits and its routed netlist 6,898. Most of
+the 399 without a partner are bits of the shared edge unit that the binner does not read (264,
+gamma and the tile box, which the setup front end passes on) and constant bits of the bin-corner
+stage (98).
+The common job proved it in 39 s.
 
 KLayout DRC
 -----------
@@ -270,8 +284,8 @@ are judged only by that run on ``car_regs``, where there are none.
      - -, 211 s
    * - ``car_setup``
      - not finished
-     - 732 (687)
-     - -, 38 s
+     - 704 (659)
+     - -, 54 s
    * - ``car_order_group``
      - not finished
      - 434 (389)
@@ -284,16 +298,23 @@ are judged only by that run on ``car_regs``, where there are none.
      - not run
      - 745 (685)
      - -, 86 s
+   * - ``car_bin_front``
+     - 38,920
+     - 633 (585)
+     - 1,908 s, 70 s
 
 The counts above are of the layouts in the results table below. The routing part of ``car_coarse``,
 ``car_fine`` and ``car_order_group`` ran for 85 to 120 minutes on a machine shared with other
 jobs at a load of 20 to 50 and was stopped still in the V1 enclosure rules, less than halfway
 through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on
-``car_lod``. On ``car_bary`` and ``car_setup`` it was run with ``make drc`` at this commit and did
-not get past the first M3 rule. On ``car_bary`` it grew to 11.0 GB and was killed by the
-machine's out-of-memory handler after 2,876 s, and on ``car_setup`` we stopped it after about 33
-minutes at 5.7 GB in the same rule, before it took the memory of the other jobs. Those units show
-the cell part alone, and ``make pnr`` fails on their missing reports.
+``car_lod``. On ``car_bary`` it was run with ``make drc`` and did not get past the first M3 rule.
+It grew to 11.0 GB and was killed by the machine's out-of-memory handler after 2,876 s. On
+``car_setup`` and ``car_bin_front`` it ran within ``make pnr`` at this commit, both at once. On
+``car_bin_front`` it finished in 1,908 s at up to 3.0 GB. Both of its parts found only rules of
+the table below, but we did not check where each of its violations lies. On
+``car_setup`` we stopped it for time after 1,538 s at 4.6 GB, with 17 of the part's 151 rules done
+(through V1.S.1), before the V1 enclosure rules. Those units without a routing count show the cell
+part alone, and ``make pnr`` fails on their missing reports.
 
 The violations found, with where they lie and why they stay:
 
@@ -369,14 +390,14 @@ standard cells and macros, without fill.
      - 0
      - equivalent
    * - ``car_setup``
-     - 494.7
-     - 64.9
-     - 1,087.5
-     - 14.9
+     - 406.7
+     - 71.1
+     - 985.5
+     - 14.2
      - 0
-     - cell part 732, routing part not finished
+     - cell part 704, routing part not finished
      - 0
-     - 37,862
+     - 37,727
      - 0
      - equivalent
    * - ``car_coarse``
@@ -434,27 +455,39 @@ standard cells and macros, without fill.
      - 44,477
      - 17
      - equivalent
+   * - ``car_bin_front``
+     - 497.7
+     - 39.2
+     - 1,091.5
+     - 14.7
+     - 0
+     - 39,553
+     - 0
+     - 7,081
+     - 6
+     - equivalent
 
-``car_setup`` and ``car_bary`` were laid out again at this commit, after the depth change and the
-trimmed setup storage, and ``car_setup`` also after its front end took the shared packet parser,
-input skid and segmented adder. ``car_regs`` was laid out after its APB access decode moved to the
+``car_setup`` and ``car_bin_front`` were laid out at this commit, after the unread and constant
+registers of the setup front end and edge unit were removed and the binner's pass control moved
+its count transfer a cycle later. ``car_bary`` was laid out earlier, after the depth change, and
+its RTL has not changed since. ``car_regs`` was laid out after its APB access decode moved to the
 shared ``car_apb_access``, before its error and counter block moved to ``car_event_regs``, so its
 row is of the RTL before that move. The other four units were laid out from the RTL before both,
-which for them differs from this commit only in one assertion of ``car_setup_front`` that
-synthesis does not read.
+and none of the files they contain has changed since.
 
 The figures were measured by the steps of ``make pnr`` (``make layout-<unit>``,
 ``make equiv-<unit>``, ``make drc-<unit>`` and ``make layout-table``) on the RTL named above, with
 3 cores for each layout (2 for ``car_fine`` and ``car_order_group``). Every unit is routed with
 every net routed, no router violation and positive setup and hold slack at WC and BC. The worst WC
-setup slack is 462.5 ps (``car_bary``) and the worst hold slack 7.8 ps (``car_lod``). All seven
+setup slack is 406.7 ps (``car_setup``) and the worst hold slack 7.8 ps (``car_lod``). All eight
 units are proved equal to their RTL with the same job. ``car_bary`` gave no answer in the first
 run at this commit (1,784 s of its 1,800 s, on a machine at a load of about 45, where the check
 left out its ladder of synthesis stages for time, memory or disk) and was proved in a second run
 of the same job with a budget of 3,600 s (``EQ_WALL_S``), which took 343 s.
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
-about 28 (about 45 for ``car_setup`` and ``car_bary``), so the times are only a guide. The DRC run
+about 28 (about 45 for ``car_bary`` and 30 to 37 for ``car_setup`` and ``car_bin_front``, which
+were laid out at the same time), so the times are only a guide. The DRC run
 times are in the DRC table above.
 
 .. list-table::
@@ -469,9 +502,9 @@ times are in the DRC table above.
      - 145 s, 0.4 GB
      - 4 s, 0.1 GB
    * - ``car_setup``
-     - 35 s, 1.2 GB
-     - 393 s, 3.5 GB
-     - 102 s, 3.9 GB
+     - 65 s, 1.2 GB
+     - 598 s, 3.5 GB
+     - 262 s, 3.9 GB
    * - ``car_coarse``
      - 220 s, 0.7 GB
      - 1,791 s, 1.7 GB
@@ -492,16 +525,22 @@ times are in the DRC table above.
      - 399 s, 1.3 GB
      - 3,700 s, 3.7 GB
      - 341 s, 3.6 GB
+   * - ``car_bin_front``
+     - 8 s, 0.3 GB
+     - 138 s, 0.8 GB
+     - 39 s, 0.9 GB
 
 Known issues
 ------------
 
-- Both parts of the KLayout DRC finished on ``car_regs`` only. On the other units the routing part did
-  not finish or was not run, so their wires and vias are checked by the router's own count alone,
-  and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are
-  judged only on ``car_regs``. The cell part of ``car_lod`` was run by the commands of
-  ``syn/drc.sh`` outside ``make``, without the routing part. On ``car_bary`` the routing part
-  ran out of memory in the M3 rules.
+- Both parts of the KLayout DRC finished on ``car_regs`` and ``car_bin_front`` only. On the other
+  units the routing part did not finish or was not run, so their wires and vias are checked by
+  the router's own count alone, and ``make pnr`` fails on their missing reports. Interactions
+  between neighbouring cells are judged only on ``car_regs``. The violations of ``car_bin_front``
+  were counted by rule but not inspected one by one. The cell part of ``car_lod`` was run by the
+  commands of ``syn/drc.sh`` outside ``make``, without the routing part. On ``car_bary`` the
+  routing part ran out of memory in the M3 rules, and on ``car_setup`` it was stopped for time in
+  the V1 rules.
 - The first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer, at this
   commit as at the one before; its second run proved it.
 - LVS is not run (see above).

@@ -16,7 +16,16 @@
   equivalence job as every other unit, and `car_setup` and `car_bary` are laid out again
   (`doc/layout.rst`).
 
+- The setup front end and its edge unit store no constant register bit, and no unread one beyond
+  the gamma, cull mode and winding that the edge record carries (`doc/setup.rst`). `car_setup` is
+  laid out again, and the binner's front end is laid out for the first time
+  (`make pnr UNIT=bin_front`, `doc/layout.rst`).
+
 ### Fixed
+
+- The binner front end's pass control missed the clock in unit synthesis by up to 162.9 ps, from
+  the walk's ready through the move of an ended pass's reservations. The move now takes place a
+  cycle after the pass end is sent.
 
 - Under Verilator with a random start state a `unique case` check in `car_setup_edge` could stop
   a run at time 0, before the first reset. The later stage of each multiplier pair is now masked

@@ -137,9 +137,9 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +462.5 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| layout of every unit at 400 MHz, WC and BC | all 7 units and the binner's front end routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +406.7 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | all eight units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations) and `car_bin_front` (39,553); the cell part alone on the other units, whose routing part did not finish or was not run; every rule found is listed in `doc/layout.rst` with where its violations lie and why they stay, as checked on `car_regs` (the violations of `car_bin_front` were not checked one by one) | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test, measured before the beat ring change and the texture unit's tests | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -187,16 +187,18 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
 | car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
 | car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
-| car_setup | 494.7 | 64.9 | 1,087.5 | 14.9 | 0 | cell part 732, routing part not finished | 0 | 37,862 | 0 | equivalent |
+| car_setup | 406.7 | 71.1 | 985.5 | 14.2 | 0 | cell part 704, routing part not finished | 0 | 37,727 | 0 | equivalent |
 | car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
 | car_bary | 462.5 | 11.0 | 1,199.9 | 11.3 | 0 | cell part 723, routing part not finished | 0 | 60,977 | 16 | equivalent |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
+| car_bin_front | 497.7 | 39.2 | 1,091.5 | 14.7 | 0 | 39,553 | 0 | 7,081 | 6 | equivalent |
 
-`car_setup` and `car_bary` were laid out again at this commit, after the depth change, the
-trimmed setup storage and the shared front-end modules. `car_regs` was laid out after its APB
-access decode moved to the shared `car_apb_access`, before its error and counter block moved to
-`car_event_regs`. The other four units were laid out from the RTL before both, which for them
-differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
+`car_setup` and `car_bin_front` (the binner's front end, `make pnr UNIT=bin_front`) were laid
+out at this commit, after the unread and constant registers of the setup front end and edge unit
+were removed. `car_bary` was laid out earlier, after the depth change, and its RTL has not changed
+since. `car_regs` was laid out after its APB access decode moved to the shared `car_apb_access`,
+before its error and counter block moved to `car_event_regs`. The other four units were laid out
+from the RTL before both, and none of the files they contain has changed since.
 
 ## Tile binner
 

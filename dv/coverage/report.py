@@ -53,7 +53,7 @@ def main():
     parser.add_argument("--list", default=None, help="test list, which tells the blocks expected")
     args = parser.parse_args()
 
-    # Excluded lines: "file:line reason", every one with its reason
+    # Excluded lines: "file:line reason" or "file:first-last reason", every one with its reason
     excluded = set()
     if args.exclusions:
         with open(args.exclusions) as handle:
@@ -65,8 +65,10 @@ def main():
                 if not reason.strip():
                     print(f"coverage: exclusion without a reason: {place}")
                     return 1
-                name, _, number = place.rpartition(":")
-                excluded.add((name, int(number)))
+                name, _, numbers = place.rpartition(":")
+                first, _, last = numbers.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    excluded.add((name, number))
 
     # A point counts once, however many instances hold it
     hits = collections.defaultdict(int)
@@ -106,6 +108,13 @@ def main():
                 return title
         return "rasterizer"
 
+    # A block that the list does not run for its own sake (the rasterizer under the texture
+    # system test) is printed but not judged
+    expected = expected_blocks(args.list)
+
+    def judged(title):
+        return args.list is None or title in expected
+
     per_file = collections.defaultdict(lambda: [0, 0])
     totals = collections.defaultdict(lambda: [0, 0])
     block_totals = collections.defaultdict(lambda: [0, 0])
@@ -113,13 +122,16 @@ def main():
     for point, count in sorted(hits.items()):
         if (point[0], point[1]) in excluded:
             continue
+        title = block(point[0])
         per_file[point[0]][1] += 1
-        totals[point[4]][1] += 1
-        block_totals[(block(point[0]), point[4])][1] += 1
+        block_totals[(title, point[4])][1] += 1
+        if judged(title):
+            totals[point[4]][1] += 1
         if count > 0:
             per_file[point[0]][0] += 1
-            totals[point[4]][0] += 1
-            block_totals[(block(point[0]), point[4])][0] += 1
+            block_totals[(title, point[4])][0] += 1
+            if judged(title):
+                totals[point[4]][0] += 1
         else:
             missed.append(point)
 
@@ -132,7 +144,6 @@ def main():
         print(f"COVERAGE {kind} covered={covered} total={total} pct={share:.2f}")
         if total == 0 or share < args.require:
             status = 1
-    expected = expected_blocks(args.list)
     for title, _, _ in BLOCKS:
         present = any(key[0] == title for key in block_totals)
         if not present:
@@ -140,14 +151,15 @@ def main():
                 print(f"coverage: block {title} has no data, though the test list runs it")
                 status = 1
             continue
+        note = "" if judged(title) else " (not judged: the list does not run this block)"
         for kind in ("line", "branch"):
             covered, total = block_totals[(title, kind)]
             share = 100.0 * covered / total if total else 0.0
-            print(f"COVERAGE {title} {kind} covered={covered} total={total} pct={share:.2f}")
-            if total == 0 or share < args.require:
+            print(f"COVERAGE {title} {kind} covered={covered} total={total} pct={share:.2f}{note}")
+            if judged(title) and (total == 0 or share < args.require):
                 status = 1
         covered, total = block_totals[(title, "cover")]
-        print(f"COVERAGE {title} cover covered={covered} total={total}")
+        print(f"COVERAGE {title} cover covered={covered} total={total}{note}")
 
     # Cover points of the test plans: every one must be hit
     covered, total = totals["cover"]
@@ -155,7 +167,7 @@ def main():
     if total == 0 or covered < total:
         status = 1
         for point in missed:
-            if point[4] == "cover":
+            if point[4] == "cover" and judged(block(point[0])):
                 print(f"COVERAGE missed cover point {point[0]}:{point[1]} {point[2]}")
     if args.missed:
         with open(args.missed, "w") as handle:

@@ -106,6 +106,7 @@ task automatic test_accuracy_cases();
   car_tex_ref_desc sweep[4];
   car_tex_quad     q;
   int              sweeps = scaled(500) < 250 ? 250 : scaled(500);
+  int              subnormals = 0;
   car_tex_dp_pkg::car_tex_dp_check t3;
 
   sweep[0] = plain_desc(64, 64, FmtR8, 1, MipNone, 1);
@@ -181,6 +182,26 @@ task automatic test_accuracy_cases();
   end else begin
     tex_fail($sformatf("T4: %0d answered requests, expected 1", done_q.size()));
   end
+  dp_collect();
+
+  // FP16 subnormals: texel 254 at (3, 1) with a bilinear weight of a b / 65536 beside zeros
+  for (int a = 1; a <= 4; a++) begin
+    q = new(5, ModeLod);
+    for (int p = 0; p < 4; p++) begin
+      q.u[p]   = fp((2.5 + real'(a) / 256.0) / 8.0);
+      q.v[p]   = fp((0.5 + real'(1 + p % 2) / 256.0) / 8.0);
+      q.lod[p] = -256;
+    end
+    shader.push(q);
+  end
+  settle();
+  foreach (done_q[i]) begin
+    for (int p = 0; p < 4; p++) begin
+      bit [15:0] red = done_q[i].rsp.pixel[p].color[0];
+      if (red != 0 && red[14:10] == 0) subnormals++;
+    end
+  end
+  goal(subnormals > 0, "FP16 subnormal colors");
   dp_collect();
 
   // Sweep: four independent pixels a request at random positions and fractions, magnified

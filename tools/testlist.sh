@@ -12,7 +12,7 @@ macro   dv/tb/macros.f      car_tb            car_top              -
 bin     dv/bin/files.f      car_bin_tb        car_bin_top          -
 binref  dv/bin/%.f          car_bin_ref_%_tb  -                    model
 sys     dv/sys/files.f      car_sys_tb        car_top,car_bin_top  seed
-tex     dv/tex/files.f      car_tex_tb        car_tex_top          -
+tex     dv/tex/files.f      car_tex_tb        car_tex_top          seed
 texref  dv/tex/%.f          car_tex_ref_%_tb  -                    model
 texsys  dv/texsys/files.f   car_texsys_tb     car_top,car_tex_top  seed
 '

@@ -268,6 +268,7 @@ module car_tex_tb;
   int unsigned     maybe_seen;       // pixels whose memory error bit depended on timing
   int unsigned     maybe_err_taken;  // of those, pixels that got the bit
   int unsigned     err_pixels;       // pixels with a memory error bit
+  int unsigned     late_err_taken;   // of those, pixels allowed by a fault planted in flight
   car_tex_expect   done_q[$];        // answered requests, kept for the timed tests
   bit              keep_done;
   int              set_refs[int];
@@ -354,7 +355,10 @@ module car_tex_tb;
           maybe_err_taken++;
         end
       end
-      if (m_axis_tuser_o[20 + p] === 1'b1) err_pixels++;
+      if (m_axis_tuser_o[20 + p] === 1'b1) begin
+        err_pixels++;
+        if (e.maybe_late[p]) late_err_taken++;
+      end
     end
     if (m_axis_tlast_o !== 1'b1) tex_fail("m_axis_tlast_o low with a response");
     if (m_axis_tdata_o !== want_data || m_axis_tuser_o !== want_user) begin
@@ -543,9 +547,10 @@ module car_tex_tb;
   endtask
 
   function automatic void report();
-    $display("TB-STAT test=%s cycles=%0d requests=%0d responses=%0d mismatches=%0d probes=%0d lookups=%0d malformed=%0d invalid=%0d err_pixels=%0d timing_dependent=%0d/%0d commits=%0d invalidates=%0d once_fired=%0d mem_errors=%0d",
+    $display("TB-STAT test=%s cycles=%0d requests=%0d responses=%0d mismatches=%0d probes=%0d lookups=%0d malformed=%0d invalid=%0d err_pixels=%0d timing_dependent=%0d/%0d planted_in_flight=%0d commits=%0d invalidates=%0d once_fired=%0d mem_errors=%0d",
              test_name, cycle, req_index, rsp_count, mismatches, model.cnt_probes, model.cnt_lookups,
-             model.cnt_malformed, model.cnt_invalid, err_pixels, maybe_err_taken, maybe_seen, commits_written,
+             model.cnt_malformed, model.cnt_invalid, err_pixels, maybe_err_taken, maybe_seen, late_err_taken,
+             commits_written,
              invalidates_written, model.mem.once_fired, mem.errors);
     mem.report();
   endfunction

@@ -96,6 +96,7 @@ package car_tex_tb_pkg;
     longint         first_cycle;   // first beat accepted
     longint         last_cycle;    // last beat accepted
     longint         rsp_cycle;     // response taken
+    bit [3:0]       maybe_late;    // pixels whose error bit a fault planted in flight allows
   endclass
 
   // INPUT BEATS

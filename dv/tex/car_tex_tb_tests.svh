@@ -98,7 +98,10 @@ endtask
 function automatic void faults_planted();
   foreach (expect_q[i]) begin
     car_tex_ref_rsp again = model.predict(expect_q[i].req, expect_q[i].set);
-    expect_q[i].rsp.maybe_err |= again.maybe_err | (again.user[23:20] & ~expect_q[i].rsp.user[23:20]);
+    bit [3:0]       late = (again.maybe_err | again.user[23:20]) & ~expect_q[i].rsp.maybe_err &
+                           ~expect_q[i].rsp.user[23:20];
+    expect_q[i].rsp.maybe_err |= late;
+    expect_q[i].maybe_late    |= late;
   end
 endfunction
 

@@ -110,12 +110,14 @@ Tests
        slots; a second commit that disables slot 0
      - invalid responses, no read for them, ``CNT_INVALID``
    * - ``desc_check``
-     - sixteen commits, each with one slot failing one check: width or height 0 or above
+     - seventeen commits, each with one slot failing one check: width or height 0 or above
        16384, format 6 or 7, sRGB on a 16-bit or R8 format, mip mode 3, no level or too many,
-       anisotropy 0 or above 16, a misaligned base, a texture past 2^40; one that ends exactly
-       at 2^40 and one disabled slot; then a clean commit
+       anisotropy 0 or above 16, a misaligned base, a texture past 2^40 by 64 bytes to 4 KB;
+       an R8 texture that ends exactly at 2^40, an RGBA8 one at 2^40 - 64 that ends 64 bytes
+       above it, 15 levels and one disabled slot; then a clean commit
      - ``DESC_ERR``, ``SLOT_OK`` and ``ERR`` after each sequence, the failing bit set, the
-       2^40 texture valid, ``DESC_ERR`` cleared by the clean commit
+       texture ending at 2^40 valid and the one 64 bytes above it failing, ``DESC_ERR``
+       cleared by the clean commit
    * - ``read_errors``
      - persistent error responses on six blocks of each of an RGBA8 (first and second beat), an
        RGB565 and an R8 texture, planted before the commit; groups of eight requests on one
@@ -134,8 +136,10 @@ Tests
      - responses
    * - ``commit_inflight``
      - a 16x16 texture made resident, then misses outstanding on a 2048x2048 texture, the small
-       texture rewritten in memory, and a commit or an invalidate written with those requests
-       in flight (the sink held on half of the rounds); the small texture sampled again
+       texture rewritten in memory while no request to it is in flight, and a commit or an
+       invalidate written with the large texture's requests in flight (the sink held on half of
+       the rounds); the small texture sampled again. Every rewrite is followed by the commit or
+       invalidate, as the specification requires of software.
      - new colors after the sequence, ``STATUS`` bits 1 and 2 while the held sequence waits
    * - ``commit_pending``
      - with the sink held and requests in flight: a commit or invalidate, a staging change, a
@@ -167,11 +171,117 @@ Tests
    * - ``random``
      - eight random textures up to 2048 (rarely 16384); every mode, mask, malformed length and
        special value; commits of new descriptors, disabled slots and invalidates among the
-       traffic; one-shot faults (three seeds, one bursty, one fast with long sink stalls)
+       traffic; one-shot faults planted among requests in flight (three seeds, one bursty, one
+       fast with long sink stalls; ``random_fault_in_flight`` has a fault planted on a block
+       that an accepted request waits for behind a stalled sink)
      - responses
+
+Cover points
+------------
+
+The RTL carries the cover points of the texture unit's plan (``CAR_COVER``), and the coverage
+report (``make coverage``) counts each as hit when any test reaches it. The table gives the tests
+of this testbench that reached each point in ``make coverage`` at their list seeds, where the
+tests run at 30% of their size. Every point was also reached by a unit testbench (``tex_front``,
+``tex_tag``, ``tex_filter`` or ``tex_regs_unit``) except the full latency FIFO and a sequence
+pending with misses outstanding, which only this testbench reaches.
+
+Verilator counts the instances of a cover point inside a generate loop as one point, so the
+report cannot tell whether every way of every bank was taken as a victim, or every bank had a
+full set. It only tells that some did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - cover point
+     - case
+     - reached by
+   * - ``tag_hit_filling_c``
+     - a hit on a line being filled
+     - aniso, floor, wrap_edges, perf_floor, perf_stream
+   * - ``tag_victim_way_c``
+     - a victim taken in a way of a bank
+     - aniso, floor, perf_floor, perf_stream, texsys_explicit_lod
+   * - ``tag_full_set_c``
+     - a set whose every way has waiting probes
+     - random_1, nan_inf, aniso, accuracy_cases, texsys_explicit_lod
+   * - ``tag_fifo_full_c``, ``data_fifo_full_c``
+     - a full latency FIFO
+     - random_3, aniso, accuracy_floor, texsys_floor, texsys_explicit_lod
+   * - ``tag_miss_full_c``
+     - a full miss queue
+     - aniso, floor, accuracy_cases, random_2, invalidate_full
+   * - ``tag_split_u_c``
+     - a probe split in u at a repeat edge
+     - sizes, wrap_edges, formats, perf_overhead
+   * - ``tag_split_v_c``
+     - a probe split in v
+     - wrap_edges, nan_inf, rotated, random_2, accuracy_random
+   * - ``tag_split_corner_c``, ``addr_conflict_both_c``
+     - a probe split at a corner (four passes)
+     - sizes, wrap_edges, overhead, perf_overhead
+   * - ``tag_error_shared_c``
+     - an error line read by two or more waiting passes
+     - read_errors, read_errors_bursty, read_error_once
+   * - ``tag_hold_misses_c``
+     - a maintenance sequence pending with misses outstanding
+     - commit_inflight, commit_pending, invalidate_full
+   * - ``fill_error_c``, ``data_head_error_c``, ``memory_error_c``
+     - a line filled with an error, read at the FIFO head and returned
+     - read_errors, read_errors_bursty, read_error_once
+   * - ``fill_two_beats_c``, ``fill_r8_upper_c``
+     - a two-beat line, an R8 block in the upper half of its beat
+     - most tests; R8 in thrash, lod_bias, accuracy_cases
+   * - ``fill_ar_stall_c``
+     - a read request held by arready
+     - aniso, floor, accuracy_floor, texsys_explicit_lod
+   * - ``data_head_waits_c``, ``data_border_c``
+     - the FIFO head waiting for a fill, a border texel
+     - most tests
+   * - ``data_out_stall_c``, ``response_held_c``, ``skid_used_c``
+     - the response stalled by the sink
+     - random_3, texsys_floor, texsys_explicit_lod
+   * - ``srgb_item_c``, ``marker_item_c``
+     - an sRGB texel, an error or empty request through the filter
+     - floor, overhead, wrap_edges; invalid_slot, malformed, reset_mid
+   * - ``subnormal_c``
+     - an FP16 subnormal color
+     - accuracy_cases
+   * - ``in_explicit_c``, ``in_back_to_back_c``
+     - a three-beat request, requests back to back
+     - aniso, commit_inflight, overhead, invalid_slot
+   * - ``in_malformed_long_c``, ``in_invalid_c``
+     - a malformed packet longer than its mode, an invalid slot
+     - malformed; invalid_slot, desc_check, reset_mid
+   * - ``lod_aniso_max_c``, ``probe_sixteen_c``
+     - sixteen probes
+     - floor, accuracy_floor, perf_aniso, perf_floor, texsys_floor
+   * - ``lod_two_levels_c``, ``probe_two_levels_c``, ``lod_magnify_c``
+     - two levels, magnification
+     - most tests
+   * - ``addr_border_c``
+     - a border texel in the address stage
+     - aniso, random_3, texsys_floor, texsys_explicit_lod
+   * - ``merge_c``, ``queue_c``, ``back_to_back_c``
+     - a maintenance write merged, queued, and two sequences back to back
+     - commit_pending, random_3, read_error_once
+   * - ``write_in_copy_c``
+     - a staging write in the copy cycle of a commit
+     - random_3 (by chance); tex_regs_unit
+   * - ``desc_error_c``
+     - a descriptor failing its check
+     - desc_check, invalid_slot
 
 Known issues
 ------------
 
-The tests have run against the testbench's own checks only; ``car_tex_top`` is not yet on the
-branch they were written on, so no test has run against the RTL.
+No texture line is marked known. Every line of ``dv/regress.list`` passes at its seed under the
+simulator (``make test``) and under Verilator (``make coverage``), and the random tests
+(``random``, ``thrash``, ``read_errors``, ``read_error_once``, the commit tests and the
+system tests) passed at twelve further seeds each under the simulator.
+
+Two cover points of the RTL are reached only by the unit testbenches and not through the top's
+ports: a staging write in the copy cycle of a commit (``write_in_copy_c``, ``tex_regs_unit``),
+because the copy cycle is not visible at the ports, and an FP16 subnormal color
+(``subnormal_c``, ``tex_filter``).

@@ -76,6 +76,10 @@ and any block that ever had a one-shot fault, make the pixel's bit depend on tim
 pixel the scoreboard accepts either the model's colors without the bit, or the bit with zero
 colors.
 
+A fault planted while requests are in flight can fail a fill that those requests wait for. The
+testbench therefore predicts every unanswered request again when a test plants a fault, and
+lets each of its pixels that now reads a faulted block take the bit as well.
+
 Self-test
 ~~~~~~~~~
 

@@ -115,6 +115,38 @@ function automatic void plant_fault(longint beat_addr, logic [1:0] resp);
   faults_planted();
 endfunction
 
+// SLOT_OK while a commit runs: the old set's bits, zero from the copy to the end of the check,
+// then the new set's bits, each for any number of reads and in that order
+int unsigned slot_ok_commits;
+int unsigned slot_ok_zero_seen;
+
+task automatic watch_commit(logic [7:0] old_valid, longint limit = 400_000);
+  logic [7:0]  phase_value[3];
+  logic [31:0] value;
+  logic [31:0] status;
+  int          phase = 0;
+  int          next;
+  bit          zero_seen = 1'b0;
+  longint      start = cycle;
+  phase_value = '{old_valid, 8'h00, model.committed.valid};
+  slot_ok_commits++;
+  do begin
+    apb_read(RegSlotOk, value);
+    next = phase;
+    while (next < 3 && value !== {24'd0, phase_value[next]}) next++;
+    if (next == 3) begin
+      tex_fail($sformatf("SLOT_OK 0x%02h during a commit from 0x%02h to 0x%02h, after phase %0d", value,
+                         old_valid, phase_value[2], phase));
+    end else begin
+      if (next == 1 && old_valid != 0 && phase_value[2] != 0) zero_seen = 1'b1;
+      phase = next;
+    end
+    apb_read(RegStatus, status);
+  end while (status[1] && cycle - start < limit);
+  if (status[1]) tex_fail("maintenance sequence never ended");
+  if (zero_seen) slot_ok_zero_seen++;
+endtask
+
 car_tex_ref_desc slot_desc[8];
 
 task automatic load_slots(int count, int max_size = 1024);
@@ -542,6 +574,7 @@ endtask
 // one 64 bytes above it that fails, then a commit that clears DESC_ERR
 task automatic test_desc_check();
   car_tex_ref_desc d;
+  logic [7:0]      old_valid;
   for (int kind = 0; kind < 17; kind++) begin
     for (int s = 0; s < 8; s++) begin
       d = random_desc(alloc, 128);
@@ -595,8 +628,9 @@ task automatic test_desc_check();
       slot_desc[s] = d;
       load_desc(s, d);
     end
+    old_valid = model.committed.valid;
     commit();
-    wait_maintenance();
+    watch_commit(old_valid);
     check_reg(RegDescErr, {24'd0, model.committed.desc_err}, $sformatf("DESC_ERR after check %0d", kind));
     check_reg(RegSlotOk, {24'd0, model.committed.valid}, $sformatf("SLOT_OK after check %0d", kind));
     check_reg(RegErr, {28'd0, err_expected()}, $sformatf("ERR after check %0d", kind));
@@ -613,8 +647,9 @@ task automatic test_desc_check();
 
   // A set with every descriptor valid clears DESC_ERR and SLOT_OK shows all eight
   load_slots(8, 64);
+  old_valid = model.committed.valid;
   commit();
-  wait_maintenance();
+  watch_commit(old_valid);
   check_reg(RegDescErr, 32'h0, "DESC_ERR after a clean commit");
   check_reg(RegSlotOk, 32'hff, "SLOT_OK after a clean commit");
 endtask
@@ -1191,7 +1226,12 @@ function automatic void check_goal();
     "lod_bias": goal(cov_clamp_min > 0 && cov_clamp_max > 0, "both LOD clamps");
     "aniso": goal(aniso_levels == 15, "every N from 2 to 16");
     "malformed": goal(cov_malformed >= 4 * 5, "malformed packets");
-    "invalid_slot", "desc_check": goal(cov_invalid > 0, "invalid slots");
+    "invalid_slot": goal(cov_invalid > 0, "invalid slots");
+    "desc_check": begin
+      goal(cov_invalid > 0, "invalid slots");
+      goal(slot_ok_zero_seen > 0, "SLOT_OK read as zero inside a commit");
+      $display("TB: SLOT_OK read zero inside %0d of %0d commits", slot_ok_zero_seen, slot_ok_commits);
+    end
     "read_errors": goal(cov_err_certain > 0 && err_pixels >= cov_err_certain, "pixels with memory errors");
     "read_error_once": goal(model.mem.once_fired > 0 && maybe_seen > 0, "one-shot faults fired");
     "grad_modes": goal(cov_mode[0] > 0 && cov_mode[1] > 0 && cov_mode[2] > 0, "every mode");

@@ -132,6 +132,15 @@ module car_tex_tb;
     mem.store = model.mem;
   end
 
+  longint      last_accept_cycle;
+  longint      last_apb_cycle;
+
+  // Input hold of a maintenance sequence: from the end of the CTRL access no packet may start
+  // until the sequence ends, which is never before every earlier request has been answered
+  bit          hold_due;
+  longint      hold_from;
+  int unsigned hold_breaks;
+
   // APB REGISTER MODEL
   logic [3:0]  irq_en_q;
   bit   [3:0]  err_clear_seen;      // bits cleared by the test since the last reset
@@ -194,6 +203,8 @@ module car_tex_tb;
       if (clear[3]) mem_fail_at_clear = mem.failed_bursts;
       err_clear_seen |= clear;
     end else if (addr == RegCtrl && pstrb_i[0] && (pwdata_i[0] || pwdata_i[1])) begin
+      if (!hold_due) hold_from = cycle;
+      hold_due = 1'b1;
       if (pwdata_i[0]) begin
         void'(model.commit());
         commits_written++;
@@ -283,11 +294,15 @@ module car_tex_tb;
     end
   endfunction
 
-  longint last_accept_cycle;
-  longint last_apb_cycle;
-
   function automatic void accept_beat();
     last_accept_cycle = cycle;
+    if (pkt == null && hold_due && cycle > hold_from) begin
+      hold_breaks++;
+      if (hold_breaks <= 12) begin
+        tex_fail($sformatf("a packet started at cycle %0d, %0d cycles after the CTRL write that holds the input, with %0d requests unanswered",
+                           cycle, cycle - hold_from, expect_q.size()));
+      end
+    end
     if (pkt == null) begin
       pkt             = new();
       pkt.user        = s_axis_tuser_i;
@@ -430,6 +445,7 @@ module car_tex_tb;
         last_activity = cycle;
       end
       if ((arvalid && arready) || (rvalid && rready)) last_activity = cycle;
+      if (hold_due && cycle > hold_from && expect_q.size() == 0 && pkt == null) hold_due = 1'b0;
     end else if (rst_ni === 1'b0) begin
       out_hold.clear();
       if (s_axis_tready_o !== 1'b0 || m_axis_tvalid_o !== 1'b0 || pready_o !== 1'b0 || irq_o !== 1'b0 ||
@@ -448,6 +464,7 @@ module car_tex_tb;
     set_refs.delete();
     set_by_serial.delete();
     pkt                = null;
+    hold_due           = 1'b0;
     irq_en_q           = '0;
     err_clear_seen     = '0;
     mem_fail_at_clear  = 0;

@@ -117,7 +117,8 @@ Tests
        above it, 15 levels and one disabled slot; then a clean commit
      - ``DESC_ERR``, ``SLOT_OK`` and ``ERR`` after each sequence, the failing bit set, the
        texture ending at 2^40 valid and the one 64 bytes above it failing, ``DESC_ERR``
-       cleared by the clean commit
+       cleared by the clean commit; ``SLOT_OK`` read throughout each commit shows the old
+       bits, zero and the new bits in that order, and zero in at least one commit
    * - ``read_errors``
      - persistent error responses on six blocks of each of an RGBA8 (first and second beat), an
        RGB565 and an R8 texture, planted before the commit; groups of eight requests on one
@@ -276,10 +277,18 @@ full set. It only tells that some did.
 Known issues
 ------------
 
-No texture line is marked known. Every line of ``dv/regress.list`` passes at its seed under the
-simulator (``make test``) and under Verilator (``make coverage``), and the random tests
-(``random``, ``thrash``, ``read_errors``, ``read_error_once``, the commit tests and the
-system tests) passed at twelve further seeds each under the simulator.
+``tex_commit_inflight`` and ``tex_commit_pending`` are marked known. The unit accepts the first
+beat of a new packet in the cycle after the ``CTRL`` write that starts a sequence, while the
+specification holds the input from the end of that access (Commit and invalidate, step 1). The
+testbench fails every packet that starts after a ``CTRL`` write and before every earlier request
+has been answered. Where that packet addresses a slot that the commit changes, its colors come
+from the old descriptor (``random`` at seed 9011, request 568). Every other line of
+``dv/regress.list`` passes at its seed under the simulator (``make test``) and under Verilator
+(``make coverage``, and at full size). Under the
+simulator, ``random``, ``thrash``, ``read_errors``, ``read_error_once``, ``commit_inflight``,
+``commit_pending`` and ``invalidate_full`` also passed at twelve further seeds each, ``random``
+at 37 more with fast memory and long sink stalls, and the three system tests at ten further seeds
+each at half size.
 
 Two cover points of the RTL are reached only by the unit testbenches and not through the top's
 ports: a staging write in the copy cycle of a commit (``write_in_copy_c``, ``tex_regs_unit``),

@@ -162,6 +162,10 @@ the stream, so a beat accepted at the edge of a ``CTRL`` write belongs to the ol
 copies the staging of that moment. Tests change staging during a pending sequence only when
 another commit follows before the input opens.
 
+A ``CTRL`` write that starts a sequence holds the input from the end of its access. The
+monitor fails any packet whose first beat is accepted after that edge while a request accepted
+before it is still unanswered, because the sequence cannot have ended before its drain.
+
 Every access's ``pslverr_o`` is checked, and so is every read of ``ID``, ``CTRL``, ``IRQ_EN``, a
 descriptor word or an unmapped address. The other registers are read when the unit is idle.
 Responses are compared in order with the expected queue, all 26 bits of ``tuser`` and all 256

@@ -284,13 +284,16 @@ testbench fails every packet that starts after a ``CTRL`` write and before every
 has been answered. Where that packet addresses a slot that the commit changes, its colors come
 from the old descriptor (``random`` at seed 9011, request 568). Every other line of
 ``dv/regress.list`` passes at its seed under the simulator (``make test``) and under Verilator
-(``make coverage``, and at full size). Under the
-simulator, ``random``, ``thrash``, ``read_errors``, ``read_error_once``, ``commit_inflight``,
-``commit_pending`` and ``invalidate_full`` also passed at twelve further seeds each, ``random``
-at 37 more with fast memory and long sink stalls, and the three system tests at ten further seeds
-each at half size.
+(``make coverage``, and at full size).
 
-Two cover points of the RTL are reached only by the unit testbenches and not through the top's
-ports: a staging write in the copy cycle of a commit (``write_in_copy_c``, ``tex_regs_unit``),
-because the copy cycle is not visible at the ports, and an FP16 subnormal color
-(``subnormal_c``, ``tex_filter``).
+Under the simulator we also ran ``random``, ``thrash``, ``read_errors``, ``read_error_once``,
+``commit_inflight``, ``commit_pending`` and ``invalidate_full`` at twelve further seeds each and
+the three system tests at ten further seeds each at half size. Every failure was the packet
+started after a ``CTRL`` write: ten seeds of ``commit_inflight``, eleven of ``commit_pending``
+and three of ``random``. Before the testbench checked the hold, ``random`` also passed at 37 more
+seeds with fast memory and long sink stalls, and 48 further runs of ``random``,
+``read_error_once`` and ``commit_inflight`` with bursty memory or long stalls passed.
+
+A staging write in the copy cycle of a commit (``write_in_copy_c``) is reached through the top
+only by chance (``random_3``), because the copy cycle is not visible at the ports. The unit
+testbench ``tex_regs_unit`` reaches it on purpose.

@@ -72,18 +72,19 @@ pnr_cmd = rm -rf $(1) && mkdir -p $(call pnr_results,$(1),$(2)) $(1)/logs && \
 eq_cmd = tools/eqcheck.sh $(2) $(3) $(1)
 
 # NETLIST SIMULATION
-# Whole-design synthesis with the register-file macros kept as cells. $(1) output folder
-synth_macros_cmd = mkdir -p $(1) && SYNTH_RAMS=macros gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) car_top \
+# Synthesis with the register-file macros kept as cells. $(1) output folder, $(2) top module
+SYNTH_THREADS ?= $(shell nproc)
+synth_macros_cmd = mkdir -p $(1) && SYNTH_RAMS=macros gatesyn tools/synth.tcl $(CURDIR) $(1) $(SYNTH_THREADS) $(2) \
   > $(1)/synth.log 2>&1 || { tail -20 $(1)/synth.log; exit 1; }
 
-# One top-level test on that netlist with the kit's cell models and our macro models, started from
-# X and without timing. $(1) netlist folder, $(2) test
+# One test on a netlist with the kit's cell models and our macro models, started from X and without
+# timing. $(1) netlist, $(2) testbench file list, $(3) testbench top, $(4) test, $(5) log
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-netlist_sim_cmd = poppy sim -F dv/tb/netlist.f $(addprefix -v ,$(ASAP7_CELLS)) $(1)/car_top.v --top car_tb \
-  --seed $(SIM_SEED) -nospecify +TEST=$(2) > $(1)/sim_$(2).log 2>&1; rc=$$?; \
-  grep -v '^[[:space:]]*$$' $(1)/sim_$(2).log | tail -n 3; \
-  [ $$rc -eq 0 ] && [ "$$(grep -v '^[[:space:]]*$$' $(1)/sim_$(2).log | tail -n 1)" = "TEST PASSED" ]
+netlist_sim_cmd = poppy sim -F $(2) $(addprefix -v ,$(ASAP7_CELLS)) $(1) --top $(3) \
+  --seed $(SIM_SEED) -nospecify +TEST=$(4) > $(5) 2>&1; rc=$$?; \
+  grep -v '^[[:space:]]*$$' $(5) | tail -n 3; \
+  [ $$rc -eq 0 ] && [ "$$(grep -v '^[[:space:]]*$$' $(5) | tail -n 1)" = "TEST PASSED" ]
 
 # MODEL CHECKING
 # One Murphi model: generate its verifier, compile it and run it under the wall-clock budget.

@@ -122,17 +122,30 @@ synth-macros:
 # Whole-design netlist with the register-file macros, and one top-level test on it from X
 NETLIST_DIR := $(BUILD)/netlist
 
-.PHONY: netlist-sim
+.PHONY: netlist-sim netlist-sim-bin
 
 $(NETLIST_DIR)/car_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car.f tools/synth.tcl
-	$(call synth_macros_cmd,$(NETLIST_DIR))
+	$(call synth_macros_cmd,$(NETLIST_DIR),car_top)
 
 netlist-sim: $(NETLIST_DIR)/car_top.v
-	$(call netlist_sim_cmd,$(NETLIST_DIR),$(TEST))
+	$(call netlist_sim_cmd,$<,dv/tb/netlist.f,$(TB_TOP),$(TEST),$(NETLIST_DIR)/sim_$(TEST).log)
+
+# The binner's netlist with its register-file macros, from X: one binner test (TEST, smoke by
+# default) and one system test (SYS_TEST) with the rasterizers from the RTL
+BIN_NETLIST_DIR := $(BUILD)/netlist_bin
+SYS_TEST ?= sys_smoke
+
+$(BIN_NETLIST_DIR)/car_bin_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car_bin.f tools/synth.tcl
+	$(call synth_macros_cmd,$(BIN_NETLIST_DIR),car_bin_top)
+
+netlist-sim-bin: $(BIN_NETLIST_DIR)/car_bin_top.v
+	$(call netlist_sim_cmd,$<,dv/bin/netlist.f,car_bin_tb,$(TEST),$(BIN_NETLIST_DIR)/sim_$(TEST).log)
+	$(call netlist_sim_cmd,$<,dv/sys/netlist.f,$(SYS_TOP),$(SYS_TEST),$(BIN_NETLIST_DIR)/sim_$(SYS_TEST).log)
 
 # Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs) or of every unit in
 # turn, then the layout table. Not run in CI.
-PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod
+PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod \
+  car_bin_regs car_bin_front car_bin_walk car_bin_list car_bin_wr_group car_bin_replay car_bin_axi_rd
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
 # DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts

@@ -1,4 +1,4 @@
-# UNIT picks the module to lay out (car_regs, car_coarse ..), so every unit shares these settings
+# UNIT picks the module to lay out (car_regs, car_coarse, car_bin_list ..), so every unit shares these settings
 UNIT ?= car_regs
 
 export PLATFORM    = asap7
@@ -7,7 +7,9 @@ export DESIGN_NAME = $(UNIT)
 # SOURCES
 CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
-export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/car.f))) \
+# The binner's units come from its own file list
+CAR_FILE_LIST := $(if $(filter car_bin_%,$(UNIT)),car_bin.f,car.f)
+export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/$(CAR_FILE_LIST)))) \
                               $(wildcard $(CAR_SYN_DIR)/$(UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
@@ -27,8 +29,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-# The order group is mostly macros, which need a larger core for their channels than its cells give
-export CORE_UTILIZATION ?= $(if $(filter car_order_group,$(UNIT)),15,45)
+# A unit with many macros needs a larger core than its cells give, because the macros sit in rows
+# 30 um inside the core edge with a 10 um channel beside each
+CAR_MACRO_UNITS = car_order_group:15 car_bin_list:25 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
+CAR_UTILIZATION = $(or $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_MACRO_UNITS)))),45)
+export CORE_UTILIZATION ?= $(CAR_UTILIZATION)
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl

@@ -23,17 +23,31 @@ fi
 # not read, so they are copied onto the drawing datatype first.
 python3 "$root/syn/drc_pins.py" "$gds" "$work/pins.gds" > "$work/pins.log" 2>&1 || { cat "$work/pins.log"; exit 1; }
 
-# Runs deck $1 on layout $2 into report $3
+# The routing part stops after DRC_ROUTING_CPU_S seconds of processor time, by default what the
+# deck's 8 threads would spend in the 319 s that it took on car_regs. Processor time, unlike the
+# wall clock, does not grow with the load of a shared machine.
+routing_cpu_s=${DRC_ROUTING_CPU_S:-2552}
+
+# Runs deck $1 on layout $2 into report $3, with at most $4 seconds of processor time if given
 run_deck() {
-  /usr/bin/time -f '%e s, %M KB' -o "$3.time" \
-    klayout -zz -rd in_gds="$2" -rd report_file="$3.lyrdb" -r "$1" > "$3.log" 2>&1
+  (
+    [ -z "${4:-}" ] || ulimit -S -t "$4"
+    exec /usr/bin/time -f '%e s, %U s user, %S s system, %M KB' -o "$3.time" \
+      klayout -zz -rd in_gds="$2" -rd report_file="$3.lyrdb" -r "$1" > "$3.log" 2>&1
+  )
   local status=$?
   if [ $status -ne 0 ] || [ ! -s "$3.lyrdb" ]; then
     tail -20 "$3.log"
-    echo "DRC did not finish: $3 (exit $status)" >&2
+    if [ -n "${4:-}" ] && grep -q "signal 24" "$3.time" 2>/dev/null; then
+      echo "stopped at its limit of $4 s of processor time" > "$3.status"
+    else
+      echo "did not finish (exit $status)" > "$3.status"
+    fi
+    echo "DRC $(cat "$3.status"): $3" >&2
     return 1
   fi
-  python3 "$root/syn/drc_count.py" "$3.lyrdb" > "$3.txt"
+  python3 "$root/syn/drc_count.py" "$3.lyrdb" > "$3.txt" || { echo "no count" > "$3.status"; return 1; }
+  echo "finished" > "$3.status"
 }
 
 if [ "$mode" = full ]; then
@@ -50,7 +64,7 @@ python3 "$root/syn/drc_deck.py" "$deck" routing "$parts/routing.lydrc" || exit 1
 python3 "$root/syn/drc_deck.py" "$deck" cells "$parts/cells.lydrc" || exit 1
 python3 "$root/syn/drc_cells.py" "$work/pins.gds" "$work/cells.gds" > "$work/placement.log" 2>&1 || { cat "$work/placement.log"; exit 1; }
 
-run_deck "$parts/routing.lydrc" "$work/pins.gds" "$work/routing" &
+run_deck "$parts/routing.lydrc" "$work/pins.gds" "$work/routing" "$routing_cpu_s" &
 routing=$!
 run_deck "$parts/cells.lydrc" "$work/cells.gds" "$work/cells"
 cells=$?

@@ -4,7 +4,8 @@ import sys
 from pathlib import Path
 
 UNITS = ["car_regs", "car_coarse", "car_fine", "car_setup", "car_order_group", "car_bary",
-         "car_lod"]
+         "car_lod", "car_bin_regs", "car_bin_front", "car_bin_walk", "car_bin_list", "car_bin_wr_group",
+         "car_bin_replay", "car_bin_axi_rd"]
 COLUMNS = ["unit", "WC setup", "WC hold", "BC setup", "BC hold", "router DRC", "KLayout DRC",
            "unrouted", "area um2", "macros", "equivalence"]
 CORNER_LINES = ["WC setup", "WC hold", "BC setup", "BC hold", "unrouted"]
@@ -34,13 +35,31 @@ def router_drc(reports, logs):
     return str(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
 
 
-def klayout_drc(path):
+def total(path):
     # The summary ends with the total, which a run that did not finish never writes
     totals = [line.split()[1] for line in path.read_text().splitlines()
               if line.startswith("violations ")]
     if len(totals) != 1:
         raise ValueError(f"{path}: no total")
     return totals[0]
+
+
+def klayout_drc(work, failures, unit):
+    if (work / "drc.txt").exists():
+        return total(work / "drc.txt")
+
+    # A part that stopped or never ran is named, and the unit still fails
+    parts = []
+    for part in ("cells", "routing"):
+        status = work / f"{part}.status"
+        if (work / f"{part}.txt").exists():
+            parts.append(f"{part} part {total(work / f'{part}.txt')}")
+        elif status.exists():
+            parts.append(f"{part} part {status.read_text().strip()}")
+        else:
+            parts.append(f"{part} part not run")
+    failures.append(f"{unit}: KLayout DRC incomplete ({', '.join(parts)})")
+    return ", ".join(parts)
 
 
 def equivalence(path):
@@ -68,7 +87,7 @@ def unit_row(build, unit, failures):
     macros = read(metric, logs / "6_report.json", "finish__design__instance__count__macros")
     values = [
         read(router_drc, reports, logs),
-        read(klayout_drc, build / "drc" / unit / "drc.txt"),
+        read(klayout_drc, build / "drc" / unit, failures, unit),
         cells[4],
         None if area is None else f"{area:.0f}",
         None if macros is None else str(macros),

@@ -23,10 +23,10 @@ fi
 # not read, so they are copied onto the drawing datatype first.
 python3 "$root/syn/drc_pins.py" "$gds" "$work/pins.gds" > "$work/pins.log" 2>&1 || { cat "$work/pins.log"; exit 1; }
 
-# The routing part stops after DRC_ROUTING_CPU_S seconds of processor time, by default what the
-# deck's 8 threads would spend in the 319 s that it took on car_regs. Processor time, unlike the
-# wall clock, does not grow with the load of a shared machine.
-routing_cpu_s=${DRC_ROUTING_CPU_S:-2552}
+# The routing part stops after DRC_ROUTING_CPU_S seconds of processor time. The default is the
+# time that car_regs took, 106 s, with a margin. Processor time, unlike the wall clock, does not
+# grow with the load of a shared machine.
+routing_cpu_s=${DRC_ROUTING_CPU_S:-120}
 
 # Runs deck $1 on layout $2 into report $3, with at most $4 seconds of processor time if given
 run_deck() {

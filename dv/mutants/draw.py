@@ -14,10 +14,12 @@ RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 # Unit, its files, and the test that must catch a fault in it
 UNITS = {
     "setup": (["car_setup.sv", "car_setup_front.sv", "car_setup_vertex.sv", "car_setup_edge.sv",
+               "car_packet_parse.sv",
                "car_setup_weight.sv", "car_setup_weight_mul.sv", "car_setup_weight_csa.sv",
                "car_setup_weight_cpa.sv", "car_setup_weight_wprod.sv", "car_setup_weight_terms.sv",
                "car_setup_weight_conv.sv", "car_setup_weight_sums.sv", "car_setup_weight_diff.sv",
-               "car_setup_weight_lanes.sv", "car_setup_weight_store.sv"], None),
+               "car_setup_weight_lanes.sv", "car_setup_weight_store.sv", "car_setup_weight_entry.sv",
+               "car_setup_weight_out.sv"], None),
     "coarse": (["car_coarse.sv", "car_coarse_pkg.sv", "car_coarse_prep.sv", "car_coarse_walk.sv",
                 "car_coarse_test.sv"], "unit:coarse"),
     "fine": (["car_fine.sv", "car_fine_pkg.sv", "car_fine_walk.sv", "car_fine_test.sv",
@@ -28,9 +30,10 @@ UNITS = {
              "unit:bary"),
     "lod": (["car_lod.sv", "car_lod_level.sv"], "unit:lod"),
     "regs": (["car_regs.sv", "car_apb_access.sv", "car_event_regs.sv"], "top:regs"),
-    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv"], None),
-    "bin_front": (["car_bin_front.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
-    "bin_walk": (["car_bin_walk.sv"], "unit:bin_walk"),
+    "shared": (["car_delay.sv", "car_fifo.sv", "car_ram_1r1w.sv", "car_skid.sv"], None),
+    "bin_front": (["car_bin_front.sv", "car_bin_front_pkg.sv", "car_bin_front_box.sv",
+                   "car_bin_front_corner.sv", "car_bin_front_pass.sv"], "unit:bin_front"),
+    "bin_walk": (["car_bin_walk.sv", "car_bin_walk_pkg.sv", "car_bin_walk_prep.sv"], "unit:bin_walk"),
     "bin_list": (["car_bin_list.sv", "car_bin_list_lines.sv", "car_bin_list_out.sv"], "unit:bin_list"),
     "bin_replay": (["car_bin_replay.sv", "car_bin_replay_pkg.sv", "car_bin_replay_decode.sv",
                     "car_bin_replay_emit.sv", "car_bin_replay_out.sv"], "unit:bin_replay"),
@@ -44,6 +47,7 @@ FILE_TESTS = {
     "car_setup_front.sv": "unit:setup_front",
     "car_setup_vertex.sv": "unit:setup_front",
     "car_setup_edge.sv": "unit:setup_front",
+    "car_packet_parse.sv": "unit:setup_front",
     "car_setup.sv": "top:smoke",
     "car_setup_weight.sv": "unit:setup_weight",
     "car_setup_weight_mul.sv": "unit:setup_weight",
@@ -56,6 +60,8 @@ FILE_TESTS = {
     "car_setup_weight_diff.sv": "unit:setup_weight",
     "car_setup_weight_lanes.sv": "unit:setup_weight",
     "car_setup_weight_store.sv": "unit:setup_weight",
+    "car_setup_weight_entry.sv": "unit:setup_weight",
+    "car_setup_weight_out.sv": "unit:setup_weight",
     "car_fp_mul.sv": "unit:fp",
     "car_fp_add.sv": "unit:fp",
     "car_int2fp.sv": "unit:fp",
@@ -63,6 +69,7 @@ FILE_TESTS = {
     "car_delay.sv": "unit:bary",
     "car_fifo.sv": "unit:fifo",
     "car_ram_1r1w.sv": "unit:ram",
+    "car_skid.sv": "unit:setup_front",
 }
 
 CONTROL_WORDS = re.compile(

@@ -50,14 +50,14 @@ def klayout_drc(work, failures, unit):
 
     # A part that stopped or never ran is named, and the unit still fails
     parts = []
-    for part in ("cells", "routing"):
+    for part, name in (("cells", "cell part"), ("routing", "routing part")):
         status = work / f"{part}.status"
         if (work / f"{part}.txt").exists():
-            parts.append(f"{part} part {total(work / f'{part}.txt')}")
+            parts.append(f"{name} {total(work / f'{part}.txt')}")
         elif status.exists():
-            parts.append(f"{part} part {status.read_text().strip()}")
+            parts.append(f"{name} {status.read_text().strip()}")
         else:
-            parts.append(f"{part} part not run")
+            parts.append(f"{name} not run")
     failures.append(f"{unit}: KLayout DRC incomplete ({', '.join(parts)})")
     return ", ".join(parts)
 

@@ -31,13 +31,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # A unit with many macros needs a larger core than its cells give, because the macros sit in rows
 # 30 um inside the core edge with a 10 um channel beside each
-CAR_MACRO_UNITS = car_order_group:15 car_bin_list:15 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
+CAR_MACRO_UNITS = car_order_group:15 car_bin_list:25 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
 CAR_UTILIZATION = $(or $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_MACRO_UNITS)))),45)
 export CORE_UTILIZATION ?= $(CAR_UTILIZATION)
-# The list's 128 macros share their channels with the wide write and read buses of the state RAM
-# and the tail tables. With 10 um channels the router ended with 38,493 violations, most of them
-# M4 spacing and shorts beside the macros' pins, so its channels are 30 um wide.
-export CAR_MACRO_GAP ?= $(if $(filter car_bin_list,$(UNIT)),30,10)
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl

@@ -224,8 +224,8 @@ from ``bin_walk.rst``, as its cycle behaviour is.
 Limits
 ------
 
-- Hold is not timed by synthesis, and the wires are estimated from fan-out. Layout has not been
-  run on the binner.
+- Hold is not timed by synthesis, and the wires are estimated from fan-out. The layout of the
+  binner's units, with hold timed at both corners, is in ``layout.rst``.
 - Margins move from run to run by up to 220 ps on paths that did not change. The smallest
   margin left is 64.5 ps (macro mode), and the same endpoint had 115.7 to 265.1 ps in earlier
   runs. A path with a late choice in front of a long add elsewhere in the binner can still come

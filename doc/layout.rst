@@ -9,6 +9,11 @@ unit is chosen by the make variable ``UNIT``, which sets the design name. The is
 order queues and the token FIFO are laid out together through a wrapper, ``syn/car_order_group.sv``,
 which wires them as ``car_top`` does. The wrapper is used by layout and the equivalence check only.
 
+The binner, ``car_bin_top``, comes to about 190,000 cells and is laid out the same way, from the
+same config and constraints, unit by unit. Its write port and bank state are laid out together
+through ``syn/car_bin_wr_group.sv``, which wires ``car_bin_axi_wr`` and ``car_bin_bank`` as
+``car_bin_top`` does. The binner's units are in the section `Binner`_ below.
+
 The commands and the tools behind them are described in ``tools/README.rst``.
 
 Running
@@ -17,8 +22,8 @@ Running
 - ``make pnr UNIT=car_regs`` (or ``UNIT=regs``): synthesis of the unit under the flow's variables,
   the flow from floorplan to the final GDS, the equivalence check of the routed netlist against
   the RTL, the KLayout DRC of the final GDS and the unit's row of the layout table.
-- ``make pnr``: every unit in turn, then the whole table. ``make -k pnr`` goes on past a unit that
-  fails.
+- ``make pnr``: every unit of both blocks in turn, then the whole table. ``make -k pnr`` goes on
+  past a unit that fails.
 - ``make layout-car_regs``: the layout alone, without the equivalence check and the DRC.
 - ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
   existing layout.
@@ -59,6 +64,28 @@ Units
    * - ``car_lod``
      - level of detail
      - 17 x ``fakeregfile_32x46``
+   * - ``car_bin_regs``
+     - the binner's APB registers
+     - none
+   * - ``car_bin_front``
+     - parsing, snapping, culling, bin box and pass control (``car_bin_front_pass``)
+     - 6 x ``fakeregfile_32x46``
+   * - ``car_bin_walk``
+     - bin walk
+     - none
+   * - ``car_bin_list``
+     - bin lists with the line buffer (``car_bin_list_lines``) and write queues
+       (``car_bin_list_out``)
+     - 128 x ``fakeregfile_128x64``
+   * - ``car_bin_wr_group``
+     - ``car_bin_axi_wr`` and ``car_bin_bank``
+     - none
+   * - ``car_bin_replay``
+     - replay with its decoder, emitter and output
+     - 14 x ``fakeregfile_32x46``
+   * - ``car_bin_axi_rd``
+     - read port with its two stream buffers
+     - 6 x ``fakeregfile_32x46``, 5 x ``fakeregfile_128x64``
 
 Flow settings
 -------------
@@ -92,8 +119,10 @@ listed for every unit, so a unit without RAMs reads them and leaves them unused.
      - ``fake.*``
      - the macros have no layout of their own
    * - ``CORE_UTILIZATION``
-     - 45, and 15 for ``car_order_group``
-     - room for the hold buffers, and for the order group's 20 macros with their channels
+     - 45; 15 for ``car_order_group``, 12 for ``car_bin_axi_rd``, 18 for ``car_bin_replay``, 25 for
+       ``car_bin_list`` and 40 for ``car_bin_front``
+     - room for the hold buffers, and for the rows of macros with their channels inside the
+       30 um margin
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
      - routing took up to 7 ps of hold slack at BC after repair to 0
@@ -227,6 +256,12 @@ from the platform's deck at run time, outside the repository, with the rule text
   hierarchically as the deck sets. The register-file macros have no layout in the GDS, only their
   abstracts, and are left out.
 
+The routing part stops after 120 s of processor time (``DRC_ROUTING_CPU_S``). That is the time
+that the part took on ``car_regs``, 106 s of processor time and 592 s of wall-clock time at a load
+of about 50, with a margin. We limit processor time rather than wall-clock time because the
+wall-clock time of a run grows with the load of the shared machine, which changed from run to run.
+A part that stops at the limit is named in the layout table, and the unit fails ``make pnr``.
+
 ``make drc UNIT=... DRC_MODE=full`` runs the deck unchanged in one run, into ``build/drc_full``.
 ``syn/drc_count.py`` counts the violations per rule, and the layout table takes the total of the
 two parts.
@@ -259,9 +294,9 @@ are judged only by that run on ``car_regs``, where there are none.
      - cell part (of them lone-cell rules)
      - run time (routing, cells)
    * - ``car_regs``
-     - 3,483
-     - 277 (249)
-     - 319 s, 40 s
+     - 3,498
+     - 289 (261)
+     - 328 s, 49 s
    * - ``car_coarse``
      - not finished
      - 655 (615)
@@ -357,12 +392,12 @@ standard cells and macros, without fill.
      - macros
      - equivalence
    * - ``car_regs``
-     - 725.2
-     - 43.6
-     - 1,036.3
-     - 19.0
+     - 751.3
+     - 40.1
+     - 1,052.3
+     - 18.6
      - 0
-     - 3,760
+     - 3,787
      - 0
      - 473
      - 0
@@ -434,10 +469,10 @@ standard cells and macros, without fill.
      - 17
      - equivalent
 
-``car_regs`` was laid out again at this commit, after its APB access decode moved to the shared
-``car_apb_access``, with the same steps. Its equivalence check passed and both DRC parts finished.
-The other six units were laid out from the RTL before that, which for them differs from this
-commit only in one assertion of ``car_setup_front`` that synthesis does not read.
+``car_regs`` was laid out again after its sticky errors, interrupt and counters moved to the
+shared ``car_event_regs``, with the same steps. Its equivalence check
+passed and both DRC parts finished, the routing part in 107 s of processor time. The other six
+units were laid out from the RTL before the move of the APB access decode.
 
 The figures are for the RTL and constraints of this commit, after the bin-token change, measured by
 the steps of ``make pnr`` (``make layout-<unit>``, ``make equiv-<unit>``, ``make drc-<unit>`` and
@@ -460,9 +495,9 @@ about 28, so the times are only a guide. The DRC run times are in the DRC table 
      - layout
      - equivalence
    * - ``car_regs``
-     - 5 s, 0.2 GB
-     - 145 s, 0.4 GB
-     - 4 s, 0.1 GB
+     - 4 s, 0.2 GB
+     - 97 s, 0.4 GB
+     - 3 s, 0.1 GB
    * - ``car_setup``
      - 130 s, 1.2 GB
      - 1,774 s, 3.3 GB
@@ -488,9 +523,245 @@ about 28, so the times are only a guide. The DRC run times are in the DRC table 
      - 3,700 s, 3.7 GB
      - 341 s, 3.6 GB
 
+Binner
+------
+
+The binner's units are laid out with the steps, config and constraints above. The register file,
+front end and bin walk were laid out after the split of the front end and walk into their stage
+files and the move of the register file's error and counter blocks to ``car_event_regs``, as was
+the last attempt at the list. The write group, replay and read port were laid out before those
+merges, which changed for them only package types and a function that they do not use, and their
+routed netlists were checked again against the RTL of this commit.
+
+One setting depends on the unit: the core utilization is lowered for a unit with many macros so
+that its rows of macros, with their channels, fit inside the 30 um margin. ``car_bin_list`` holds
+128 macros of 128x64, 64 for the state RAM of 4,096 x 107 bits and 32 for each bank's tail table
+of 4,096 x 28 bits.
+
+``car_bin_list`` does not route. In every attempt detailed routing stopped with violations left
+at the macros' pins. The pins are 0.024 um squares on M4 at each macro's left edge, 0.144 um apart,
+with the macro's own M4 supply straps starting 0.024 um to their right. Most violations lie between
+a wire or via at a pin and those straps, or between the wires and vias of neighbouring pins on M4
+and M5. They involve the read data, the write data and the tie cells of the write masks and of
+the unused data bits alike (the tail tables use 28 of each macro's 64 bits). The attempts, each
+from an empty folder with the steps of ``make layout-car_bin_list``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - placement of the macros
+     - utilization, channel
+     - violations left
+   * - in rows as for every other unit
+     - 25 %, 10 um
+     - 9,152 after three passes, then the run ran out of memory on the shared machine
+   * - origins on a 0.432 um grid, with M4 and M5 tracks through the pins
+     - 25 %, 10 um
+     - 38,493
+   * - the same
+     - 15 %, 30 um
+     - 39,283
+   * - the same, with the cell rows cut 5 um or 10 um from the macros, or with no via allowed in
+       an M4 pin
+     - 15 %, 30 um
+     - 27,000 to 30,000 after three passes, when the runs were stopped
+   * - origins on the M4 grid and half an M5 pitch off it, so that no M5 track runs over the pins
+     - 15 %, 30 um
+     - about 18,900, not falling, when the run was stopped
+   * - in rows as for every other unit (this commit)
+     - 25 %, 10 um
+     - 9,997 after eleven passes, not falling, when the run was stopped
+
+The grid placements were also tried on ``car_order_group``, which routed with no violation in rows
+as above. With M4 and M5 tracks through the pins it kept 1,452 violations, and with the origins
+half an M5 pitch off it routed with none. Neither placement routed the list, so the placement script
+is unchanged. The list has 128 macros against at most 20 in any other unit, most of them with
+every pin connected, and a remedy has to take pins away, for example by packing two tail entries
+in each 64-bit word of the tail tables (16 macros a bank instead of 32) or by a macro shape with
+fewer unused bits. That is a change of the list's RTL.
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - router DRC
+     - KLayout DRC
+     - unrouted
+     - area (um2)
+     - macros
+     - equivalence
+   * - ``car_bin_regs``
+     - 563.5
+     - 39.7
+     - 952.0
+     - 16.8
+     - 0
+     - cell part 487, routing part stopped
+     - 0
+     - 1,610
+     - 0
+     - equivalent
+   * - ``car_bin_front``
+     - 461.9
+     - 49.2
+     - 1,029.3
+     - 14.2
+     - 0
+     - cell part 595, routing part stopped
+     - 0
+     - 7,155
+     - 6
+     - equivalent
+   * - ``car_bin_walk``
+     - 579.2
+     - 48.0
+     - 1,442.7
+     - 15.5
+     - 0
+     - cell part 553, routing part stopped
+     - 0
+     - 5,810
+     - 0
+     - equivalent
+   * - ``car_bin_list``
+     - -
+     - -
+     - -
+     - -
+     - not routed, 9,997 left
+     - not run
+     - -
+     - -
+     - 128
+     - not run
+   * - ``car_bin_wr_group``
+     - 953.0
+     - 68.5
+     - 1,130.8
+     - 14.7
+     - 0
+     - cell part 415, routing part stopped
+     - 0
+     - 2,493
+     - 0
+     - equivalent
+   * - ``car_bin_replay``
+     - 395.4
+     - 29.1
+     - 845.1
+     - 15.2
+     - 0
+     - cell part 570, routing part stopped
+     - 0
+     - 6,709
+     - 14
+     - equivalent
+   * - ``car_bin_axi_rd``
+     - 809.5
+     - 39.0
+     - 1,065.7
+     - 14.1
+     - 0
+     - cell part 380, routing part stopped
+     - 0
+     - 3,142
+     - 11
+     - equivalent
+
+The KLayout DRC column gives the cell part's count. On every binner unit the routing part stopped
+at its limit of 120 s of processor time (``DRC_ROUTING_CPU_S``), so the wires and vias of the
+binner are checked by the router's own count alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cell part (of them lone-cell rules)
+     - routing part
+     - run time (cells)
+   * - ``car_bin_regs``
+     - 487 (451)
+     - stopped at 120 s of processor time
+     - 104 s
+   * - ``car_bin_front``
+     - 595 (549)
+     - stopped at 120 s of processor time
+     - 40 s
+   * - ``car_bin_walk``
+     - 553 (515)
+     - stopped at 120 s of processor time
+     - 102 s
+   * - ``car_bin_list``
+     - not run
+     - not run
+     - -
+   * - ``car_bin_wr_group``
+     - 415 (373)
+     - stopped at 120 s of processor time
+     - 50 s
+   * - ``car_bin_replay``
+     - 570 (519)
+     - stopped at 120 s of processor time
+     - 38 s
+   * - ``car_bin_axi_rd``
+     - 380 (333)
+     - stopped at 120 s of processor time
+     - 49 s
+
+The cell part found the rules of the rasterizer's units and no other: the lone-cell rules listed
+above, and LIG.LISD.S.7, LIG.S.4-5, LIG.SDT.S.8 and V0.S.1 inside the tie cells and flops.
+
+Run times and peak memory, with 3 cores for layout, two layouts at a time on a machine shared with
+other jobs at a load of 20 to 55.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesis
+     - layout
+     - equivalence
+   * - ``car_bin_regs``
+     - 4 s, 0.2 GB
+     - 205 s, 0.4 GB
+     - 24 s, 0.3 GB
+   * - ``car_bin_front``
+     - 10 s, 0.3 GB
+     - 154 s, 0.8 GB
+     - 51 s, 1.0 GB
+   * - ``car_bin_walk``
+     - 12 s, 0.3 GB
+     - 288 s, 0.7 GB
+     - 150 s, 1.0 GB
+   * - ``car_bin_list``
+     - 56 s, 0.7 GB
+     - not routed
+     - not run
+   * - ``car_bin_wr_group``
+     - 3 s, 0.2 GB
+     - 127 s, 0.5 GB
+     - 17 s, 0.3 GB
+   * - ``car_bin_replay``
+     - 3 s, 0.2 GB
+     - 114 s, 0.9 GB
+     - 33 s, 0.6 GB
+   * - ``car_bin_axi_rd``
+     - 2 s, 0.2 GB
+     - 98 s, 0.5 GB
+     - 9 s, 0.2 GB
+
 Known issues
 ------------
 
+- ``car_bin_list`` does not route (section `Binner`_), so it has no equivalence or DRC result and
+  the binner is not released.
+- On every binner unit the routing part of the KLayout DRC stopped at its limit of 120 s of
+  processor time.
 - Both parts of the KLayout DRC finished on ``car_regs`` only. On the other units the routing part did
   not finish or was not run, so their wires and vias are checked by the router's own count alone,
   and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are

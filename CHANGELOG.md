@@ -2,6 +2,17 @@
 
 ## Unreleased
 
+### Added
+
+- Layout, equivalence and KLayout DRC of the binner's units (`make pnr`), with the write port and
+  bank state laid out together (`syn/car_bin_wr_group.sv`). Six of the seven units are routed
+  with positive slack at both corners and proved equal to their RTL. `car_bin_list` does not
+  route, so the binner is not released yet (`doc/layout.rst`).
+- `make netlist-sim-bin`: the binner's netlist with its register-file macros runs `smoke` and
+  `sys_smoke` from X, with a bound check that every control output is known from the first reset.
+- The routing part of the KLayout DRC stops at 120 s of processor time, what it took on
+  `car_regs`, and the layout table names a part that stopped.
+
 ### Changed
 
 - The setup front end and the binner's front end share one packet parser (`car_packet_parse`),

@@ -10,8 +10,9 @@ viewport, scissor, sample pattern, error flags and counters.
 
 This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its features and known
 issues, and the figures below were measured at this commit or at the RTL named beside them. The
-tile binner in the same repository (`car_bin_top`, below) is not part of the release, because it
-has not been laid out.
+tile binner in the same repository (`car_bin_top`, below) is not released yet. Six of its seven
+layout units are routed with positive slack at both corners and proved equal to their RTL, and
+its netlist passes from X, but its list unit, `car_bin_list`, does not route.
 
 ```
             +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
@@ -79,9 +80,11 @@ make lint test elab coverage formal mutants
   (`doc/bin_synthesis.rst`).
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
+- `make netlist-sim-bin`: the same for the binner, with one binner test (`TEST`, smoke by default)
+  and the system test `sys_smoke` (`SYS_TEST`) on its netlist, the rasterizers from the RTL.
 - `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
-  GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
-  outside CI (`doc/layout.rst`).
+  GDS in two parts and the layout table, for every unit of both blocks in turn (`UNIT=car_lod` or
+  `UNIT=bin_list` for one). It runs outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`. On a clean clone, on 8 cores, lint,
 test and elab took 8 minutes, coverage 52 (its longest test, `binner_frames_wrap` under Verilator, about 37),
@@ -106,7 +109,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
 | layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +416.9 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | equivalence of each routed unit with its RTL | six of seven units proved equal (`car_bary` at its second run); `car_setup` without an answer after two attempts (known issue) | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,787 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -146,7 +149,7 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
+| car_regs | 751.3 | 40.1 | 1,052.3 | 18.6 | 0 | 3,787 | 0 | 473 | 0 | equivalent |
 | car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
 | car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
 | car_setup | 416.9 | 69.8 | 1,113.8 | 12.4 | 0 | cell part 720, routing part not run | 0 | 37,811 | 0 | no answer (known issue) |
@@ -154,9 +157,24 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | car_bary | 503.0 | 36.2 | 1,237.8 | 11.7 | 0 | cell part 719, routing part not run | 0 | 59,791 | 16 | equivalent |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
 
-`car_regs` was laid out again at this commit, after its APB access decode moved to the shared
-`car_apb_access`. The other six units were laid out from the RTL before that, which for them
-differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
+`car_regs` was laid out again after its error and counter blocks moved to the shared
+`car_event_regs`; since then its files changed only in formatting. The other six units were laid
+out from the RTL before the move of the APB access decode.
+
+The binner's units are laid out the same way (`doc/layout.rst`, section Binner).
+`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. The KLayout DRC
+column gives the cell part, because the routing part stopped at its limit of 120 s of processor
+time on every binner unit.
+
+| unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| car_bin_regs | 563.5 | 39.7 | 952.0 | 16.8 | 0 | cell part 487, routing part stopped | 0 | 1,610 | 0 | equivalent |
+| car_bin_front | 461.9 | 49.2 | 1,029.3 | 14.2 | 0 | cell part 595, routing part stopped | 0 | 7,155 | 6 | equivalent |
+| car_bin_walk | 579.2 | 48.0 | 1,442.7 | 15.5 | 0 | cell part 553, routing part stopped | 0 | 5,810 | 0 | equivalent |
+| car_bin_list | - | - | - | - | not routed, 9,997 left | not run | - | - | 128 | not run |
+| car_bin_wr_group | 953.0 | 68.5 | 1,130.8 | 14.7 | 0 | cell part 415, routing part stopped | 0 | 2,493 | 0 | equivalent |
+| car_bin_replay | 395.4 | 29.1 | 845.1 | 15.2 | 0 | cell part 570, routing part stopped | 0 | 6,709 | 14 | equivalent |
+| car_bin_axi_rd | 809.5 | 39.0 | 1,065.7 | 14.1 | 0 | cell part 380, routing part stopped | 0 | 3,142 | 11 | equivalent |
 
 ## Tile binner
 
@@ -204,8 +222,12 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) under the simulator and under Verilator | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +140.0 ps, 30,266.2 um2, 190,574 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +48.7 ps, 159 macros, 68,275.2 um2, 187,815 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
+| layout of every unit at 400 MHz, WC and BC | six of seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +395.4 ps, worst hold +14.1 ps); `car_bin_list` not routed, 9,997 violations left | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | the six routed units proved equal | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on the six routed units (380 to 608 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| netlist with 159 register-file macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded | none | `make formal` |
 
@@ -269,11 +291,20 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
   check (`commit_while_checking_c`) is reached by `binner_commit_checking`.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
-  `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
-  equivalence check of it has been run.
+  `doc/bin_model.rst` lists.
+- Binner: `car_bin_list` does not route. In six attempts with different macro placements, core
+  sizes and channels, detailed routing stopped with about 10,000 or more violations at the pins
+  of its 128 register-file macros (`doc/layout.rst`). A fix has to take macros or pins away in the
+  list's RTL, for example by packing two tail entries in each 64-bit word of the tail tables. The
+  binner is not released until the list routes, and the list has no equivalence or DRC result.
+- Binner: the KLayout DRC's routing part stopped at its limit of 120 s of processor time on every
+  binner unit, so the binner's wires and vias are checked by the router's count alone. The cell
+  part found only the library-cell rules listed in `doc/layout.rst`.
+- Binner: the netlist simulation runs `smoke` and `sys_smoke` only, without timing, with both
+  rasterizers of the system test simulated from the RTL.
 - `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
   (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
   (`car_event_regs`) with the binner,
-  and `car_setup_edge` masks its multiplier selects for a random start state. Their layout,
-  equivalence and DRC figures above were measured on the RTL before these changes, and the two
-  units have not been laid out again.
+  and `car_setup_edge` masks its multiplier selects for a random start state. The layout,
+  equivalence and DRC figures of `car_setup` above were measured on the RTL before these changes,
+  and it has not been laid out again. `car_regs` was laid out again after them.

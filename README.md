@@ -271,6 +271,58 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
 
+## Texture filtering unit
+
+`car_tex_top` is a texture filtering unit with anisotropic sampling and its texel cache, usable
+alone or behind `car_top`. It takes texture requests for 2x2 quads on a 256-bit AXI4-Stream (u and
+v per pixel, with implicit quad-difference derivatives, explicit gradients or an explicit LOD, so
+that the rasterizer's uv beat can be forwarded as a request), finds each pixel's footprint, takes
+up to 16 probes along its major axis, filters each probe bilinearly on one or two mip levels, and
+returns one beat of four RGBA FP16 colors a request, in order. Texels come from 4x4-texel blocks
+fetched over a 256-bit AXI4 read port into a 256-line cache decoded to RGBA8. The specification is
+`doc/tex_interface.rst`, the register header `sw/car_tex_regs.h`, the file list `rtl/car_tex.f`.
+
+```
+ s_axis --> car_tex_in --> car_tex_lod --> car_tex_probe --> car_tex_addr --> car_tex_tag --> latency FIFO --> car_tex_data --> car_tex_filter --> m_axis
+                                                                               | misses   ^ filled, released        ^
+ APB4 --> car_tex_regs (descriptors, level table, commit)                      +--> car_tex_fill --- line writes --------+   AR/R
+```
+
+- Eight staged descriptors of 2D textures from 1 to 16,384 texels a side, any size, up to 15
+  levels, in RGBA8 (with sRGB), RGB565, RGBA4444, RGBA5551, RG8 and R8; repeat, mirrored repeat,
+  clamp to edge and clamp to border; nearest and linear filters, none, nearest and linear mips,
+  anisotropy 1 to 16, LOD bias and clamps, border color.
+- Exact arithmetic defined step by step: an exact log2 with 8 fractional bits from a 512-entry
+  table, probe count and LOD from the log difference, texel positions rounded at 8 fractional
+  bits, exact integer filter sums, 1/N and FP16 conversion.
+- Tags in four banks by block parity with reference counts, a two-stage lookup with forwarding,
+  victims only with no waiting probe, a 32-line miss queue and a 128-entry latency FIFO, so hits
+  and misses flow at one probe a cycle; a probe at a repeat edge splits into two or four passes.
+- Commit and invalidate with a drain, malformed packets and invalid slots answered with their
+  error bits, memory errors per pixel, sticky errors with interrupt, nine counters.
+
+`make tex TEST=name` runs one test of the texture unit's testbench and `make texsys TEST=name` one
+of the texture system testbench (the rasterizer's uv beats forwarded to the texture unit);
+`vtex` and `vtexsys` run them under Verilator. `make model` also runs the cache's two protocol
+models (`doc/tex_model.rst`).
+
+### Texture unit results
+
+| quantity | measured | requirement | target |
+| --- | --- | --- | --- |
+| bilinear probes, texture resident, response never stalling, 10,000 quads | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_bilinear` |
+| trilinear with up to 16 anisotropic probes, resident | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_aniso` |
+| bilinear at one texel per pixel over a 1,024 x 1,024 RGBA8 texture in quad rows, 100-cycle read latency, memory never stalling (4,096 quads) | 1.000 probes a cycle, at most 27 reads outstanding | at least 0.9 | `make tex TEST=perf_stream` |
+| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 0.800 probes a cycle (48,876 probes in 61,090 cycles), the miss queue full at 31 and 32 reads | reported | `make tex TEST=perf_floor` |
+| request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
+| filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
+| against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
+| discrete choices equal to double precision's | floor 99.66% (1,477 pixels, five N misses printed), random 99.86%, cases 100% | at least 99% | the same tests |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +85.8 ps, 36,873.1 um2, 248,388 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +83.1 ps, 41,345.4 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
+| protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
+| proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
+
 ## Known issues
 
 - With one or two uv sets a quad packet is two or three beats of the 256-bit output, so output

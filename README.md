@@ -313,7 +313,7 @@ models (`doc/tex_model.rst`).
 | bilinear probes, texture resident, response never stalling, 10,000 quads | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_bilinear` |
 | trilinear with up to 16 anisotropic probes, resident | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_aniso` |
 | bilinear at one texel per pixel over a 1,024 x 1,024 RGBA8 texture in quad rows, 100-cycle read latency, memory never stalling (4,096 quads) | 1.000 probes a cycle, at most 27 reads outstanding | at least 0.9 | `make tex TEST=perf_stream` |
-| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 0.800 probes a cycle (48,876 probes in 61,090 cycles), the miss queue full at 31 and 32 reads | reported | `make tex TEST=perf_floor` |
+| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 0.800 probes a cycle (48,876 probes in 61,090 cycles), at most 31 reads outstanding | reported | `make tex TEST=perf_floor` |
 | request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
 | against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |

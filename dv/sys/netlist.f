@@ -7,6 +7,7 @@
 -F ../common/files.f
 ../tb/car_tb_pkg.sv
 ../bin/car_bin_mem_model.sv
+../bin/car_bin_ref_pkg.sv
 ../bin/car_bin_netlist_check.sv
 +incdir+.
 car_sys_tb.sv

@@ -21,11 +21,4 @@
 ../../rtl/car_bin_replay_emit.sv
 ../../rtl/car_bin_replay.sv
 ../../rtl/car_bin_top.sv
--F ../ref/files.f
-+incdir+../tb
--F ../common/files.f
-../tb/car_tb_pkg.sv
-../bin/car_bin_mem_model.sv
-../bin/car_bin_ref_pkg.sv
-+incdir+.
-car_sys_tb.sv
+-F tb.f

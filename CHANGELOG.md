@@ -4,6 +4,15 @@
 
 ### Added
 
+- The texture filtering unit, `car_tex_top`, usable alone: request parsing in three gradient
+  modes, footprint, exact log2, probe count and LOD, up to 16 anisotropic probes on one or two
+  levels, wrap modes and border texels, a 256-line texel cache with reference-counted tags, a
+  32-line miss queue and a 128-entry latency FIFO, fills over a 256-bit AXI4 read port with six
+  formats decoded to RGBA8, sRGB, exact filter sums and FP16 responses, eight staged descriptors
+  with commit, invalidate and a descriptor check, errors and counters (`doc/tex_interface.rst`,
+  `sw/car_tex_regs.h`). Its cache's miss protocol and lookup pipeline are model-checked
+  (`make model`), its reference counts and pass order proved (`make formal`), and its tests,
+  coverage block and mutation rows run in CI.
 - Layout, equivalence and KLayout DRC of the binner's units (`make pnr`), with the write port and
   bank state laid out together (`syn/car_bin_wr_group.sv`). Six of the seven units are routed
   with positive slack at both corners and proved equal to their RTL. `car_bin_list` does not

@@ -49,8 +49,23 @@ run_test() {
   if [ "$known" = known ]; then echo "ran $name ${took}s rc=$rc known"; else echo "ran $name ${took}s rc=$rc"; fi
 }
 
+# One testbench: built when missing or older than a source that Verilator read, its file list or
+# this script, then its tests, each a rule of its own make file
+bench_tests() {
+  local kind=$1 target=$2 dir=$3 flist top dut scenario seedarg model source
+  testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
+  local fresh=1
+  [ -x "$dir/V$top" ] || fresh=0
+  for source in "$flist" "$tools/coverage.sh" $(sed -n 's/^[^:]*://p' "$dir/V${top}__ver.d" 2>/dev/null |
+                  tr ' ' '\n' | grep -E '\.(sv|svh|v|vh)$'); do
+    [ "$fresh" = 1 ] && [ "$source" -nt "$dir/V$top" ] && fresh=0
+  done
+  if [ "$fresh" = 0 ]; then build_bench "$kind" "$target" "$dir" || return 1; fi
+  make -k --no-print-directory -f "$dir.mk" all
+}
+
 case "${1:-}" in
-  --build) build_bench "$2" "$3" "$4"; exit ;;
+  --bench) out=$5; bench_tests "$2" "$3" "$4"; exit ;;
   --run) out=$2; shift 2; run_test "$@"; exit ;;
 esac
 
@@ -64,9 +79,10 @@ status=0
 testlist_entries "$list" >"$out/tests.txt" || exit 1
 
 # PLAN
-# One make rule a testbench and one a test, which waits only for its own testbench. Scenario
-# benches are built first and their tests run longest kind first, so the long tests do not start
-# last. The model self-tests exercise no RTL and are left out.
+# One make rule a testbench, which builds it and then runs its tests from a make file of its own,
+# so a test starts as soon as its testbench is built. A single make file with a rule a test would
+# start every build before the first test. Scenario benches come first, being the longest. The
+# model self-tests exercise no RTL and are left out.
 while read -r name kind target seed known extra; do
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; exit 1; }
   [ "$model" = 1 ] && continue
@@ -74,21 +90,20 @@ while read -r name kind target seed known extra; do
   echo "$rank $bench $kind $target $top $name $seed $known $extra"
 done <"$out/tests.txt" | sort -s -k1,1n >"$out/plan.txt"
 
+awk '!seen[$2]++ {print $2, $3, $4}' "$out/plan.txt" >"$out/benches.txt"
+while read -r bench kind target; do
+  awk -v bench="$bench" -v out="$out" -v tools="$tools" '
+    $2 == bench { runs = runs " " out "/runs/" $6
+      extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
+      rules = rules sprintf("%s/runs/%s:\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
+        out, $6, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6) }
+    END { printf "all:%s\n%s", runs, rules }' "$out/plan.txt" >"$out/build_$bench.mk"
+done <"$out/benches.txt"
 {
-  echo "all: $(awk -v out="$out" '{printf " %s/runs/%s", out, $6}' "$out/plan.txt")"
-  # A testbench built before is built again when a source that Verilator read or its file list
-  # has changed since
-  awk '!seen[$2]++ {print $2, $3, $4, $5}' "$out/plan.txt" | while read -r bench kind target top; do
-    testlist_bench "$kind" "$target"
-    sources=$(sed -n 's/^[^:]*://p' "$out/build_$bench/V${top}__ver.d" 2>/dev/null | tr ' ' '\n' |
-      grep -E '\.(sv|svh|v|vh)$' | grep -v "^$out/" | tr '\n' ' ')
-    printf '%s/build_%s/V%s: %s %s %s\n' "$out" "$bench" "$top" "$flist" "$tools/coverage.sh" "$sources"
-    printf '\t+@%s/coverage.sh --build %s %s %s/build_%s\n' "$tools" "$kind" "$target" "$out" "$bench"
-  done
+  echo "all:$(awk '{printf " bench-%s", $1}' "$out/benches.txt")"
   awk -v out="$out" -v tools="$tools" '{
-    extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
-    printf "%s/runs/%s: %s/build_%s/V%s\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
-      out, $6, out, $2, $5, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6 }' "$out/plan.txt"
+    printf "bench-%s:\n\t+@%s/coverage.sh --bench %s %s %s/build_%s %s\n", $1, tools, $2, $3, out, $1, out }' \
+    "$out/benches.txt"
 } >"$out/coverage.mk"
 
 # A jobserver from an enclosing make is shared; otherwise this run has its own

@@ -104,11 +104,10 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-No CI time on a quiet machine has been measured since. A clean-clone run of `.ci/run` at the
-commit that made these changes was started with the machine's load at 27, which other jobs then
-raised to 86; its jobs, at lower priority, had about one and a half of the eight cores, and it had
-not finished after an hour. The texture unit's top-level and system tests joined the list after
-that commit, so their time is not in any figure here.
+No CI time has been measured since. The clean-clone runs of `.ci/run` made with these changes
+shared the machine with other jobs at a load of 20 to 86, where its jobs, at lower priority, had
+one to two of the eight cores, and none of them had finished when this was written, so the
+half-hour figure is not yet shown.
 
 ### Long tests
 

@@ -94,7 +94,7 @@ awk '!seen[$2]++ {print $2, $3, $4}' "$out/plan.txt" >"$out/benches.txt"
 while read -r bench kind target; do
   awk -v bench="$bench" -v out="$out" -v tools="$tools" '
     $2 == bench { runs = runs " " out "/runs/" $6
-      extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
+      extra = ""; for (i = 9; i <= NF; i++) extra = extra " " $i
       rules = rules sprintf("%s/runs/%s:\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
         out, $6, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6) }
     END { printf "all:%s\n%s", runs, rules }' "$out/plan.txt" >"$out/build_$bench.mk"

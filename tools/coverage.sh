@@ -15,10 +15,13 @@ build_bench() {
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
   rm -rf "$dir"
   verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-    -Wno-style -j 2 --output-split 20000 -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1 ||
+    -Wno-style -j 2 --output-split 20000 --output-groups 16 -F "$flist" --top-module "$top" -Mdir "$dir" >"$dir.log" 2>&1 ||
     { echo "coverage build failed: $kind $target (see $dir.log)"; return 1; }
   big=$(find "$dir" -maxdepth 1 -name '*.cpp' -size +"${COVERAGE_BIG_KB:-8192}"k -printf '%f\n' | sed 's/\.cpp$/.o/')
-  for object in $big; do echo "$object: OPT_FAST = -O0"; done >"$dir/unoptimized.mk"
+  # Such a file also leaves out the precompiled header, which holds the other level's flags
+  for object in $big; do
+    printf '%s: override OPT_FAST = -O0\n%s: override VK_PCH_I_FAST =\n' "$object" "$object"
+  done >"$dir/unoptimized.mk"
   local parallel=-j${COVERAGE_BUILD_JOBS:-2}
   [[ "${MAKEFLAGS:-}" == *jobserver* ]] && parallel=""
   make -C "$dir" -f "V$top.mk" -f unoptimized.mk $parallel OPT_FAST="${COVERAGE_OPT:--O1}" OPT_SLOW=-O0 \
@@ -46,8 +49,23 @@ run_test() {
   if [ "$known" = known ]; then echo "ran $name ${took}s rc=$rc known"; else echo "ran $name ${took}s rc=$rc"; fi
 }
 
+# One testbench: built when missing or older than a source that Verilator read, its file list or
+# this script, then its tests, each a rule of its own make file
+bench_tests() {
+  local kind=$1 target=$2 dir=$3 flist top dut scenario seedarg model source
+  testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; return 1; }
+  local fresh=1
+  [ -x "$dir/V$top" ] || fresh=0
+  for source in "$flist" "$tools/coverage.sh" $(sed -n 's/^[^:]*://p' "$dir/V${top}__ver.d" 2>/dev/null |
+                  tr ' ' '\n' | grep -E '\.(sv|svh|v|vh)$'); do
+    [ "$fresh" = 1 ] && [ "$source" -nt "$dir/V$top" ] && fresh=0
+  done
+  if [ "$fresh" = 0 ]; then build_bench "$kind" "$target" "$dir" || return 1; fi
+  make -k --no-print-directory -f "$dir.mk" all
+}
+
 case "${1:-}" in
-  --build) build_bench "$2" "$3" "$4"; exit ;;
+  --bench) out=$5; bench_tests "$2" "$3" "$4"; exit ;;
   --run) out=$2; shift 2; run_test "$@"; exit ;;
 esac
 
@@ -61,9 +79,10 @@ status=0
 testlist_entries "$list" >"$out/tests.txt" || exit 1
 
 # PLAN
-# One make rule a testbench and one a test, which waits only for its own testbench. Scenario
-# benches are built first and their tests run longest kind first, so the long tests do not start
-# last. The model self-tests exercise no RTL and are left out.
+# One make rule a testbench, which builds it and then runs its tests from a make file of its own,
+# so a test starts as soon as its testbench is built. A single make file with a rule a test would
+# start every build before the first test. Scenario benches come first, being the longest. The
+# model self-tests exercise no RTL and are left out.
 while read -r name kind target seed known extra; do
   testlist_bench "$kind" "$target" || { echo "coverage: unknown kind $kind"; exit 1; }
   [ "$model" = 1 ] && continue
@@ -71,15 +90,20 @@ while read -r name kind target seed known extra; do
   echo "$rank $bench $kind $target $top $name $seed $known $extra"
 done <"$out/tests.txt" | sort -s -k1,1n >"$out/plan.txt"
 
+awk '!seen[$2]++ {print $2, $3, $4}' "$out/plan.txt" >"$out/benches.txt"
+while read -r bench kind target; do
+  awk -v bench="$bench" -v out="$out" -v tools="$tools" '
+    $2 == bench { runs = runs " " out "/runs/" $6
+      extra = ""; for (i = 9; i <= NF; i++) extra = extra " " $i
+      rules = rules sprintf("%s/runs/%s:\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
+        out, $6, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6) }
+    END { printf "all:%s\n%s", runs, rules }' "$out/plan.txt" >"$out/build_$bench.mk"
+done <"$out/benches.txt"
 {
-  echo "all: $(awk -v out="$out" '{printf " %s/runs/%s", out, $6}' "$out/plan.txt")"
-  awk -v out="$out" -v tools="$tools" '!seen[$2]++ {
-    printf "%s/build_%s/V%s:\n\t+@%s/coverage.sh --build %s %s %s/build_%s\n", out, $2, $5, tools, $3, $4, out, $2 }' \
-    "$out/plan.txt"
+  echo "all:$(awk '{printf " bench-%s", $1}' "$out/benches.txt")"
   awk -v out="$out" -v tools="$tools" '{
-    extra = ""; for (i = 10; i <= NF; i++) extra = extra " " $i
-    printf "%s/runs/%s: %s/build_%s/V%s\n\t@%s/coverage.sh --run %s %s %s %s %s %s %s/build_%s%s | tee %s/runs/%s\n",
-      out, $6, out, $2, $5, tools, out, $6, $3, $4, $7, $8, out, $2, extra, out, $6 }' "$out/plan.txt"
+    printf "bench-%s:\n\t+@%s/coverage.sh --bench %s %s %s/build_%s %s\n", $1, tools, $2, $3, out, $1, out }' \
+    "$out/benches.txt"
 } >"$out/coverage.mk"
 
 # A jobserver from an enclosing make is shared; otherwise this run has its own

@@ -316,7 +316,7 @@ models (`doc/tex_model.rst`).
 | request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
 | against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
-| discrete choices equal to double precision's | floor 99.66% (1,477 pixels, five N misses printed), random 99.86%, cases 100% | at least 99% | the same tests |
+| discrete choices equal to double precision's | floor 99.65% (1,444 pixels, five N misses printed), random 99.91%, cases 100% | at least 99% | the same tests |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +85.8 ps, 36,873.1 um2, 248,388 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +83.1 ps, 41,345.4 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
@@ -366,12 +366,16 @@ models (`doc/tex_model.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
-- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. With
-  the four unit tests alone that were in the list before its top-level tests, the block reached
-  88.3% of lines (1,146 of 1,298), 99.0% of branches and 22 of 22 cover points. The miss is in
-  `car_tex_probe_coef_table.sv`, whose 120 rows with an index above the probe count, and its
-  default row, are never asked for (`car_tex_probe`'s assertion `probe_index_a`). The block has
-  not been measured with the top-level and system tests.
+- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. Run
+  on the texture lines of the list alone, the block reached 97.7% of lines (1,246 of 1,276),
+  98.8% of branches (405 of 410) and 41 of 41 cover points. The rows of the three generated
+  tables that are never asked for (the probe offsets with an index at or above the probe count,
+  and the defaults of cases that list every index) are excluded with their reasons in
+  `dv/coverage/exclusions.txt`.
+- Texture unit: `tex_commit_inflight` and `tex_commit_pending` are marked known. The unit starts a
+  packet in the cycle after the `CTRL` write that starts a commit or invalidate, while the
+  interface specification holds the input from the end of that access, so such a packet is served
+  with the descriptors of before the commit (`doc/tex_testplan.rst`).
 - Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
   at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
   reached, were removed with their exclusion. A commit during the three-cycle configuration

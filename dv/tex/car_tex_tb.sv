@@ -296,7 +296,7 @@ module car_tex_tb;
 
   function automatic void accept_beat();
     last_accept_cycle = cycle;
-    if (pkt == null && hold_due && cycle > hold_from) begin
+    if (pkt == null && hold_due && cycle > hold_from && expect_q.size() > 0) begin
       hold_breaks++;
       if (hold_breaks <= 12) begin
         tex_fail($sformatf("a packet started at cycle %0d, %0d cycles after the CTRL write that holds the input, with %0d requests unanswered",

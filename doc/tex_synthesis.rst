@@ -190,9 +190,7 @@ both, and a changed constant in each made the proof fail. Those checks are not p
 
 On the RTL of this commit the unit tests ``tex_log2``, ``tex_front``, ``tex_filter``,
 ``tex_regs`` and ``tex_tag`` and every ``tex`` and ``texsys`` line of ``dv/regress.list`` ran
-under the simulator (``tools/regress.sh`` on those 49 lines), and all 49 passed. Four of them
-are still marked known (``tex_desc_check``, ``tex_commit_inflight``, ``tex_random_3`` and
-``tex_accuracy_floor``), and they pass on main as well. ``make vunit`` of ``tex_log2`` and
+under the simulator (``tools/regress.sh`` on those 49 lines), and all 49 passed. ``make vunit`` of ``tex_log2`` and
 ``tex_regs`` passed under Verilator.
 
 Limits

@@ -277,14 +277,12 @@ full set. It only tells that some did.
 Known issues
 ------------
 
-``tex_commit_inflight`` and ``tex_commit_pending`` are marked known. The unit accepts the first
-beat of a new packet in the cycle after the ``CTRL`` write that starts a sequence, while the
-specification holds the input from the end of that access (Commit and invalidate, step 1). The
-testbench fails every packet that starts after a ``CTRL`` write and before every earlier request
-has been answered. Where that packet addresses a slot that the commit changes, its colors come
-from the old descriptor (``random`` at seed 9011, request 568). Every other line of
-``dv/regress.list`` passes at its seed under the simulator (``make test``) and under Verilator
-(``make coverage``, and at full size).
+The testbench fails every packet that starts after a ``CTRL`` write and before every earlier
+request has been answered (Commit and invalidate, step 1). It found that the unit accepted the
+first beat of a new packet in the cycle after the write, and where that packet addressed a slot
+that the commit changed, its colors came from the old descriptor (``random`` at seed 9011,
+request 568). The register file now raises the hold with the write itself, and
+``commit_inflight``, ``commit_pending`` and ``random`` at seeds 9002, 9006 and 9011 pass.
 
 Under the simulator we also ran ``random``, ``thrash``, ``read_errors``, ``read_error_once``,
 ``commit_inflight``, ``commit_pending`` and ``invalidate_full`` at twelve further seeds each and

@@ -271,7 +271,9 @@ module car_tex_regs
     end
   end
 
-  assign hold_o       = (seq_q != SeqIdle);
+  // The hold leaves with the CTRL write itself, so the input takes no new packet in the cycle
+  // after the access, which a registered hold alone would let through.
+  assign hold_o       = (seq_q != SeqIdle) || ctrl_go;
   assign invalidate_o = (seq_q == SeqInvalidate);
 
   // COMMITTED SET

@@ -372,10 +372,6 @@ models (`doc/tex_model.rst`).
   tables that are never asked for (the probe offsets with an index at or above the probe count,
   and the defaults of cases that list every index) are excluded with their reasons in
   `dv/coverage/exclusions.txt`.
-- Texture unit: `tex_commit_inflight` and `tex_commit_pending` are marked known. The unit starts a
-  packet in the cycle after the `CTRL` write that starts a commit or invalidate, while the
-  interface specification holds the input from the end of that access, so such a packet is served
-  with the descriptors of before the commit (`doc/tex_testplan.rst`).
 - Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
   at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
   reached, were removed with their exclusion. A commit during the three-cycle configuration

@@ -5,7 +5,8 @@ We lay out each unit of the block alone with the stock OpenROAD flow scripts on 
 block's clock of 400 MHz (2,500 ps). The whole block comes to about 900,000 cells after synthesis
 (``make synth``), so it is laid out unit by unit and not as one. Every unit
 uses the same settings (``syn/config.mk``) and the same constraints (``syn/car_layout.sdc``). The
-unit is chosen by the make variable ``UNIT``, which sets the design name. The issue point, the two
+unit is chosen by the make variable ``UNIT``, which sets the design name. A binner unit
+(``car_bin_*``) reads ``rtl/car_bin.f`` and the others ``rtl/car.f``. The issue point, the two
 order queues and the token FIFO are laid out together through a wrapper, ``syn/car_order_group.sv``,
 which wires them as ``car_top`` does. The wrapper is used by layout and the equivalence check only.
 
@@ -223,10 +224,19 @@ which it proposed), a weaker claim, and still had no answer after 1,800 s and, o
 netlist, after 5,282 s.
 
 The setup weighting stage now stores none of these registers but one deliberate copy of the w
-fractions (Setup weighting stage, section Context store). On the layout of this commit the
-reference of ``car_setup`` has 46,005 register bits and the routed netlist 45,164, which leaves 841
-without a partner: that copy (69 bits), unread fields of the front end's registers and copies
-inside the shared FP32 blocks. The common job proved it in 102 s.
+fractions (Setup weighting stage, section Context store). The front end and edge unit store no
+constant bit, and no unread one but the 291 bits of gamma, cull mode and winding that the edge
+record carries to the weighting stage, which does not read them (Setup front end, section
+Sharing over three cycles). On the layout of this commit the reference of ``car_setup`` has
+45,782 register bits and the routed netlist 45,164, which leaves 618 without a partner: that copy
+(69 bits), those record bits (291), and merged copies in the front end and inside the shared FP32
+blocks. Before the front end was trimmed the reference had 46,005. The common job proved it in
+262 s.
+
+The reference of ``car_bin_front`` has 7,297 register bits and its routed netlist 6,898. Most of
+the 399 without a partner are bits of the shared edge unit that the binner does not read (264,
+gamma and the tile box, which the setup front end passes on) and constant bits of the bin-corner
+stage (98). The common job proved it in 14 s.
 
 KLayout DRC
 -----------
@@ -305,8 +315,8 @@ are judged only by that run on ``car_regs``, where there are none.
      - -, 211 s
    * - ``car_setup``
      - not finished
-     - 732 (687)
-     - -, 38 s
+     - 704 (659)
+     - -, 54 s
    * - ``car_order_group``
      - not finished
      - 434 (389)
@@ -324,11 +334,16 @@ The counts above are of the layouts in the results table below. The routing part
 ``car_fine`` and ``car_order_group`` ran for 85 to 120 minutes on a machine shared with other
 jobs at a load of 20 to 50 and was stopped still in the V1 enclosure rules, less than halfway
 through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on
-``car_lod``. On ``car_bary`` and ``car_setup`` it was run with ``make drc`` at this commit and did
-not get past the first M3 rule. On ``car_bary`` it grew to 11.0 GB and was killed by the
-machine's out-of-memory handler after 2,876 s, and on ``car_setup`` we stopped it after about 33
-minutes at 5.7 GB in the same rule, before it took the memory of the other jobs. Those units show
-the cell part alone, and ``make pnr`` fails on their missing reports.
+``car_lod``. On ``car_bary`` it was run with ``make drc`` and did not get past the first M3 rule.
+It grew to 11.0 GB and was killed by the machine's out-of-memory handler after 2,876 s. On
+``car_setup`` it ran within ``make pnr`` at this commit, before the part had its limit of
+processor time (``DRC_ROUTING_CPU_S``), and we stopped it for time after 1,538 s at 4.6 GB, with
+17 of the part's 151 rules done (through V1.S.1), before the V1 enclosure rules. At the same time
+and also without the limit, the part finished on a layout of ``car_bin_front`` from the same RTL
+at 45 % utilization, in 1,908 s at up to 3.0 GB, with 38,920 violations in M4.S.3, M4.S.4,
+M4.S.5, M5.S.5, V1.S.4, V2.M3.AUX.2, V4.M5.AUX.2 and V5.M6.AUX.2. We did not check where each of
+them lies. Those units show the cell part alone, and ``make pnr`` fails on their missing
+reports.
 
 The violations found, with where they lie and why they stay:
 
@@ -404,14 +419,14 @@ standard cells and macros, without fill.
      - 0
      - equivalent
    * - ``car_setup``
-     - 494.7
-     - 64.9
-     - 1,087.5
-     - 14.9
+     - 406.7
+     - 71.1
+     - 985.5
+     - 14.2
      - 0
-     - cell part 732, routing part not finished
+     - cell part 704, routing part not finished
      - 0
-     - 37,862
+     - 37,727
      - 0
      - equivalent
    * - ``car_coarse``
@@ -470,26 +485,27 @@ standard cells and macros, without fill.
      - 17
      - equivalent
 
-``car_setup`` and ``car_bary`` were laid out again at this commit, after the depth change and the
-trimmed setup storage, and ``car_setup`` also after its front end took the shared packet parser,
-input skid and segmented adder. ``car_regs`` was laid out again after its sticky errors, interrupt
-and counters moved to the shared ``car_event_regs``, with the same steps. Its equivalence check
-passed and both DRC parts finished, the routing part in 107 s of processor time. The other four
-units were laid out from the RTL before these changes, which for them differs from this commit only
-in one assertion of ``car_setup_front`` that synthesis does not read.
+``car_setup`` was laid out again at this commit, after the unread and constant registers of the
+setup front end and edge unit were removed. ``car_bary`` was laid out earlier, after the depth
+change, and its RTL has not changed since. ``car_regs`` was laid out again after its sticky
+errors, interrupt and counters moved to the shared ``car_event_regs``, with the same steps. Its
+equivalence check passed and both DRC parts finished, the routing part in 107 s of processor time.
+The other four units were laid out from the RTL before these changes, and none of the files they
+contain has changed since.
 
 The figures were measured by the steps of ``make pnr`` (``make layout-<unit>``,
 ``make equiv-<unit>``, ``make drc-<unit>`` and ``make layout-table``) on the RTL named above, with
 3 cores for each layout (2 for ``car_fine`` and ``car_order_group``). Every unit is routed with
 every net routed, no router violation and positive setup and hold slack at WC and BC. The worst WC
-setup slack is 462.5 ps (``car_bary``) and the worst hold slack 7.8 ps (``car_lod``). All seven
+setup slack is 406.7 ps (``car_setup``) and the worst hold slack 7.8 ps (``car_lod``). All seven
 units are proved equal to their RTL with the same job. ``car_bary`` gave no answer in the first
 run at this commit (1,784 s of its 1,800 s, on a machine at a load of about 45, where the check
 left out its ladder of synthesis stages for time, memory or disk) and was proved in a second run
 of the same job with a budget of 3,600 s (``EQ_WALL_S``), which took 343 s.
 
 Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
-about 28 (about 45 for ``car_setup`` and ``car_bary``), so the times are only a guide. The DRC run
+about 28 (about 45 for ``car_bary`` and 30 to 37 for ``car_setup``), so the times are only a
+guide. The DRC run
 times are in the DRC table above.
 
 .. list-table::
@@ -504,9 +520,9 @@ times are in the DRC table above.
      - 97 s, 0.4 GB
      - 3 s, 0.1 GB
    * - ``car_setup``
-     - 35 s, 1.2 GB
-     - 393 s, 3.5 GB
-     - 102 s, 3.9 GB
+     - 65 s, 1.2 GB
+     - 598 s, 3.5 GB
+     - 262 s, 3.9 GB
    * - ``car_coarse``
      - 220 s, 0.7 GB
      - 1,791 s, 1.7 GB
@@ -531,10 +547,11 @@ times are in the DRC table above.
 Binner
 ------
 
-The binner's units are laid out with the steps, config and constraints above. The register file,
-front end and bin walk were laid out after the split of the front end and walk into their stage
-files and the move of the register file's error and counter blocks to ``car_event_regs``, as was
-the last attempt at the list. The write group, replay and read port were laid out before those
+The binner's units are laid out with the steps, config and constraints above. The front end was
+laid out again at this commit, after the trimming of the shared edge unit and the later move of
+an ended pass's counts in its pass control. The register file and bin walk were laid out after
+the split of the front end and walk into their stage files and the move of the register file's
+error and counter blocks to ``car_event_regs``, as was the last attempt at the list. The write group, replay and read port were laid out before those
 merges, which changed for them only package types and a function that they do not use, and their
 routed netlists were checked again against the RTL of this commit.
 
@@ -612,14 +629,14 @@ fewer unused bits. That is a change of the list's RTL.
      - 0
      - equivalent
    * - ``car_bin_front``
-     - 461.9
-     - 49.2
-     - 1,029.3
-     - 14.2
+     - 476.9
+     - 38.7
+     - 1,128.5
+     - 14.5
      - 0
-     - cell part 595, routing part stopped
+     - cell part 617, routing part stopped
      - 0
-     - 7,155
+     - 7,038
      - 6
      - equivalent
    * - ``car_bin_walk``
@@ -694,9 +711,9 @@ binner are checked by the router's own count alone.
      - stopped at 120 s of processor time
      - 104 s
    * - ``car_bin_front``
-     - 595 (549)
+     - 617 (571)
      - stopped at 120 s of processor time
-     - 40 s
+     - 34 s
    * - ``car_bin_walk``
      - 553 (515)
      - stopped at 120 s of processor time
@@ -722,7 +739,8 @@ The cell part found the rules of the rasterizer's units and no other: the lone-c
 above, and LIG.LISD.S.7, LIG.S.4-5, LIG.SDT.S.8 and V0.S.1 inside the tie cells and flops.
 
 Run times and peak memory, with 3 cores for layout, two layouts at a time on a machine shared with
-other jobs at a load of 20 to 55.
+other jobs at a load of 20 to 55. ``car_bin_front`` was laid out again alone, at a load of about
+30.
 
 .. list-table::
    :header-rows: 1
@@ -736,9 +754,9 @@ other jobs at a load of 20 to 55.
      - 205 s, 0.4 GB
      - 24 s, 0.3 GB
    * - ``car_bin_front``
-     - 10 s, 0.3 GB
-     - 154 s, 0.8 GB
-     - 51 s, 1.0 GB
+     - 5 s, 0.3 GB
+     - 63 s, 0.8 GB
+     - 14 s, 0.9 GB
    * - ``car_bin_walk``
      - 12 s, 0.3 GB
      - 288 s, 0.7 GB
@@ -772,7 +790,8 @@ Known issues
   and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are
   judged only on ``car_regs``. The cell part of ``car_lod`` was run by the commands of
   ``syn/drc.sh`` outside ``make``, without the routing part. On ``car_bary`` the routing part
-  ran out of memory in the M3 rules.
+  ran out of memory in the M3 rules, and on ``car_setup`` it was stopped for time in the V1
+  rules.
 - The first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer, at this
   commit as at the one before; its second run proved it.
 - LVS is not run (see above).

@@ -76,6 +76,10 @@ and any block that ever had a one-shot fault, make the pixel's bit depend on tim
 pixel the scoreboard accepts either the model's colors without the bit, or the bit with zero
 colors.
 
+A fault planted while requests are in flight can fail a fill that those requests wait for. The
+testbench therefore predicts every unanswered request again when a test plants a fault, and
+lets each of its pixels that now reads a faulted block take the bit as well.
+
 Self-test
 ~~~~~~~~~
 
@@ -157,6 +161,10 @@ updates staging, ``IRQ_EN`` and the error model at the edge that completes the a
 the stream, so a beat accepted at the edge of a ``CTRL`` write belongs to the old set. A commit
 copies the staging of that moment. Tests change staging during a pending sequence only when
 another commit follows before the input opens.
+
+A ``CTRL`` write that starts a sequence holds the input from the end of its access. The
+monitor fails any packet whose first beat is accepted after that edge while a request accepted
+before it is still unanswered, because the sequence cannot have ended before its drain.
 
 Every access's ``pslverr_o`` is checked, and so is every read of ``ID``, ``CTRL``, ``IRQ_EN``, a
 descriptor word or an unmapped address. The other registers are read when the unit is idle.

@@ -10,8 +10,9 @@ viewport, scissor, sample pattern, error flags and counters.
 
 This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its features and known
 issues, and the figures below were measured at this commit or at the RTL named beside them. The
-tile binner in the same repository (`car_bin_top`, below) is not part of the release, because it
-has not been laid out.
+tile binner in the same repository (`car_bin_top`, below) is not released yet. Six of its seven
+layout units are routed with positive slack at both corners and proved equal to their RTL, and
+its netlist passes from X, but its list unit, `car_bin_list`, does not route.
 
 ```
             +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
@@ -89,9 +90,11 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
   (`doc/bin_synthesis.rst`).
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
+- `make netlist-sim-bin`: the same for the binner, with one binner test (`TEST`, smoke by default)
+  and the system test `sys_smoke` (`SYS_TEST`) on its netlist, the rasterizers from the RTL.
 - `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
-  GDS in two parts and the layout table, for every unit in turn (`UNIT=car_lod` for one). It runs
-  outside CI (`doc/layout.rst`).
+  GDS in two parts and the layout table, for every unit of both blocks in turn (`UNIT=car_lod` or
+  `UNIT=bin_list` for one). It runs outside CI (`doc/layout.rst`).
 
 Which tool runs each step is written in `tools/README.rst`.
 
@@ -104,11 +107,10 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-No CI time on a quiet machine has been measured since. A clean-clone run of `.ci/run` at the
-commit that made these changes was started with the machine's load at 27, which other jobs then
-raised to 86; its jobs, at lower priority, had about one and a half of the eight cores, and it had
-not finished after an hour. The texture unit's top-level and system tests joined the list after
-that commit, so their time is not in any figure here.
+No CI time has been measured since. The clean-clone runs of `.ci/run` made with these changes
+shared the machine with other jobs at a load of 20 to 86, where its jobs, at lower priority, had
+one to two of the eight cores, and none of them had finished when this was written, so the
+half-hour figure is not yet shown.
 
 ### Long tests
 
@@ -137,9 +139,9 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +462.5 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +406.7 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,760 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,787 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test, measured before the beat ring change and the texture unit's tests | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
 | mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -184,19 +186,34 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 725.2 | 43.6 | 1,036.3 | 19.0 | 0 | 3,760 | 0 | 473 | 0 | equivalent |
+| car_regs | 751.3 | 40.1 | 1,052.3 | 18.6 | 0 | 3,787 | 0 | 473 | 0 | equivalent |
 | car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
 | car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
-| car_setup | 494.7 | 64.9 | 1,087.5 | 14.9 | 0 | cell part 732, routing part not finished | 0 | 37,862 | 0 | equivalent |
+| car_setup | 406.7 | 71.1 | 985.5 | 14.2 | 0 | cell part 704, routing part not finished | 0 | 37,727 | 0 | equivalent |
 | car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
 | car_bary | 462.5 | 11.0 | 1,199.9 | 11.3 | 0 | cell part 723, routing part not finished | 0 | 60,977 | 16 | equivalent |
 | car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
 
-`car_setup` and `car_bary` were laid out again at this commit, after the depth change, the
-trimmed setup storage and the shared front-end modules. `car_regs` was laid out after its APB
-access decode moved to the shared `car_apb_access`, before its error and counter block moved to
-`car_event_regs`. The other four units were laid out from the RTL before both, which for them
-differs from this commit only in one assertion of `car_setup_front` that synthesis does not read.
+`car_setup` was laid out again at this commit, after the unread and constant registers of the
+setup front end and edge unit were removed. `car_bary` was laid out earlier, after the depth
+change, and its RTL has not changed since. `car_regs` was laid out again after its error and
+counter blocks moved to the shared `car_event_regs`. The other four units were laid out from the
+RTL before these changes, and none of the files they contain has changed since.
+
+The binner's units are laid out the same way (`doc/layout.rst`, section Binner).
+`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. The KLayout DRC
+column gives the cell part, because the routing part stopped at its limit of 120 s of processor
+time on every binner unit.
+
+| unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| car_bin_regs | 563.5 | 39.7 | 952.0 | 16.8 | 0 | cell part 487, routing part stopped | 0 | 1,610 | 0 | equivalent |
+| car_bin_front | 476.9 | 38.7 | 1,128.5 | 14.5 | 0 | cell part 617, routing part stopped | 0 | 7,038 | 6 | equivalent |
+| car_bin_walk | 579.2 | 48.0 | 1,442.7 | 15.5 | 0 | cell part 553, routing part stopped | 0 | 5,810 | 0 | equivalent |
+| car_bin_list | - | - | - | - | not routed, 9,997 left | not run | - | - | 128 | not run |
+| car_bin_wr_group | 953.0 | 68.5 | 1,130.8 | 14.7 | 0 | cell part 415, routing part stopped | 0 | 2,493 | 0 | equivalent |
+| car_bin_replay | 395.4 | 29.1 | 845.1 | 15.2 | 0 | cell part 570, routing part stopped | 0 | 6,709 | 14 | equivalent |
+| car_bin_axi_rd | 809.5 | 39.0 | 1,065.7 | 14.1 | 0 | cell part 380, routing part stopped | 0 | 3,142 | 11 | equivalent |
 
 ## Tile binner
 
@@ -244,10 +261,66 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) under the simulator and under Verilator | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +190.6 ps, 30,293.9 um2, 190,454 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +53.7 ps, 159 macros, 68,294.1 um2 | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_bin_top` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +140.0 ps, 30,266.2 um2, 190,574 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +48.7 ps, 159 macros, 68,275.2 um2, 187,815 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
+| layout of every unit at 400 MHz, WC and BC | six of seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +395.4 ps, worst hold +14.1 ps); `car_bin_list` not routed, 9,997 violations left | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | the six routed units proved equal | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on the six routed units (380 to 608 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| netlist with 159 register-file macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
+
+## Texture filtering unit
+
+`car_tex_top` is a texture filtering unit with anisotropic sampling and its texel cache, usable
+alone or behind `car_top`. It takes texture requests for 2x2 quads on a 256-bit AXI4-Stream (u and
+v per pixel, with implicit quad-difference derivatives, explicit gradients or an explicit LOD, so
+that the rasterizer's uv beat can be forwarded as a request), finds each pixel's footprint, takes
+up to 16 probes along its major axis, filters each probe bilinearly on one or two mip levels, and
+returns one beat of four RGBA FP16 colors a request, in order. Texels come from 4x4-texel blocks
+fetched over a 256-bit AXI4 read port into a 256-line cache decoded to RGBA8. The specification is
+`doc/tex_interface.rst`, the register header `sw/car_tex_regs.h`, the file list `rtl/car_tex.f`.
+
+```
+ s_axis --> car_tex_in --> car_tex_lod --> car_tex_probe --> car_tex_addr --> car_tex_tag --> latency FIFO --> car_tex_data --> car_tex_filter --> m_axis
+                                                                               | misses   ^ filled, released        ^
+ APB4 --> car_tex_regs (descriptors, level table, commit)                      +--> car_tex_fill --- line writes --------+   AR/R
+```
+
+- Eight staged descriptors of 2D textures from 1 to 16,384 texels a side, any size, up to 15
+  levels, in RGBA8 (with sRGB), RGB565, RGBA4444, RGBA5551, RG8 and R8; repeat, mirrored repeat,
+  clamp to edge and clamp to border; nearest and linear filters, none, nearest and linear mips,
+  anisotropy 1 to 16, LOD bias and clamps, border color.
+- Exact arithmetic defined step by step: an exact log2 with 8 fractional bits from a 512-entry
+  table, probe count and LOD from the log difference, texel positions rounded at 8 fractional
+  bits, exact integer filter sums, 1/N and FP16 conversion.
+- Tags in four banks by block parity with reference counts, a two-stage lookup with forwarding,
+  victims only with no waiting probe, a 32-line miss queue and a 128-entry latency FIFO, so hits
+  and misses flow at one probe a cycle; a probe at a repeat edge splits into two or four passes.
+- Commit and invalidate with a drain, malformed packets and invalid slots answered with their
+  error bits, memory errors per pixel, sticky errors with interrupt, nine counters.
+
+`make tex TEST=name` runs one test of the texture unit's testbench and `make texsys TEST=name` one
+of the texture system testbench (the rasterizer's uv beats forwarded to the texture unit);
+`vtex` and `vtexsys` run them under Verilator. `make model` also runs the cache's two protocol
+models (`doc/tex_model.rst`).
+
+### Texture unit results
+
+| quantity | measured | requirement | target |
+| --- | --- | --- | --- |
+| bilinear probes, texture resident, response never stalling, 10,000 quads | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_bilinear` |
+| trilinear with up to 16 anisotropic probes, resident | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_aniso` |
+| bilinear at one texel per pixel over a 1,024 x 1,024 RGBA8 texture in quad rows, 100-cycle read latency, memory never stalling (4,096 quads) | 1.000 probes a cycle, at most 27 reads outstanding | at least 0.9 | `make tex TEST=perf_stream` |
+| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 0.800 probes a cycle (48,876 probes in 61,090 cycles), at most 31 reads outstanding | reported | `make tex TEST=perf_floor` |
+| request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
+| filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
+| against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
+| discrete choices equal to double precision's | floor 99.65% (1,444 pixels, five N misses printed), random 99.91%, cases 100% | at least 99% | the same tests |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +85.8 ps, 36,873.1 um2, 248,388 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +83.1 ps, 41,345.4 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
+| protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
+| proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
 
 ## Known issues
 
@@ -293,23 +366,31 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
-- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. With
-  the four unit tests alone that were in the list before its top-level tests, the block reached
-  88.3% of lines (1,146 of 1,298), 99.0% of branches and 22 of 22 cover points. The miss is in
-  `car_tex_probe_coef_table.sv`, whose 120 rows with an index above the probe count, and its
-  default row, are never asked for (`car_tex_probe`'s assertion `probe_index_a`). The block has
-  not been measured with the top-level and system tests.
+- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. Run
+  on the texture lines of the list alone, the block reached 97.7% of lines (1,246 of 1,276),
+  98.8% of branches (405 of 410) and 41 of 41 cover points. The rows of the three generated
+  tables that are never asked for (the probe offsets with an index at or above the probe count,
+  and the defaults of cases that list every index) are excluded with their reasons in
+  `dv/coverage/exclusions.txt`.
 - Binner: the front end's record and token ring cannot fill. `make formal` proves that it holds
   at most 25 of its 32 words, so its stall and the cover point `ring_full_c`, which no test
   reached, were removed with their exclusion. A commit during the three-cycle configuration
   check (`commit_while_checking_c`) is reached by `binner_commit_checking`.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
-  `doc/bin_model.rst` lists. The binner is not laid out, and no netlist simulation or
-  equivalence check of it has been run.
+  `doc/bin_model.rst` lists.
+- Binner: `car_bin_list` does not route. In six attempts with different macro placements, core
+  sizes and channels, detailed routing stopped with about 10,000 or more violations at the pins
+  of its 128 register-file macros (`doc/layout.rst`). A fix has to take macros or pins away in the
+  list's RTL, for example by packing two tail entries in each 64-bit word of the tail tables. The
+  binner is not released until the list routes, and the list has no equivalence or DRC result.
+- Binner: the KLayout DRC's routing part stopped at its limit of 120 s of processor time on every
+  binner unit, so the binner's wires and vias are checked by the router's count alone. The cell
+  part found only the library-cell rules listed in `doc/layout.rst`.
+- Binner: the netlist simulation runs `smoke` and `sys_smoke` only, without timing, with both
+  rasterizers of the system test simulated from the RTL.
 - `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
   (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
   (`car_event_regs`) with the binner,
-  and `car_setup_edge` masks its multiplier selects for a random start state. `car_setup` was laid
-  out again after these changes. The layout, equivalence and DRC figures of `car_regs` were
-  measured on its RTL before them, and it has not been laid out again.
+  and `car_setup_edge` masks its multiplier selects for a random start state. `car_setup` and
+  `car_regs` were laid out again after these changes.

@@ -27,7 +27,7 @@ top time the unit as it is built.
 Results
 -------
 
-Both runs are of the RTL of this commit, on a machine loaded with other jobs.
+The first run is of the RTL of this commit, on a machine loaded with other jobs. The macro-mode run is of the RTL before the register file's hold began with the ``CTRL`` write itself, a change that adds the write decode in front of ``car_tex_in``'s ready flop, and was not repeated after it.
 
 .. list-table::
    :header-rows: 1
@@ -41,9 +41,9 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
    * - ``make synth SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 85.8
-     - 36,873.1
-     - 248,388
+     - 97.4
+     - 36,894.5
+     - 248,528
    * - ``make synth-macros SYNTH_TOP=car_tex_top``
      - 0
      - 0
@@ -52,7 +52,7 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
      - 245,262
 
 The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
-(``u_regs.p2_units_q``, from the multiplier's operand), and the next unit is the fill's row
+(``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next unit is the fill's row
 product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the RAM count of
 the latency FIFO (``u_data.u_latency.ram_count_q``, from the FIFO head through the head's go),
 followed by the same block count (99.9 ps) and the miss queue of ``car_tex_tag`` (114.4 ps).
@@ -75,19 +75,20 @@ the unit of its instance path, and every other cell to the unit whose flops or m
 ==============  ==========  =======  ==================  ===============
 unit            area (um2)  cells    flops, async reset  flops, no reset
 ==============  ==========  =======  ==================  ===============
-car_tex_regs    4,938.5     28,346   8,229               197
-car_tex_in      3,770.3     25,143   63                  6,645
-car_tex_lod     7,530.2     48,989   90                  12,720
-car_tex_probe   2,592.7     17,874   51                  4,126
-car_tex_addr    1,378.5     9,318    19                  1,847
-car_tex_tag     7,866.9     53,286   2,976               9,833
-car_tex_fill    1,296.2     8,820    23                  1,481
-car_tex_data    1,771.2     11,551   40                  2,854
-car_tex_filter  5,347.7     40,582   19                  3,696
+car_tex_regs    4,945.7     28,443   8,229               197
+car_tex_in      3,773.3     25,093   63                  6,645
+car_tex_lod     7,532.7     48,949   90                  12,720
+car_tex_probe   2,593.8     17,887   51                  4,126
+car_tex_addr    1,377.6     9,337    19                  1,847
+car_tex_tag     7,869.1     53,325   2,976               9,833
+car_tex_fill    1,292.7     8,755    23                  1,481
+car_tex_data    1,775.0     11,516   40                  2,854
+car_tex_filter  5,352.8     40,761   19                  3,696
 car_tex_top     2.3         19       1                   0
-between units   378.7       4,460    0                   0
-whole design    36,873.1    248,388  11,511              43,399
+between units   379.4       4,443    0                   0
+whole design    36,894.5    248,528  11,511              43,399
 ==============  ==========  =======  ==================  ===============
+WNS 0.0 ps, TNS 0.0 ps
 
 ``make synth-macros SYNTH_TOP=car_tex_top``:
 

@@ -76,10 +76,10 @@ whose upper level has weight zero, so the two differ by f and not by a whole lev
      - See below.
 
 At their list seeds (``make test`` and ``make coverage``, which draw the same stimulus) the
-choices are equal for 99.65% of the floor's 1,444 pixels (five misses of N), 99.91% of the random
-scenes' 2,141 pixels (two nearest texels one above the floor of the position, where P rounds up to
-the next integer) and 100% of the cases sweep. The fraction differs on 169 of the floor's pixels,
-which an earlier count took as misses. The bounds hold in every run.
+choices are equal for 99.65% of the floor's 1,433 pixels (four misses of N and one of the level)
+and for every pixel of the random scenes (2,141) and of the cases sweep (1,938). The level miss
+takes level 2 at f = 255 where double precision takes level 3 alone. The fraction differs on 188
+of the floor's pixels, which an earlier count took as misses. The bounds hold in every run.
 
 Performance
 -----------

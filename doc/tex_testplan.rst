@@ -184,8 +184,7 @@ The RTL carries the cover points of the texture unit's plan (``CAR_COVER``), and
 report (``make coverage``) counts each as hit when any test reaches it. The table gives the tests
 of this testbench that reached each point in ``make coverage`` at their list seeds, where the
 tests run at 30% of their size. Every point was also reached by a unit testbench (``tex_front``,
-``tex_tag``, ``tex_filter`` or ``tex_regs_unit``) except the full latency FIFO and a sequence
-pending with misses outstanding, which only this testbench reaches.
+``tex_tag``, ``tex_filter`` or ``tex_regs_unit``).
 
 Verilator counts the instances of a cover point inside a generate loop as one point, so the
 report cannot tell whether every way of every bank was taken as a victim, or every bank had a
@@ -282,7 +281,7 @@ beat of a new packet in the cycle after the ``CTRL`` write that starts a sequenc
 specification holds the input from the end of that access (Commit and invalidate, step 1). The
 testbench fails every packet that starts after a ``CTRL`` write and before every earlier request
 has been answered. Where that packet addresses a slot that the commit changes, its colors come
-from the old descriptor (``random`` at seed 9011, request 568). Every other line of
+from the old descriptor, which ``random`` showed once at a seed outside the list. Every other line of
 ``dv/regress.list`` passes at its seed under the simulator (``make test``) and under Verilator
 (``make coverage``, and at full size).
 
@@ -290,7 +289,7 @@ Under the simulator we also ran ``random``, ``thrash``, ``read_errors``, ``read_
 ``commit_inflight``, ``commit_pending`` and ``invalidate_full`` at twelve further seeds each and
 the three system tests at ten further seeds each at half size. Every failure was the packet
 started after a ``CTRL`` write: ten seeds of ``commit_inflight``, eleven of ``commit_pending``
-and three of ``random``. Before the testbench checked the hold, ``random`` also passed at 37 more
+and five of ``random``, where in two the packet then read the old descriptor. Before the testbench checked the hold, ``random`` also passed at 37 more
 seeds with fast memory and long sink stalls, and 48 further runs of ``random``,
 ``read_error_once`` and ``commit_inflight`` with bursty memory or long stalls passed.
 

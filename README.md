@@ -316,7 +316,7 @@ models (`doc/tex_model.rst`).
 | request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
 | against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
-| discrete choices equal to double precision's | floor 99.65% (1,444 pixels, five N misses printed), random 99.91%, cases 100% | at least 99% | the same tests |
+| discrete choices equal to double precision's | floor 99.65% (1,433 pixels, four N misses and one level miss printed), random 100%, cases 100% | at least 99% | the same tests |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +85.8 ps, 36,873.1 um2, 248,388 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +83.1 ps, 41,345.4 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
@@ -367,8 +367,8 @@ models (`doc/tex_model.rst`).
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
 - Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. Run
-  on the texture lines of the list alone, the block reached 97.7% of lines (1,246 of 1,276),
-  98.8% of branches (405 of 410) and 41 of 41 cover points. The rows of the three generated
+  on the texture lines of the list alone, the block reached 97.7% of lines (1,267 of 1,297),
+  99.1% of branches (418 of 422) and 41 of 41 cover points. The rows of the three generated
   tables that are never asked for (the probe offsets with an index at or above the probe count,
   and the defaults of cases that list every index) are excluded with their reasons in
   `dv/coverage/exclusions.txt`.

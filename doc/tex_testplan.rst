@@ -184,8 +184,7 @@ The RTL carries the cover points of the texture unit's plan (``CAR_COVER``), and
 report (``make coverage``) counts each as hit when any test reaches it. The table gives the tests
 of this testbench that reached each point in ``make coverage`` at their list seeds, where the
 tests run at 30% of their size. Every point was also reached by a unit testbench (``tex_front``,
-``tex_tag``, ``tex_filter`` or ``tex_regs_unit``) except the full latency FIFO and a sequence
-pending with misses outstanding, which only this testbench reaches.
+``tex_tag``, ``tex_filter`` or ``tex_regs_unit``).
 
 Verilator counts the instances of a cover point inside a generate loop as one point, so the
 report cannot tell whether every way of every bank was taken as a victim, or every bank had a
@@ -286,11 +285,12 @@ request 568). The register file now raises the hold with the write itself, and
 
 Under the simulator we also ran ``random``, ``thrash``, ``read_errors``, ``read_error_once``,
 ``commit_inflight``, ``commit_pending`` and ``invalidate_full`` at twelve further seeds each and
-the three system tests at ten further seeds each at half size. Every failure was the packet
-started after a ``CTRL`` write: ten seeds of ``commit_inflight``, eleven of ``commit_pending``
-and three of ``random``. Before the testbench checked the hold, ``random`` also passed at 37 more
-seeds with fast memory and long sink stalls, and 48 further runs of ``random``,
-``read_error_once`` and ``commit_inflight`` with bursty memory or long stalls passed.
+the three system tests at ten further seeds each at half size. Before the register file's fix
+every failure was a packet started after a ``CTRL`` write: ten seeds of ``commit_inflight``,
+eleven of ``commit_pending`` and five of ``random``, where in two the packet then read the old
+descriptor. Before the testbench checked the hold, ``random`` also passed at 37 more seeds with
+fast memory and long sink stalls, and 48 further runs of ``random``, ``read_error_once`` and
+``commit_inflight`` with bursty memory or long stalls passed.
 
 A staging write in the copy cycle of a commit (``write_in_copy_c``) is reached through the top
 only by chance (``random_3``), because the copy cycle is not visible at the ports. The unit

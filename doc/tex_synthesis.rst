@@ -27,7 +27,7 @@ top time the unit as it is built.
 Results
 -------
 
-The first run is of the RTL of this commit, on a machine loaded with other jobs. The macro-mode run is of the RTL before the register file's hold began with the ``CTRL`` write itself, a change that adds the write decode in front of ``car_tex_in``'s ready flop, and was not repeated after it.
+Both runs are of the RTL of this commit, on a machine loaded with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -47,15 +47,13 @@ The first run is of the RTL of this commit, on a machine loaded with other jobs.
    * - ``make synth-macros SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 83.1
-     - 41,345.4
-     - 245,262
+     - 113.4
+     - 41,334.6
+     - 244,960
 
 The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
 (``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next unit is the fill's row
-product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the RAM count of
-the latency FIFO (``u_data.u_latency.ram_count_q``, from the FIFO head through the head's go),
-followed by the same block count (99.9 ps) and the miss queue of ``car_tex_tag`` (114.4 ps).
+product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the same block count (113.4 ps).
 Of the hundred worst endpoints, 51 are in ``car_tex_tag`` in the first run and 92 in the macro
 mode, all with more than 80 ps.
 
@@ -95,18 +93,18 @@ WNS 0.0 ps, TNS 0.0 ps
 ==============  ==========  =======  ==================  ===============  ======
 unit            area (um2)  cells    flops, async reset  flops, no reset  macros
 ==============  ==========  =======  ==================  ===============  ======
-car_tex_regs    4,932.8     28,064   8,229               197              0
-car_tex_in      3,785.8     25,218   63                  6,645            0
-car_tex_lod     7,510.6     48,728   90                  12,720           0
-car_tex_probe   2,595.7     17,906   51                  4,126            0
-car_tex_addr    1,377.2     9,289    19                  1,847            0
-car_tex_tag     7,856.3     53,197   2,976               9,833            0
-car_tex_fill    1,289.4     8,696    23                  1,481            0
-car_tex_data    6,258.4     8,827    47                  1,616            18
-car_tex_filter  5,350.8     40,683   19                  3,696            0
-car_tex_top     2.4         20       1                   0                0
-between units   385.9       4,634    0                   0                0
-whole design    41,345.4    245,262  11,518              42,161           18
+car_tex_regs    4,931.3     28,271   8,229               197              0
+car_tex_in      3,773.3     24,687   63                  6,645            0
+car_tex_lod     7,507.8     48,785   90                  12,720           0
+car_tex_probe   2,596.0     17,821   51                  4,126            0
+car_tex_addr    1,378.2     9,291    19                  1,847            0
+car_tex_tag     7,858.7     53,168   2,976               9,833            0
+car_tex_fill    1,285.7     8,666    23                  1,481            0
+car_tex_data    6,253.9     8,775    47                  1,616            18
+car_tex_filter  5,359.5     40,802   19                  3,696            0
+car_tex_top     2.5         21       1                   0                0
+between units   387.8       4,673    0                   0                0
+whole design    41,334.6    244,960  11,518              42,161           18
 ==============  ==========  =======  ==================  ===============  ======
 
 The flops with an asynchronous reset in ``car_tex_regs`` are the staged and committed

@@ -318,7 +318,7 @@ models (`doc/tex_model.rst`).
 | against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
 | discrete choices equal to double precision's | floor 99.65% (1,433 pixels, four N misses and one level miss printed), random 100%, cases 100% | at least 99% | the same tests |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +97.4 ps, 36,894.5 um2, 248,528 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
-| the same with the RAMs on register-file macros, measured before the register file's hold began with the `CTRL` write | WNS 0, worst endpoint +83.1 ps, 41,345.4 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +113.4 ps, 41,334.6 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
 | proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
 

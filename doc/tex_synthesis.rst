@@ -54,13 +54,13 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
 The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
 (``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next unit is the fill's row
 product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the same block count (113.4 ps).
-Of the hundred worst endpoints, 51 are in ``car_tex_tag`` in the first run and 92 in the macro
-mode, all with more than 80 ps.
+Of the hundred worst endpoints, 86 are in ``car_tex_tag`` in the first run and 76 in the macro
+mode.
 
 The paths into the macros and out of their read data are reported apart in the macro mode. The
-worst path into a macro pin has 577.2 ps of slack (the read enable of the latency FIFO, from its
-head), and the worst from read data 1,843.4 ps (a data bank into the output queue of
-``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
+worst path into a macro pin has 720.0 ps of slack (the write data of the latency FIFO, from the
+tag unit's second stage), and the worst from read data 1,753.2 ps (a data bank into the output
+queue of ``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
 
 Per-unit figures
 ----------------

@@ -52,8 +52,8 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
      - 244,960
 
 The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
-(``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next unit is the fill's row
-product (``u_fill.b_row_q``, 192.3 ps). In the macro mode the worst endpoint is the same block count (113.4 ps).
+(``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next are the miss queue
+entries of ``car_tex_tag`` (``u_tag.miss_q``, 149.5 ps). In the macro mode the worst endpoint is the same block count (113.4 ps).
 Of the hundred worst endpoints, 86 are in ``car_tex_tag`` in the first run and 76 in the macro
 mode.
 

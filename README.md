@@ -389,8 +389,24 @@ models (`doc/tex_model.rst`).
   part found only the library-cell rules listed in `doc/layout.rst`.
 - Binner: the netlist simulation runs `smoke` and `sys_smoke` only, without timing, with both
   rasterizers of the system test simulated from the RTL.
-- `car_setup` and `car_regs` now share the packet parser (`car_packet_parse`), the input skid
-  (`car_skid`), the segmented adder (`car_segment_add`) and the error and counter block
-  (`car_event_regs`) with the binner,
-  and `car_setup_edge` masks its multiplier selects for a random start state. `car_setup` and
-  `car_regs` were laid out again after these changes.
+- `car_setup_front` and `car_setup_edge` still hold 291 register bits that nothing reads (the
+  gamma terms, cull mode and winding carried in the edge record, which is a record type of
+  `car_pkg` checked whole by the `setup_front` testbench), and the shared FP32 blocks about 90
+  unread or constant bits. Those blocks sit in laid-out units of both blocks, so they were left
+  for a change that lays those units out again.
+- The duplicates report still lists pairs that one function could serve: the clip bounds of
+  `car_setup_edge` and `car_setup_front`, and the rejection checks of the two front ends. Both
+  sit in `car_setup`, which was laid out and proved at this commit, so they wait for its next
+  layout. The other pairs in `rtl/` and `dv/` are instance port lists, declarations, file lists
+  and logic of the same shape over different types, which one function cannot serve.
+- Texture unit: the proofs of the reference counts and the pass order are at small sizes (two
+  sets of two and four ways, FIFO depths 2 and 4), not at the design's 16 sets and 128 entries.
+  Mutant M99 is proved equivalent at the tag unit's proof size only, and M94 is waived (a
+  level-table entry written after reset that every commit rewrites), so the mutation table has
+  used both of its waivers (`doc/mutants.rst`).
+- Texture unit: the perspective floor with trilinear filtering, anisotropy 16 and a 100-cycle
+  read latency reaches 0.80 probes a cycle, bound by the 32-line miss queue. The plan sets no
+  target for it. The texture unit is synthesized, not laid out.
+- Texture unit: Verilator merges the copies of a cover point inside a generate loop, so the
+  coverage report shows "every victim way" and "a full set in each bank" for some way and bank;
+  the cache testbench counts each way and bank itself and fails if one stays at zero.

@@ -107,10 +107,12 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-No CI time has been measured since. The clean-clone runs of `.ci/run` made with these changes
-shared the machine with other jobs at a load of 20 to 86, where its jobs, at lower priority, had
-one to two of the eight cores, and none of them had finished when this was written, so the
-half-hour figure is not yet shown.
+`.ci/run` on a clean clone of the commit that brought the texture unit's last RTL change, with
+an empty `HOME`, on this 8-core machine with nothing else running, passed in 737 s (12.3
+minutes): lint, 202 tests under the simulator, elab, coverage of the three blocks, every proof
+and 81 mutation rows with their 7 equivalence proofs. A run of the same steps on a machine that
+other jobs loaded to 30 to 50 took 2,020 s, and there one cover task of `car_order`'s proof ran
+out of its 600 s limit.
 
 ### Long tests
 
@@ -143,8 +145,8 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,787 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test, measured before the beat ring change and the texture unit's tests | rasterizer 98.4% of lines (881 of 895), 98.9% of branches (819 of 828); binner 97.9% of lines (371 of 379), 99.7% of branches (606 of 608); 139 of 139 cover points, one binner point excluded with its reason | 90% for each block, every cover point | `make coverage` |
-| mutation run, 61 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test, the binner's included (two control rows in the FIFO, which has no data line) | 56 killed, 4 proved equivalent, 1 waived (a simulation-only check); the seven rows drawn for the shared modules and splits, and the rows left in the files that moved, were run on their own (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
+| line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,267 of 1,297), 99.1% of branches (418 of 422), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
+| mutation run, 81 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test of all three blocks (two control rows in the FIFO, which has no data line; no control line in the texture log2 block, no data line in the texture top) | 72 killed, 7 proved equivalent, 2 waived (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
 `make synth` cuts every RAM above 4,096 bits to one word, so its area leaves out the queue and
@@ -312,11 +314,11 @@ models (`doc/tex_model.rst`).
 | bilinear probes, texture resident, response never stalling, 10,000 quads | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_bilinear` |
 | trilinear with up to 16 anisotropic probes, resident | 1.000 probes a cycle | at least 0.95 | `make tex TEST=perf_aniso` |
 | bilinear at one texel per pixel over a 1,024 x 1,024 RGBA8 texture in quad rows, 100-cycle read latency, memory never stalling (4,096 quads) | 1.000 probes a cycle, at most 27 reads outstanding | at least 0.9 | `make tex TEST=perf_stream` |
-| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 0.800 probes a cycle (48,876 probes in 61,090 cycles), at most 31 reads outstanding | reported | `make tex TEST=perf_floor` |
+| perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 1.000 probes a cycle at the list's seed (48,874 probes in 48,886 cycles, at most 29 reads outstanding); 0.800 at another seed drawn earlier | reported | `make tex TEST=perf_floor` |
 | request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
-| against double precision: LOD, probe positions, color | every checked pixel within 1/64, 1/256 texel and 2^-8 | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
-| discrete choices equal to double precision's | floor 99.65% (1,433 pixels, four N misses and one level miss printed), random 100%, cases 100% | at least 99% | the same tests |
+| against double precision: LOD, probe positions, color | every checked pixel within the bounds; worst LOD 0.0056, probe position 0.0020 texel, color 0.0023 of full scale | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
+| discrete choices equal to double precision's | floor 99.65% of 1,433 pixels (four N misses and one level miss printed), random 100% of 2,141, cases 100% of 1,938 | at least 99% | the same tests |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +97.4 ps, 36,894.5 um2, 248,528 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +113.4 ps, 41,334.6 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
@@ -404,9 +406,10 @@ models (`doc/tex_model.rst`).
   Mutant M99 is proved equivalent at the tag unit's proof size only, and M94 is waived (a
   level-table entry written after reset that every commit rewrites), so the mutation table has
   used both of its waivers (`doc/mutants.rst`).
-- Texture unit: the perspective floor with trilinear filtering, anisotropy 16 and a 100-cycle
-  read latency reaches 0.80 probes a cycle, bound by the 32-line miss queue. The plan sets no
-  target for it. The texture unit is synthesized, not laid out.
+- Texture unit: the rate of the perspective floor with trilinear filtering, anisotropy 16 and a
+  100-cycle read latency depends on the stimulus: 1.000 probes a cycle at the list's seed and
+  0.800 at another seed, where the 32-line miss queue filled. The plan sets no target for it.
+  The texture unit is synthesized, not laid out.
 - Texture unit: Verilator merges the copies of a cover point inside a generate loop, so the
   coverage report shows "every victim way" and "a full set in each bank" for some way and bank;
   the cache testbench counts each way and bank itself and fails if one stays at zero.

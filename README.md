@@ -12,7 +12,8 @@ This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its featu
 issues, and the figures below were measured at this commit or at the RTL named beside them. The
 tile binner in the same repository (`car_bin_top`, below) is not released yet. Six of its seven
 layout units are routed with positive slack at both corners and proved equal to their RTL, and
-its netlist passes from X, but its list unit, `car_bin_list`, does not route.
+its netlist passes from X, but its list unit, `car_bin_list`, does not route. The texture
+filtering unit (`car_tex_top`, below) is new in this repository and not released.
 
 ```
             +-----------+   +------------+   +----------+   +-------+   +----------+   +---------+
@@ -47,10 +48,10 @@ its netlist passes from X, but its list unit, `car_bin_list`, does not route.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file; `rtl/car.f` is the file list, `rtl/gen/` the table generators |
-| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), the binner's testbench and models (`dv/bin`), the system testbench (`dv/sys`), unit testbenches (`dv/unit`), register-file macro models (`dv/models`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
+| `dv/` | reference model (`dv/ref`), top-level testbench (`dv/tb`), the binner's testbench and models (`dv/bin`), the system testbench (`dv/sys`), the texture unit's models and testbench (`dv/tex`) and its system testbench (`dv/texsys`), unit testbenches (`dv/unit`), register-file macro models (`dv/models`), mutation table (`dv/mutants`), coverage report (`dv/coverage`) |
 | `doc/` | `interface.rst` (ports, formats, registers, behaviour), `architecture.rst`, unit notes, `memories.rst`, `synthesis.rst`, `layout.rst`, test plan, design review |
 | `formal/` | proof harnesses |
-| `model/` | the binner's protocol models (Murphi) |
+| `model/` | the protocol models of the binner and of the texture cache (Murphi) |
 | `syn/` | synthesis and layout constraints, the layout config and its scripts, the layout table |
 | `sw/` | register headers (`car_regs.h`, `car_bin_regs.h`) |
 | `tools/` | every command that names a tool, with versions (`tools/README.rst`) |
@@ -82,7 +83,8 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
 - `make top TEST=name`, `make unit UNIT=name`: one test; `make vtop`, `make vunit` run the same
   under Verilator. `make bin TEST=name` and `make sys TEST=name` (`vbin`, `vsys` under
   Verilator) run one test of the binner's testbench and of the system testbench.
-- `make model`: the binner's two protocol models, outside CI (`doc/bin_model.rst`).
+- `make model`: the protocol models of the binner and the texture cache, outside CI
+  (`doc/bin_model.rst`, `doc/tex_model.rst`).
 - `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
   per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
 - `make synth-macros SYNTH_TOP=car_bin_top`: synthesis of the binner's top with the RAMs above

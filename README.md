@@ -124,7 +124,7 @@ that changes the RTL that they cover.
 
 | test | what it checks | last results |
 | --- | --- | --- |
-| `binner_frames_wrap` | 65,540 empty frames, about 1.49 million cycles, so that the 16-bit frame number wraps | 2026-12-21: passed under the simulator in 26 s; under Verilator the test ended with `TEST PASSED` after 1,490,182 cycles and 65,540 frames, but its runner had been stopped, so its exit status was not recorded |
+| `binner_frames_wrap` | 65,540 empty frames, about 1.49 million cycles, so that the 16-bit frame number wraps | 2026-12-21, at the RTL of the last landing: passed under the simulator (16 s) and under Verilator at full size (300 s after a 215 s build), 65,540 frames checked, no mismatch |
 
 ## Measured results
 

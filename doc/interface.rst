@@ -404,7 +404,8 @@ the u or v of a uv set that its draw enables, or when any w is not greater than 
 flush (so -0.0, +0.0 and a denormal w are rejected). Fields of a disabled uv set are never looked
 at. Such a triangle sets the invalid-vertex error flag. A triangle with no such field but a
 vertex outside the guard band sets the guard-band error flag instead. Either way it is rejected
-whole, counted once in the rejected counter, and produces no output.
+whole, counted once in the rejected counter, and produces no output. Rejection comes before
+culling, so a rejected triangle of zero area is counted as rejected and never as culled.
 
 Edge functions
 ~~~~~~~~~~~~~~
@@ -589,8 +590,9 @@ Accuracy
 
 The reference for every bound below is double-precision evaluation of the formulas above from
 the snapped x and y and from z, w, u and v as received. The bounds hold at every pixel whose
-evaluation position P is covered by the triangle (the coverage test above, applied at P), for
-triangles whose largest w is at most 2^16 times their smallest.
+evaluation position P is covered by the triangle (the coverage test above, applied at P),
+whether or not the pixel is inside the clip rectangle, for triangles whose largest w is at most
+2^16 times their smallest.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +667,8 @@ An access to an address not in the table, or a write to a read-only register, co
      - ``VP_SIZE``
      - RW staged
      - 0x40004000
-     - [14:0] vp_w, [30:16] vp_h; a value above 16384 is stored as 16384
+     - [14:0] vp_w, [30:16] vp_h; a field that is above 16384 after the byte lanes are merged
+       is stored as 16384
    * - 0x018
      - ``SC_CTRL``
      - RW staged
@@ -754,10 +757,12 @@ Errors and interrupt
 
 Each ``ERR`` bit is set by its event and stays set until software writes one to it. ``irq_o`` is
 high while any ``ERR`` bit and its ``IRQ_EN`` bit are both set, and follows a change of either
-one cycle later. A flag is set at one clock edge, within 64 cycles of the edge that accepted the
-input beat that caused it. ``CNT_QUADS`` and ``CNT_TOKENS`` count at the edge at which the last
-beat of the packet is taken by the sink. The other counters count at one edge within 64 cycles of
-the edge that accepted the beat ending the input packet.
+one cycle later. A flag is set at one clock edge after the edge that accepted the input beat
+that caused it and before ``STATUS.busy`` next falls. ``CNT_QUADS`` and ``CNT_TOKENS`` count at
+the edge at which the last beat of the packet is taken by the sink. The other counters count at
+one edge after the edge that accepted the beat ending the input packet and before
+``STATUS.busy`` next falls. When the block is idle as the packet arrives and the sink takes every
+beat at once, the flag is set and the counters count within 64 cycles of that acceptance.
 
 ``STATUS.busy`` is one while any accepted input beat has not yet left as output or been
 discarded, and zero once the block is idle. It may lag by up to 8 cycles.

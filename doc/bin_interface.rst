@@ -38,7 +38,8 @@ completes in cycle 2. From cycle 2 on every APB access completes in its access p
 ``m_axi_bready_o`` and ``m_axi_rready_o`` are high. The reset configuration is not consistent (its
 grid is empty), so ``s_axis_tready_o`` stays low after a reset until software has committed a
 consistent configuration. It rises at the latest 8 cycles after the edge that completes the
-``COMMIT`` write, and from then on it is high whenever nothing in this document holds it low.
+``COMMIT`` write, and from then on it is high whenever nothing in this document holds it low and
+the binning of earlier input does not hold it back (see Performance).
 
 Ports
 -----
@@ -218,7 +219,8 @@ bank moves through the states of the table, in this order, and ``STATUS`` shows 
      - its pass is open and takes triangles and tokens
    * - 2
      - flushing
-     - its pass has ended; open lines are written and each listed bin gets its end entry
+     - its pass has ended; its last triangles are listed, then open lines are written and each
+       listed bin gets its end entry
    * - 3
      - draining
      - every write of the pass is issued; waiting for the last write responses
@@ -227,7 +229,7 @@ bank moves through the states of the table, in this order, and ``STATUS`` shows 
      - every write of the bank has its response; waiting for its turn to replay
    * - 5
      - replaying
-     - its bins are being read and sent
+     - its bins are being read
 
 A bank is never read before every write of its pass has its response, and never written while it
 is ready or replaying. Passes replay in the order in which they were binned.
@@ -400,8 +402,9 @@ A list is sent entry by entry. Each bin starts with an all-zero current token, w
 the binner writes it always replaces before its first triangle. A state entry makes its token,
 as read from memory with bit 7 cleared, the bin's current token and marks it pending. Bit 7 is
 cleared because memory that does not hold what the binner wrote could otherwise turn a state
-token into a bin token at the rasterizer. For a triangle entry the replay sends, when a token is pending or when the triangle's
-primitive ID is not one more than the ID of the previous triangle sent for this bin in this pass,
+token into a bin token at the rasterizer. For a triangle entry the replay sends, when a token is
+pending, when the triangle's primitive ID is not one more than the ID of the previous triangle
+sent for this bin in this pass, or when no triangle has been sent for this bin in this pass yet,
 the bin's current token with bits [63:32] replaced by the triangle's primitive ID, and then the
 three vertex beats of its record (``tuser`` = 0, ``tlast`` on the third beat only); the pending
 mark is then cleared. The rasterizer thus gives every triangle the primitive ID that it has in
@@ -445,7 +448,9 @@ read whose later beats lie past that point. Those reads stay inside the bank's r
 data past the end of the list is dropped and its errors are not counted. Entries
 before the point where a list ends are sent normally, and the replay goes on with the next bin.
 
-When the replay of a bank ends, the bank is free.
+The replay of a bank ends when the last read of its pass has returned, and the bank is then free.
+Output beats of the pass that are still buffered leave afterwards, while the next pass may
+already write to the bank.
 
 Registers
 ---------
@@ -678,13 +683,14 @@ Performance
 
    * - case
      - requirement
-   * - binning of mesh triangles that each list one bin, memory never stalling
+   * - binning of mesh triangles that each list one bin, eight or more consecutive triangles in
+       each bin, memory never stalling
      - at most 3.4 cycles a triangle
    * - binning of triangles listed in 1,000 bins or more
      - at least 0.9 listed bins a cycle
    * - replay of a mesh pass with a 100-cycle read latency, memory and sink never stalling
      - at least 0.9 output beats a cycle
-   * - flush at the end of a pass
+   * - flush at the end of a pass, counted from the listing of its last triangle
      - at most one cycle a bin of the grid
    * - binning of the next pass while the previous one replays
      - both at once, when the next bank is free

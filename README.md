@@ -259,7 +259,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 
 | quantity | measured | requirement | target |
 | --- | --- | --- | --- |
-| binning of single-bin mesh triangles, memory never stalling | 3.364 cycles a triangle | at most 3.4 | `make bin TEST=perf_bin_mesh` |
+| binning of single-bin mesh triangles, eight or more consecutive in each bin, memory never stalling | 3.364 cycles a triangle | at most 3.4 | `make bin TEST=perf_bin_mesh` |
 | binning of triangles listed in 1,000 bins or more | 1.908 listed bins a cycle | at least 0.9 | `make bin TEST=perf_bin_wide` |
 | the same, with a token change before every third triangle (list unit alone) | 0.996 listed bins a cycle | at least 0.9 | `make unit UNIT=bin_list PLUSARGS=+rate_tokens` |
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |

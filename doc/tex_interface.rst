@@ -176,9 +176,10 @@ Ports
      - level interrupt, driven from a flop
 
 The read port has no ID signals. Every read uses one ID, so the memory returns bursts in the
-order they were issued, and the two beats of a burst arrive together in order. The unit never
-writes memory and has no write channels. ``arcache``, ``arprot``, ``arlock``, ``arqos`` and
-``arid`` are the integrator's to tie.
+order they were issued. The two beats of a burst arrive in order and are not interleaved with
+another burst, and ``m_axi_rvalid_i`` may drop between them. The unit never writes memory and
+has no write channels. ``arcache``, ``arprot``, ``arlock``, ``arqos`` and ``arid`` are the
+integrator's to tie.
 
 Both streams follow the AXI4-Stream handshake. Once ``m_axis_tvalid_o`` or ``m_axi_arvalid_o``
 is high it stays high, with its payload stable, until the transfer is taken.
@@ -789,7 +790,9 @@ Requests are served in order, and nothing reorders them. The unit accepts one re
 cycle. It spends one cycle on each probe pass through the cache, where a probe on one level is
 one pass, or two or four passes at a repeat edge (below), and one cycle on each request that has
 no active pixel or an error. With the texture resident and the response never stalled, a request
-therefore costs max(its beats, its passes) cycles, or max(its beats, 1) when it has no pass.
+therefore costs max(its beats, its passes) cycles, or max(its beats, 1) when it has no pass. A
+run of such requests takes at most the sum of their costs, and less where the beats of one
+overlap the passes of another.
 
 Repeat edges
 ~~~~~~~~~~~~

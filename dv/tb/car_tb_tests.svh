@@ -1754,7 +1754,7 @@ task automatic test_perf_single();
       $display("PERF single mode=%s tri_per_cycle=%0.4f cycles_per_tri=%0.4f quads=%0d",
                mode_name(four[0], uv), real'(count) / cycles, cycles / real'(count), out_quads);
       if (out_quads != count) tb_fail($sformatf("perf_single: %0d quads for %0d triangles", out_quads, count));
-      if (uv == 0 && cycles / real'(count) > 3.0) begin
+      if (cycles / real'(count) > 3.0) begin
         tb_fail($sformatf("perf_single %s: %0.4f cycles a triangle, the requirement is 3",
                           mode_name(four[0], uv), cycles / real'(count)));
       end

@@ -201,10 +201,13 @@ pnr: $(addprefix pnr-,$(PNR_LIST))
 
 .NOTINTERMEDIATE: layout-%
 
-# DRC runs even when the equivalence check fails, and either failure fails the unit
+# DRC runs even when the equivalence check fails. A unit fails on either, and on a negative slack,
+# an unrouted net or a router violation in its table row.
 pnr-%: layout-%
 	$(call eq_cmd,$(BUILD)/eq/$*,$*,$(BUILD)/pnr/$*); eq=$$?; \
-	$(call drc_cmd,$*); drc=$$?; [ $$eq -eq 0 ] && [ $$drc -eq 0 ]
+	$(call drc_cmd,$*); drc=$$?; \
+	python3 syn/layout_table.py $(BUILD) $*; row=$$?; \
+	[ $$eq -eq 0 ] && [ $$drc -eq 0 ] && [ $$row -eq 0 ]
 
 layout-%:
 	$(call pnr_cmd,$(BUILD)/pnr/$*,$*)

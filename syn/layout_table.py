@@ -29,10 +29,22 @@ def corner_report(path):
     return corners
 
 
-def router_drc(reports, logs):
+def router_drc(reports, logs, unit, failures):
     # The router's report lists one block per violation and is empty when there are none
     (reports / "5_route_drc.rpt").stat()
-    return str(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    count = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    if int(count) != 0:
+        failures.append(f"{unit}: {count} router DRC violations")
+    return str(count)
+
+
+def signoff_figures(corners, unit, failures):
+    # A release needs no negative slack at either corner and every net routed
+    for name in CORNER_LINES[:4]:
+        if float(corners[name]) < 0:
+            failures.append(f"{unit}: {name} slack {corners[name]} ps")
+    if int(corners["unrouted"]) != 0:
+        failures.append(f"{unit}: {corners['unrouted']} unrouted nets")
 
 
 def total(path):
@@ -83,10 +95,12 @@ def unit_row(build, unit, failures):
 
     corners = read(corner_report, reports / "6_corners.rpt")
     cells = [corners[name] if corners else "missing" for name in CORNER_LINES]
+    if corners:
+        read(signoff_figures, corners, unit, failures)
     area = read(metric, logs / "6_report.json", "finish__design__instance__area")
     macros = read(metric, logs / "6_report.json", "finish__design__instance__count__macros")
     values = [
-        read(router_drc, reports, logs),
+        read(router_drc, reports, logs, unit, failures),
         read(klayout_drc, build / "drc" / unit, failures, unit),
         cells[4],
         None if area is None else f"{area:.0f}",

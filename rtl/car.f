@@ -50,4 +50,5 @@ car_lod_log2_table.sv
 car_lod_level.sv
 car_lod.sv
 car_order.sv
+car_order_group.sv
 car_top.sv

@@ -25,6 +25,7 @@ car_bin_list_lines.sv
 car_bin_list_out.sv
 car_bin_list.sv
 car_bin_axi_wr.sv
+car_bin_wr_group.sv
 car_bin_axi_rd.sv
 car_bin_replay_decode.sv
 car_bin_replay_out.sv

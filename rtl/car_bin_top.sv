@@ -98,7 +98,6 @@ module car_bin_top
   logic                  flush_done;
   logic                  flush_bank;
   logic [CarBinChunkIdxW:0] chunk_top;
-  logic [1:0]            wr_idle;
   logic                  replay_start;
   logic                  replay_done;
   logic                  replay_bank;
@@ -181,23 +180,46 @@ module car_bin_top
     .busy_i         (busy)
   );
 
-  // BANK AND PASS STATE
-  car_bin_bank u_bank (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .pass_open_i    (pass_open),
-    .pass_close_i   (pass_close),
-    .pass_bank_i    (pass_bank),
-    .pass_i         (pass_info),
-    .flush_done_i   (flush_done),
-    .flush_bank_i   (flush_bank),
-    .chunk_top_i    (chunk_top),
-    .wr_idle_i      (wr_idle),
-    .replay_start_i (replay_start),
-    .replay_done_i  (replay_done),
-    .replay_bank_i  (replay_bank),
-    .bank_state_o   (bank_state),
-    .bank_pass_o    (bank_pass)
+  // WRITE PORT, BANK AND PASS STATE
+  car_bin_wr_group u_wr_group (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rec_valid_i     (rec_wr_valid),
+    .rec_ready_o     (rec_wr_ready),
+    .rec_i           (rec_wr),
+    .line_valid_i    (line_wr_valid),
+    .line_ready_o    (line_wr_ready),
+    .line_i          (line_wr),
+    .m_axi_awid_o    (m_axi_awid_o),
+    .m_axi_awaddr_o  (m_axi_awaddr_o),
+    .m_axi_awlen_o   (m_axi_awlen_o),
+    .m_axi_awsize_o  (m_axi_awsize_o),
+    .m_axi_awburst_o (m_axi_awburst_o),
+    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awready_i (m_axi_awready_i),
+    .m_axi_wdata_o   (m_axi_wdata_o),
+    .m_axi_wstrb_o   (m_axi_wstrb_o),
+    .m_axi_wlast_o   (m_axi_wlast_o),
+    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wready_i  (m_axi_wready_i),
+    .m_axi_bid_i     (m_axi_bid_i),
+    .m_axi_bresp_i   (m_axi_bresp_i),
+    .m_axi_bvalid_i  (m_axi_bvalid_i),
+    .m_axi_bready_o  (m_axi_bready_o),
+    .pass_open_i     (pass_open),
+    .pass_close_i    (pass_close),
+    .pass_bank_i     (pass_bank),
+    .pass_i          (pass_info),
+    .flush_done_i    (flush_done),
+    .flush_bank_i    (flush_bank),
+    .chunk_top_i     (chunk_top),
+    .replay_start_i  (replay_start),
+    .replay_done_i   (replay_done),
+    .replay_bank_i   (replay_bank),
+    .bank_state_o    (bank_state),
+    .bank_pass_o     (bank_pass),
+    .wr_err_o        (wr_err),
+    .busy_o          (wr_busy)
   );
 
   assign bank_free[0] = (bank_state[0] == CarBankFree);
@@ -274,38 +296,6 @@ module car_bin_top
     .events_o         (list_events),
     .busy_o           (list_busy)
   );
-
-  // WRITE PORT
-  car_bin_axi_wr u_axi_wr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .rec_valid_i     (rec_wr_valid),
-    .rec_ready_o     (rec_wr_ready),
-    .rec_i           (rec_wr),
-    .line_valid_i    (line_wr_valid),
-    .line_ready_o    (line_wr_ready),
-    .line_i          (line_wr),
-    .m_axi_awid_o    (m_axi_awid_o),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_awsize_o  (m_axi_awsize_o),
-    .m_axi_awburst_o (m_axi_awburst_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_wdata_o   (m_axi_wdata_o),
-    .m_axi_wstrb_o   (m_axi_wstrb_o),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_bid_i     (m_axi_bid_i),
-    .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .wr_idle_o       (wr_idle),
-    .wr_err_o        (wr_err),
-    .busy_o          (wr_busy)
-  );
-
   // ORDERED REPLAY
   car_bin_replay u_replay (
     .clk_i              (clk_i),

@@ -38,9 +38,6 @@ module car_top
 
   `include "car_assert.svh"
 
-  localparam int unsigned QqCountW  = $clog2(CarQuadQDepth + 1);
-  localparam int unsigned UvqCountW = $clog2(CarUvQDepth + 1);
-
   // REGISTERS
   car_state_regs_t   committed;
   car_setup_events_t setup_events;
@@ -80,10 +77,6 @@ module car_top
   // ISSUE TO BARY
   logic                 issue_valid;
   car_quad_t            issue_item;
-  logic                 reserve_qq;
-  logic [1:0]           reserve_uvq;
-  logic [QqCountW-1:0]  qq_free;
-  logic [UvqCountW-1:0] uvq_free;
 
   // BARY TO LOD AND ORDER
   logic              bary_valid;
@@ -148,20 +141,6 @@ module car_top
     .busy_o          (setup_busy)
   );
 
-  car_fifo #(
-    .Width (CarAxisDataW),
-    .Depth (CarTokenFifoDepth)
-  ) u_token_fifo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (tok_push),
-    .data_i  (tok_push_data),
-    .full_o  (tok_full),
-    .pop_i   (tok_pop),
-    .head_o  (tok_head),
-    .empty_o (tok_empty)
-  );
-
   car_coarse u_coarse (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -184,24 +163,6 @@ module car_top
     .quad_ready_i (quad_ready),
     .quad_o       (quad_item),
     .busy_o       (fine_busy)
-  );
-
-  car_issue #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_issue (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .quad_valid_i  (quad_valid),
-    .quad_ready_o  (quad_ready),
-    .quad_i        (quad_item),
-    .qq_free_i     (qq_free),
-    .uvq_free_i    (uvq_free),
-    .reserve_qq_o  (reserve_qq),
-    .reserve_uvq_o (reserve_uvq),
-    .issue_valid_o (issue_valid),
-    .issue_o       (issue_item),
-    .busy_o        (issue_busy)
   );
 
   car_bary #(
@@ -240,27 +201,32 @@ module car_top
     .busy_o       (lod_busy)
   );
 
-  car_order #(
-    .QqCountW  (QqCountW),
-    .UvqCountW (UvqCountW)
-  ) u_order (
+  car_order_group u_order_group (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .quad_valid_i    (quad_valid),
+    .quad_ready_o    (quad_ready),
+    .quad_i          (quad_item),
+    .issue_valid_o   (issue_valid),
+    .issue_o         (issue_item),
+    .tok_push_i      (tok_push),
+    .tok_push_data_i (tok_push_data),
+    .tok_full_o      (tok_full),
+    .tok_pop_i       (tok_pop),
+    .tok_head_o      (tok_head),
+    .tok_empty_o     (tok_empty),
     .qq_we_i         (qq_we),
     .qq_wdata_i      (qq_wdata),
     .uvq_we_i        (uvq_we),
     .uvq_wdata_i     (uvq_wdata),
-    .reserve_qq_i    (reserve_qq),
-    .reserve_uvq_i   (reserve_uvq),
-    .qq_free_o       (qq_free),
-    .uvq_free_o      (uvq_free),
     .m_axis_tvalid_o (m_axis_tvalid_o),
     .m_axis_tready_i (m_axis_tready_i),
     .m_axis_tdata_o  (m_axis_tdata_o),
     .m_axis_tuser_o  (m_axis_tuser_o),
     .m_axis_tlast_o  (m_axis_tlast_o),
     .events_o        (out_events),
-    .busy_o          (order_busy)
+    .issue_busy_o    (issue_busy),
+    .order_busy_o    (order_busy)
   );
 
   assign busy = setup_busy | coarse_busy | fine_busy | issue_busy | bary_busy | lod_busy |

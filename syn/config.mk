@@ -9,8 +9,7 @@ CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
 # The binner's units come from its own file list
 CAR_FILE_LIST := $(if $(filter car_bin_%,$(UNIT)),car_bin.f,car.f)
-export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/$(CAR_FILE_LIST)))) \
-                              $(wildcard $(CAR_SYN_DIR)/$(UNIT).sv)
+export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/$(CAR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
 

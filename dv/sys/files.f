@@ -15,6 +15,7 @@
 ../../rtl/car_bin_list_out.sv
 ../../rtl/car_bin_list.sv
 ../../rtl/car_bin_axi_wr.sv
+../../rtl/car_bin_wr_group.sv
 ../../rtl/car_bin_axi_rd.sv
 ../../rtl/car_bin_replay_decode.sv
 ../../rtl/car_bin_replay_out.sv

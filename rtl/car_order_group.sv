@@ -1,4 +1,4 @@
-// Issue point, in-order queues and token FIFO of car_top, wired as there, for layout as one block.
+// Issue point, in-order queues and token FIFO, laid out as one block.
 module car_order_group
   import car_pkg::*;
 (

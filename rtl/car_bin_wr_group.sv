@@ -1,4 +1,4 @@
-// Write port and bank state of car_bin_top, wired as there, for layout as one block.
+// Write port and bank state of the binner, laid out as one block.
 module car_bin_wr_group
   import car_pkg::*;
   import car_bin_pkg::*;

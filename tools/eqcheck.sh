@@ -32,9 +32,7 @@ fi
 cp "$netlist" "$work/in/net.v"
 
 # REFERENCE
-# A layout wrapper of several units (syn/car_order_group.sv) joins the RTL. The binner's units
-# come from its own file list.
-extra=$(ls "$root/syn/$top.sv" 2>/dev/null)
+# The binner's units come from its own file list
 file_list=car.f
 case $top in
   car_bin_*) file_list=car_bin.f ;;
@@ -42,7 +40,7 @@ esac
 lib_args=$(for lib in $libs; do printf -- '--lib %s ' "$lib"; done)
 box_args=$(for macro in $macros; do printf -- '--blackbox %s ' "$macro"; done)
 if ! (cd "$root/rtl" && gatesyn ref --top "$top" -D CAR_RAM_MACROS $lib_args $box_args --findings "$work/in/ref.found" \
-      -o "$work/in/ref.v" -f $file_list $extra) > "$work/ref.log" 2>&1; then
+      -o "$work/in/ref.v" -f $file_list) > "$work/ref.log" 2>&1; then
   echo "no reference (see ref.log)" > "$work/result.txt"
   exit 1
 fi

@@ -7,20 +7,20 @@ CAR_UNITS = {
     "u_setup": "car_setup",
     "u_coarse": "car_coarse",
     "u_fine": "car_fine",
-    "u_issue": "car_issue",
+    "u_order_group.u_issue": "car_issue",
     "u_bary": "car_bary",
     "u_lod": "car_lod",
-    "u_order": "car_order",
+    "u_order_group.u_order": "car_order",
     "u_regs": "car_regs",
-    "u_token_fifo": "token FIFO",
+    "u_order_group.u_token_fifo": "token FIFO",
 }
 BIN_UNITS = {
     "u_regs": "car_bin_regs",
-    "u_bank": "car_bin_bank",
+    "u_wr_group.u_bank": "car_bin_bank",
     "u_front": "car_bin_front",
     "u_walk": "car_bin_walk",
     "u_list": "car_bin_list",
-    "u_axi_wr": "car_bin_axi_wr",
+    "u_wr_group.u_axi_wr": "car_bin_axi_wr",
     "u_replay": "car_bin_replay",
     "u_axi_rd": "car_bin_axi_rd",
 }
@@ -107,6 +107,12 @@ def read_netlist(path):
     return cells, driver
 
 
+def unit_of(name, units, top):
+    # The instance path of a unit is one level deep, or two inside a layout group
+    parts = name.split(".")
+    return units.get(".".join(parts[:2]), units.get(parts[0], top))
+
+
 def is_sink(kind):
     return kind.startswith("DFF") or MACRO.match(kind) is not None
 
@@ -128,7 +134,7 @@ def main():
     work = []
     for index, (kind, name, _) in enumerate(cells):
         if is_sink(kind):
-            label = units.get(name.split(".")[0], top)
+            label = unit_of(name, units, top)
             mask[index] = 1 << labels.index(label)
             work.append(index)
     while work:

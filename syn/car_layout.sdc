@@ -1,31 +1,129 @@
 # CLOCK AND PORT BUDGETS (ps)
 set clock_period 2500
-set input_max  500
-set input_min  50
-set output_max 500
-set output_min 0
-
-set io_latency 150
+set uncertainty  50
+set io_latency   150
+set port_early   200
+set port_late    650
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty $uncertainty [get_clocks core_clk]
 
-# A unit is laid out alone, but its inputs come from registers of the neighbouring units, which sit
-# down a clock tree like its own. The input budgets are therefore taken from a virtual clock whose
-# source latency stands for that tree. Without it an input would launch at the ideal edge, and hold
-# repair would pad every input to the depth of the local tree. Outputs stay on the core clock: the
-# virtual clock's latency is the same at both corners, so at BC, where the real tree is faster, it
-# would ask outputs for hold that a neighbour on a tree as fast as ours does not need.
+# A unit is laid out alone, and every port of it meets a neighbouring unit down a clock tree like
+# its own. Both sides of each cut keep to one window after the ideal clock edge: a signal changes
+# no earlier than port_early and settles by port_late, or by the later arrival listed below for a
+# signal that logic forms after the sender's register. Inputs take the window from a virtual clock
+# whose source latency stands for the neighbour's tree, and outputs are timed against the same
+# clock, so the sender's output delay and the receiver's input delay add up to the period. For
+# setup the uncertainty is counted on both sides, which leaves it for the wire between the units.
+# For hold the sender keeps its output until port_early exactly, and the receiver adds the
+# uncertainty to that.
 create_clock -name io_clk -period $clock_period
 set_clock_latency -source $io_latency [get_clocks io_clk]
-set_clock_uncertainty 50 [get_clocks io_clk]
+set_clock_uncertainty $uncertainty [get_clocks io_clk]
+
+# CUT ARRIVALS
+# Latest arrival, in ps after the ideal edge, where a port is not driven straight from a register,
+# given alike for the sender's output and the receiver's input. Each such cut splits the period
+# between the logic in front of it and the logic behind it, in proportion to their depth in the
+# synthesis of each unit alone. A few registered outputs in front of long input paths are asked
+# for earlier than the default. The busy lines meet in an OR between the units, and the read data
+# and error of the APB port are formed in the access phase from the address, so they take the
+# 600 ps that the block's own constraints leave the host.
+set late_arrival {
+  car_regs/busy_i                     1100
+  car_regs/out_ev_i                   1000
+  car_regs/prdata_o                   1850
+  car_regs/pslverr_o                  1850
+  car_setup/busy_o                    1000
+  car_setup/tok_push_o                1350
+  car_coarse/busy_o                   1000
+  car_coarse/tile_ready_i             1000
+  car_fine/busy_o                     1000
+  car_fine/tile_ready_o               1000
+  car_order_group/events_o            1000
+  car_order_group/issue_busy_o        1000
+  car_order_group/order_busy_o        1000
+  car_order_group/qq_wdata_i          1550
+  car_order_group/tok_pop_i           1150
+  car_order_group/tok_push_i          1350
+  car_bary/busy_o                     1000
+  car_bary/bary_o                     1500
+  car_bary/qq_wdata_o                 1550
+  car_bary/tok_pop_o                  1150
+  car_lod/bary_i                      1500
+  car_lod/busy_o                      1000
+  car_bin_regs/busy_i                 1100
+  car_bin_regs/mem_events_i           1200
+  car_bin_regs/prdata_o               1850
+  car_bin_regs/pslverr_o              1850
+  car_bin_front/bank_free_i            700
+  car_bin_front/busy_o                1000
+  car_bin_front/pass_o                1900
+  car_bin_front/pass_open_o           1400
+  car_bin_front/s_axis_tready_o        800
+  car_bin_front/tri_ready_i            450
+  car_bin_front/unlisted_i             450
+  car_bin_front/unlisted_valid_i       450
+  car_bin_front/wr_ready_i            1200
+  car_bin_walk/busy_o                 1000
+  car_bin_walk/ref_ready_i             950
+  car_bin_walk/tri_ready_o             450
+  car_bin_walk/unlisted_o              450
+  car_bin_walk/unlisted_valid_o        450
+  car_bin_list/bank_pass_i             450
+  car_bin_list/busy_o                 1000
+  car_bin_list/ref_ready_o             950
+  car_bin_list/tail_rd_o              1050
+  car_bin_list/tail_rd_bin_i          2000
+  car_bin_list/tail_rd_en_i           1800
+  car_bin_list/wr_ready_i             1100
+  car_bin_wr_group/bank_pass_o         450
+  car_bin_wr_group/busy_o             1000
+  car_bin_wr_group/line_ready_o       1100
+  car_bin_wr_group/pass_i             1900
+  car_bin_wr_group/pass_open_i        1400
+  car_bin_wr_group/rec_ready_o        1200
+  car_bin_wr_group/replay_bank_i      1700
+  car_bin_wr_group/replay_start_i     1650
+  car_bin_replay/bank_pass_i           450
+  car_bin_replay/busy_o               1000
+  car_bin_replay/chunk_beat_ready_o   1800
+  car_bin_replay/chunk_req_ready_i    1150
+  car_bin_replay/data_beat_ready_o    1300
+  car_bin_replay/data_req_ready_i     1150
+  car_bin_replay/rd_err_o             1200
+  car_bin_replay/replay_bank_o        1700
+  car_bin_replay/replay_start_o       1650
+  car_bin_replay/tail_rd_bin_o        2000
+  car_bin_replay/tail_rd_en_o         1800
+  car_bin_replay/tail_rd_i            1050
+  car_bin_axi_rd/busy_o               1000
+  car_bin_axi_rd/chunk_beat_ready_i   1800
+  car_bin_axi_rd/chunk_req_ready_o    1150
+  car_bin_axi_rd/data_beat_ready_i    1300
+  car_bin_axi_rd/data_req_ready_o     1150
+}
+
+proc port_late_arrival {port} {
+  global late_arrival port_late
+  set key "$::env(DESIGN_NAME)/[get_name $port]"
+  regsub {\[[0-9]+\]$} $key {} key
+  if {[dict exists $late_arrival $key]} {
+    return [dict get $late_arrival $key]
+  }
+  return $port_late
+}
 
 # PORTS
-set data_inputs [all_inputs -no_clocks]
-set_input_delay  -clock io_clk -max $input_max  $data_inputs
-set_input_delay  -clock io_clk -min $input_min  $data_inputs
-set_output_delay -clock core_clk -max $output_max [all_outputs]
-set_output_delay -clock core_clk -min $output_min [all_outputs]
+foreach port [all_inputs -no_clocks] {
+  set_input_delay -clock io_clk -max [expr {[port_late_arrival $port] - $io_latency}] $port
+  set_input_delay -clock io_clk -min [expr {$port_early - $io_latency}] $port
+}
+foreach port [all_outputs] {
+  set_output_delay -clock io_clk -max [expr {$clock_period + $io_latency - [port_late_arrival $port]}] \
+    $port
+  set_output_delay -clock io_clk -min [expr {$io_latency + $uncertainty - $port_early}] $port
+}
 
 # The reset reaches the asynchronous pins through a buffer tree that is built only in placement,
 # so its recovery and removal are cut until then. The clock tree step takes this path off again.

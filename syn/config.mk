@@ -44,5 +44,7 @@ export POST_FINAL_REPORT_TCL = $(CAR_SYN_DIR)/corner_report.tcl
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
-# Hold is repaired to 20 ps so that the detours of routing leave it positive at BC
-export HOLD_SLACK_MARGIN = 20
+# Setup and hold are repaired to margins after global routing, because detailed routing moves the
+# slacks by up to about 20 ps and nothing repairs timing after it
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40

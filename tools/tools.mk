@@ -75,6 +75,18 @@ pnr_cmd = rm -rf $(1) && mkdir -p $(call pnr_results,$(1),$(2)) $(1)/logs && \
 # Equivalence of a routed unit with its RTL. $(1) work folder, $(2) module, $(3) layout work folder
 eq_cmd = tools/eqcheck.sh $(2) $(3) $(1)
 
+# BLOCK TIMING
+# The top of a block with its layout units as boxes. The boxes keep their parameters in the netlist,
+# which the timer does not take, and every one is the unit's default, as laid out, so they are
+# dropped. $(1) netlist, $(2) top, $(3) units
+block_top_cmd = gatesyn tools/block_top.tcl $(CURDIR) $(1).boxed $(2) $(3) > $(1).log 2>&1 || \
+  { tail -20 $(1).log; exit 1; } ; \
+  perl -pe 's/^(\s+\w+) \#\(.*\) (\w+) \($$/$$1 $$2 (/' $(1).boxed > $(1)
+
+# Timing of the block on its routed units, with the variables of syn/block_timing.tcl set. $(1) log
+block_timing_cmd = laypnr -no_init -exit syn/block_timing.tcl > $(1) 2>&1; rc=$$?; \
+  grep -E '^(Error|\[ERROR)' $(1) | head -5; exit $$rc
+
 # NETLIST SIMULATION
 # Synthesis with the register-file macros kept as cells. $(1) output folder, $(2) top module
 SYNTH_THREADS ?= $(shell nproc)

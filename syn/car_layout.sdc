@@ -35,6 +35,7 @@ set late_arrival {
   car_regs/prdata_o                   1850
   car_regs/pslverr_o                  1850
   car_setup/busy_o                    1000
+  car_setup/tok_full_i                 700
   car_setup/tok_push_o                1350
   car_coarse/busy_o                   1000
   car_coarse/tile_ready_i             1000
@@ -44,6 +45,7 @@ set late_arrival {
   car_order_group/issue_busy_o        1000
   car_order_group/order_busy_o        1000
   car_order_group/qq_wdata_i          1550
+  car_order_group/tok_full_o           700
   car_order_group/tok_pop_i           1150
   car_order_group/tok_push_i          1350
   car_bary/busy_o                     1000

@@ -24,7 +24,11 @@ module car_tex_in
 
   localparam int unsigned Beats = 3;  // beats kept of a packet
   localparam int unsigned CountW = 3;  // beats seen of the open packet, saturating at 4
-  localparam int unsigned Buffers = 2;
+  // Buffers are filled and emptied in turn. A three-beat request fills while the requests ahead
+  // of it issue, at least one cycle each, and this is the least count that hides its three beats
+  // behind any requests ahead.
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufferW = $clog2(Buffers);
   localparam int unsigned Grads = 4;  // dudx, dvdx, dudy, dvdy
   localparam int unsigned Lanes = CarAxisDataW / CarFpW;
   localparam int unsigned ExpW = 8;
@@ -38,6 +42,7 @@ module car_tex_in
   localparam car_fp_t FpNegZero = 32'h8000_0000;
 
   typedef logic [CarAxisDataW-1:0] beat_t;
+  typedef logic [BufferW-1:0] buffer_t;
 
   // Item fields that bypass the adders
   typedef struct packed {
@@ -71,11 +76,15 @@ module car_tex_in
     return result;
   endfunction
 
+  function automatic buffer_t buffer_after(buffer_t index);
+    return (32'(index) == Buffers - 1) ? '0 : index + 1'b1;
+  endfunction
+
   // STATE
   logic                                                   tready_q;
   logic              [      CountW-1:0]                   count_q;
-  logic                                                   fill_q;
-  logic                                                   emit_q;
+  buffer_t                                                fill_q;
+  buffer_t                                                emit_q;
   logic              [     Buffers-1:0]                   complete_q;
   logic              [     Buffers-1:0]                   marker_q;
   logic              [     Buffers-1:0]                   malformed_q;
@@ -116,13 +125,13 @@ module car_tex_in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q           <= '0;
-      fill_q            <= 1'b0;
+      fill_q            <= '0;
       malformed_event_q <= 1'b0;
       invalid_event_q   <= 1'b0;
     end else begin
       if (last_accept) begin
         count_q <= '0;
-        fill_q  <= !fill_q;
+        fill_q  <= buffer_after(fill_q);
       end else if (accept) begin
         count_q <= count_inc;
       end
@@ -168,7 +177,7 @@ module car_tex_in
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_q      <= 1'b0;
+      emit_q      <= '0;
       complete_q  <= '0;
       marker_q    <= '0;
       malformed_q <= '0;
@@ -187,7 +196,7 @@ module car_tex_in
       end
       if (issue_done) begin
         complete_q[emit_q] <= 1'b0;
-        emit_q             <= !emit_q;
+        emit_q             <= buffer_after(emit_q);
       end
     end
   end
@@ -195,7 +204,7 @@ module car_tex_in
   // READY FOR THE NEXT BEAT
   // The flop looks one cycle ahead, so a buffer freed by the last issue takes a beat at once.
   logic [Buffers-1:0] complete_next;
-  logic               fill_next;
+  buffer_t            fill_next;
   logic [ CountW-1:0] count_next;
 
   always_comb begin
@@ -208,7 +217,7 @@ module car_tex_in
     end
   end
 
-  assign fill_next  = fill_q ^ last_accept;
+  assign fill_next  = last_accept ? buffer_after(fill_q) : fill_q;
   assign count_next = last_accept ? '0 : (accept ? count_inc : count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,6 +411,12 @@ module car_tex_in
   assign busy_o      = (count_q != '0) || (complete_q != '0) || (credit_q != '0);
 
   // CHECKS
+  `CAR_ASSERT_INIT(in_buffers_a, Buffers >= 2 && Buffers <= (1 << BufferW))
+  `CAR_ASSERT(in_buffer_range_a, 32'(fill_q) < Buffers && 32'(emit_q) < Buffers)
+  // Buffers complete in turn from the one that issues, and the fill reaches a complete one only
+  // when every buffer is complete.
+  `CAR_ASSERT(in_complete_order_a, !complete_q[emit_q] |-> complete_q == '0)
+  `CAR_ASSERT(in_complete_all_a, complete_q[fill_q] |-> (fill_q == emit_q && complete_q == '1))
   `CAR_ASSERT(in_accept_free_a, accept |-> !complete_q[fill_q])
   `CAR_ASSERT(in_hold_boundary_a, (accept && count_q == '0) |-> !$past(hold_i))
   `CAR_ASSERT(in_credit_bound_a, credit_q <= CreditW'(OutDepth))

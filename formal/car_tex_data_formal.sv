@@ -17,7 +17,7 @@ module car_tex_data_formal
     input logic                        out_ready
 );
 
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 5;  // car_tex_data's output queue
   localparam int unsigned HeldMax = FifoDepth + OutDepth;
   localparam int unsigned HeldW = $clog2(HeldMax + 1);
 

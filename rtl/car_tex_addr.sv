@@ -28,9 +28,11 @@ module car_tex_addr
   localparam int unsigned ProdW = WrapW + CarTexSizeW + 2;  // T plus the rounding constant
   localparam int unsigned IndexW = 17;  // texel index before its wrap, -2^14 - 1 to 2^15 + 1
   localparam int unsigned Shift = CarTexCoordFrac - CarTexPosFrac;  // T to P
-  // An item holds its credit through four stages and the FIFO head, and this is the least depth
-  // that accepts one probe a cycle.
-  localparam int unsigned OutDepth = 6;
+  // An item holds its credit through four stages and the FIFO head, and for two cycles more once
+  // a held output has filled the FIFO's output register, so that pushes go through its RAM. This
+  // is the least depth that accepts one probe a cycle on that way, so a cycle in which
+  // car_tex_tag holds its ready (a split probe's later passes) costs no more than itself.
+  localparam int unsigned OutDepth = 8;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   // Exponents of 2^-25 and 2^15 times the mantissa's unit: the window of the conversion

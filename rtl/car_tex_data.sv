@@ -28,7 +28,11 @@ module car_tex_data
 
   localparam int unsigned Texels = CarTexFootTexels;
   localparam int unsigned Banks = CarTexDataBanks;
-  localparam int unsigned OutDepth = 4;
+  // A pass holds its room through the read stage and the queue head, and for two cycles more once
+  // a held output has filled the queue's output register, so that pushes go through its RAM. This
+  // is the least depth that reads one pass a cycle on that way, so a cycle in which
+  // car_tex_filter holds its ready costs no more than itself.
+  localparam int unsigned OutDepth = 5;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef logic [1:0] parity_t;

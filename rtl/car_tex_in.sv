@@ -33,9 +33,11 @@ module car_tex_in
   localparam int unsigned Lanes = CarAxisDataW / CarFpW;
   localparam int unsigned ExpW = 8;
   localparam int unsigned FracW = 23;
-  // An item holds its credit through the operand register, the adder and the FIFO head, and
-  // this is the least depth that issues one item a cycle.
-  localparam int unsigned OutDepth = CarFaddLat + 3;
+  // An item holds its credit through the operand register, the adder and the FIFO head, and for
+  // two cycles more once a held output has filled the FIFO's output register, so that pushes go
+  // through its RAM. This is the least depth that issues one item a cycle on that way, so a cycle
+  // in which car_tex_lod holds its ready costs no more than itself.
+  localparam int unsigned OutDepth = CarFaddLat + 5;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam logic [CountW-1:0] CountMax = 3'd4;

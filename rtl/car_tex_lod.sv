@@ -26,8 +26,10 @@ module car_tex_lod
   localparam int unsigned FracW = 23;
   localparam int unsigned FpLat = 2 * CarFmulLat + CarFaddLat;
   // An item holds its credit through the operand register, the FP chain, five integer stages
-  // and the FIFO head, and this is the least depth that accepts one item a cycle.
-  localparam int unsigned OutDepth = FpLat + 8;
+  // and the FIFO head, and for two cycles more once a held output has filled the FIFO's output
+  // register, so that pushes go through its RAM. This is the least depth that accepts one item a
+  // cycle on that way, so a cycle in which car_tex_probe holds its ready costs no more than itself.
+  localparam int unsigned OutDepth = FpLat + 10;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam logic [ExpW-1:0] ExpBias = 8'd127;
@@ -516,25 +518,44 @@ module car_tex_lod
   end
 
   // OUTPUT FIFO
-  logic fifo_full;
-  logic fifo_empty;
-  logic pop;
+  // The item is split between two FIFOs that push and pop together, so that each stays in flops
+  // (at most 4,096 bits) at this depth.
+  localparam int unsigned FootW = $bits(car_tex_foot_t);
+  localparam int unsigned LowW = FootW / 2;
+
+  logic [1:0] fifo_full;
+  logic [1:0] fifo_empty;
+  logic       pop;
 
   car_fifo #(
-      .Width($bits(car_tex_foot_t)),
+      .Width(LowW),
       .Depth(OutDepth)
-  ) u_out_fifo (
+  ) u_out_fifo_low (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (clamp_valid_q),
-      .data_i (foot),
-      .full_o (fifo_full),
+      .data_i (foot[LowW-1:0]),
+      .full_o (fifo_full[0]),
       .pop_i  (pop),
-      .head_o (out_o),
-      .empty_o(fifo_empty)
+      .head_o (out_o[LowW-1:0]),
+      .empty_o(fifo_empty[0])
   );
 
-  assign out_valid_o = !fifo_empty;
+  car_fifo #(
+      .Width(FootW - LowW),
+      .Depth(OutDepth)
+  ) u_out_fifo_high (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (clamp_valid_q),
+      .data_i (foot[FootW-1:LowW]),
+      .full_o (fifo_full[1]),
+      .pop_i  (pop),
+      .head_o (out_o[FootW-1:LowW]),
+      .empty_o(fifo_empty[1])
+  );
+
+  assign out_valid_o = !fifo_empty[0];
   assign pop         = out_valid_o && out_ready_i;
 
   // CREDITS
@@ -550,7 +571,9 @@ module car_tex_lod
 
   // CHECKS
   `CAR_ASSERT(lod_credit_bound_a, credit_q <= CreditW'(OutDepth))
-  `CAR_ASSERT(lod_fifo_room_a, clamp_valid_q |-> !fifo_full)
+  `CAR_ASSERT_INIT(lod_fifo_flops_a, LowW * OutDepth <= 4096 && (FootW - LowW) * OutDepth <= 4096)
+  `CAR_ASSERT(lod_fifo_room_a, clamp_valid_q |-> fifo_full == '0)
+  `CAR_ASSERT(lod_fifo_together_a, fifo_empty[1] == fifo_empty[0])
   `CAR_ASSERT(
       lod_fp_valid_a,
       (scaled_valid == {Grads{scaled_valid[0]}}) && (square_valid == {Grads{square_valid[0]}}) && (length_valid == {2{side_valid}}))

@@ -18,8 +18,10 @@ module car_tex_probe
 
   localparam int unsigned IndexW = 4;  // probe index k, 0 to 15
   // An item holds its credit through the operand register, the multiplier, the adder and the
-  // FIFO head, and this is the least depth that issues one probe a cycle.
-  localparam int unsigned OutDepth = CarFmulLat + CarFaddLat + 3;
+  // FIFO head, and for two cycles more once a held output has filled the FIFO's output register,
+  // so that pushes go through its RAM. This is the least depth that issues one probe a cycle on
+  // that way, so a cycle in which car_tex_addr holds its ready costs no more than itself.
+  localparam int unsigned OutDepth = CarFmulLat + CarFaddLat + 5;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
 
   localparam car_fp_t FpNegZero = 32'h8000_0000;
@@ -259,7 +261,7 @@ module car_tex_probe
   assign busy_o = (credit_q != '0) || (index_q != '0) || upper_q;
 
   // CHECKS
-  `CAR_ASSERT(probe_credit_bound_a, credit_q <= CreditW'(OutDepth))
+  `CAR_ASSERT(probe_credit_bound_a, 32'(credit_q) <= OutDepth)
   `CAR_ASSERT(probe_fifo_room_a, coord_valid |-> !fifo_full)
   `CAR_ASSERT(probe_fp_valid_a,
               (offset_fp_valid == {2{offset_valid}}) && (coord_fp_valid == {2{coord_valid}}))

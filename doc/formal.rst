@@ -51,7 +51,7 @@ Harnesses
    * - ``formal/car_tex_data.sby``
      - ``car_tex_data_formal``
      - ``car_tex_data``
-     - latency FIFO of 2 and of 4 passes, the output queue of 4
+     - latency FIFO of 2 and of 4 passes, the output queue of 5
 
 ``car_order`` takes its queue depths as parameters (``QqDepth``, ``UvqDepth``), which default to
 the package depths ``CarQuadQDepth`` and ``CarUvQDepth`` (64). The count widths follow from the
@@ -213,7 +213,7 @@ number of a four-bit sequence in its request tag, with random texel flags. Texel
 whose filled bit is free in every cycle, and the output is stalled at random. The harness proves
 that every pass leaves with the next number of the sequence, that the output is never valid with
 no pass held, and that ``busy_o`` is set exactly while a pass is held. Four bits are enough,
-because the unit holds at most the FIFO depth plus four passes, so a lost, duplicated or reordered
+because the unit holds at most the FIFO depth plus five passes, so a lost, duplicated or reordered
 pass shows as a wrong number. The texel data and the data banks are not followed.
 
 In simulation the same properties are concurrent assertions of the RTL. ``car_tex_tag`` counts
@@ -377,7 +377,8 @@ loaded machine:
      - pass
 
 The texel cache's jobs were run alone with ``sby`` from ``formal/``, each task once, on the same
-machine under a load average above 80:
+machine under a load average above 80. The rows of ``car_tex_data`` are from
+``make formal-car_tex_data`` on the RTL of this commit, its three tasks side by side:
 
 .. list-table::
    :header-rows: 1
@@ -410,23 +411,24 @@ machine under a load average above 80:
      - FIFO 2
      - ``abc pdr``
      - unbounded
-     - 29 s
+     - 1 min 6 s
      - pass
    * - ``car_tex_data.sby`` ``d4``
      - FIFO 4
      - ``abc pdr``
      - unbounded
-     - 2 min 18 s
+     - 3 min 11 s
      - pass
    * - ``car_tex_data.sby`` ``reach``
      - FIFO 2
      - ``smtbmc bitwuzla``
      - cover, up to 24 steps
-     - under 1 min
-     - both reached, by step 12
+     - 22 s
+     - both reached, by step 13
 
 Run again as ``make formal-car_tex_tag`` and ``make formal-car_tex_data`` side by side, with their
-tasks in parallel, the two targets passed in 1 min 9 s and 1 min 43 s.
+tasks in parallel, on a machine loaded with other jobs, the two targets passed in 1 min 40 s and
+4 min 47 s.
 
 Before the harness stated its invariants, ``abc pdr`` on the tag harness had not finished after
 six minutes, and a bounded check of 16 steps from reset took nine minutes with ``smtbmc yices``.

@@ -31,18 +31,18 @@ Units
      - job
      - output buffering
    * - ``car_tex_in``
-     - packet parsing with two packet buffers, malformed and invalid-slot requests, quad
+     - packet parsing with four packet buffers, malformed and invalid-slot requests, quad
        differences; one item per active pixel, or one marker per request without one
-     - 8-entry FIFO, credits
+     - 10-entry FIFO, credits
    * - ``car_tex_lod``
      - scaled gradients, squared lengths, exact log2, probe count, LOD, level choice and filter
-     - 23-entry FIFO, credits
+     - 25-entry FIFO in two halves, credits
    * - ``car_tex_probe``
      - one item per probe on each level, probe positions along the major axis
-     - 13-entry FIFO, credits
+     - 15-entry FIFO, credits
    * - ``car_tex_addr``
      - fixed point, wrap modes, texel indices, blocks, border flags, repeat-edge conflicts
-     - 6-entry FIFO, credits
+     - 8-entry FIFO, credits
    * - ``car_tex_tag``
      - split of conflicting probes into passes, two-stage lookup, victims, reference counts,
        miss queue
@@ -52,7 +52,7 @@ Units
      - 32-entry FIFO of reads in flight
    * - ``car_tex_data``
      - latency FIFO, the wait for filled lines, data bank reads, border colors, releases
-     - 4-entry output queue, counted over its read stage
+     - 5-entry output queue, counted over its read stage
    * - ``car_tex_filter``
      - channel expansion, bilinear, level and probe sums, 1/N, FP16, response assembly
      - the response register; the whole unit advances together behind it
@@ -75,9 +75,11 @@ Flow control
 
 The units that use the shared FP32 pipelines (``car_tex_in``, ``car_tex_lod``,
 ``car_tex_probe``) cannot hold those pipelines, so each issues an item only with a credit for a
-place in its own output FIFO, and ``car_tex_addr`` works the same way. Each FIFO is the least
-depth at which its unit takes one item a cycle with the output never held, so a ready signal
-never crosses more than one unit.
+place in its own output FIFO, and ``car_tex_addr`` works the same way, so a ready signal never
+crosses more than one unit. Each FIFO is the least depth at which its unit takes one item a cycle
+even when a held cycle of its output has sent the FIFO's pushes through its RAM, so a cycle in
+which the next unit holds its ready costs no more than that cycle (``tex_front.rst``). The output
+queue of ``car_tex_data`` is sized the same way.
 
 The tag unit moves a pass at one a cycle, hit or miss, into the 128-pass latency FIFO, and a
 pass waits only for a set whose every way is in use, a full latency FIFO or a full miss queue.
@@ -105,8 +107,9 @@ Memories
      - 4 banks of 256 words of 128 bits
      - ``car_ram_1r1w``, register-file macros
    * - front-end output FIFOs
-     - 8, 23, 13 and 6 entries
-     - ``car_fifo``, flops (each below 4,096 bits)
+     - 10, 25, 15 and 8 entries
+     - ``car_fifo``, flops (each at most 4,096 bits; that of ``car_tex_lod`` is two FIFOs of half
+       the item's width)
    * - tags, valid, filled and error bits, reference counts (``car_tex_tag``)
      - 256 lines
      - flops, so a lookup reads every way at once and an invalidate clears all lines in a cycle

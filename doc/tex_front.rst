@@ -12,8 +12,14 @@ Every unit that uses the shared FP32 pipelines (``car_fp_add``, ``car_fp_mul``) 
 only with a credit for a place in its own output FIFO. The pipelines never stall, so an item in
 flight always has somewhere to land, and the output can be held for any time without loss.
 ``car_tex_addr`` has no FP32 block but works the same way, so no ready signal crosses more than
-one FIFO. Each FIFO is the least depth at which the unit takes one item a cycle with its output
-never stalled.
+one FIFO. An item holds its credit from its issue until the unit behind pops it: for the latency
+below while the FIFO passes a push straight to its output register, and for two cycles more once
+a held cycle of the output has filled that register (two items), so that pushes go through the
+FIFO's RAM, a write and a read. Each FIFO is the latency plus three, the least depth at which the
+unit takes one item a cycle on that longer way, so a cycle in which the unit behind holds its
+ready costs no more than that cycle. The unit behind holds it for a cycle when its own credits
+run out, ``car_tex_probe`` until it sends a pixel's last probe, and ``car_tex_tag`` for each
+pass of a split probe after the first (one cycle for two passes, three for four).
 
 .. list-table::
    :header-rows: 1
@@ -27,22 +33,22 @@ never stalled.
      - request beat
      - ``car_tex_pixel_t``
      - 7 from issue, 8 from the ``tlast`` beat
-     - 8
+     - 10
    * - ``car_tex_lod``
      - ``car_tex_pixel_t``
      - ``car_tex_foot_t``
      - 22
-     - 23
+     - 25, as two FIFOs of half the item's width, so that each stays in flops (at most 4,096 bits)
    * - ``car_tex_probe``
      - ``car_tex_foot_t``
      - ``car_tex_probe_t``
      - 12
-     - 13
+     - 15
    * - ``car_tex_addr``
      - ``car_tex_probe_t``
      - ``car_tex_fetch_t``
      - 5
-     - 6
+     - 8
 
 A request without an active pixel, a malformed packet and a request to an invalid slot become one
 marker item, which passes every unit as one item with ``marker`` and ``req_last`` set, one probe,
@@ -52,10 +58,10 @@ it holds or expects an item.
 car_tex_in
 ----------
 
-The parser has two packet buffers. One fills from the stream while the other issues its pixels,
-and they swap when a packet has ended and the issuing one is empty. A buffer holds the header of
-the first beat and the first three beats, sanitized as they are written. Beats past the third can
-only belong to a malformed packet and are dropped. ``s_axis_tready_o`` is a flop that looks one
+The parser has four packet buffers, filled and emptied in turn. One fills from the stream while
+the oldest complete one issues its pixels, and a buffer is free again once its last item has
+issued. A buffer holds the header of the first beat and the first three beats, sanitized as they
+are written. Beats past the third can only belong to a malformed packet and are dropped. ``s_axis_tready_o`` is a flop that looks one
 cycle ahead: it is high when the buffer that will be filling next cycle is free and, at a packet
 boundary, ``hold_i`` is low. It is low in reset and in cycle 1.
 
@@ -65,8 +71,10 @@ packet or a well-formed one to a slot whose ``desc_i[slot].valid`` is low gets a
 top uses each pulse both for its ``ERR`` flag and for its counter.
 
 A full buffer issues one item a cycle: its lowest remaining active pixel, or the marker. A
-request therefore costs max(its beats, its items) cycles, since the other buffer takes the next
-packet meanwhile. The issued pixel's four derivatives go through four ``car_fp_add`` blocks:
+request therefore costs max(its beats, its items) cycles, since the free buffers take the packets
+behind it meanwhile. Four buffers hide a three-beat request behind any three requests ahead of
+it, which issue for at least a cycle each. The issued pixel's four derivatives go through four
+``car_fp_add`` blocks:
 
 .. list-table::
    :header-rows: 1

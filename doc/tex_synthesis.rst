@@ -41,26 +41,26 @@ Both runs are of the RTL of this commit, on a machine loaded with other jobs.
    * - ``make synth SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 97.4
-     - 36,894.5
-     - 248,528
+     - 110.3
+     - 38,658.7
+     - 258,621
    * - ``make synth-macros SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 113.4
-     - 41,334.6
-     - 244,960
+     - 103.3
+     - 43,146.3
+     - 257,020
 
 The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
-(``u_regs.p2_units_q``, from the multiplier's operand, 97.4 ps), and the next are the miss queue
-entries of ``car_tex_tag`` (``u_tag.miss_q``, 149.5 ps). In the macro mode the worst endpoint is the same block count (113.4 ps).
-Of the hundred worst endpoints, 86 are in ``car_tex_tag`` in the first run and 76 in the macro
-mode.
+(``u_regs.p2_units_q``, from the multiplier's operand, 110.3 ps), and the next are the miss queue
+entries of ``car_tex_tag`` (``u_tag.miss_q``, 113.2 ps). In the macro mode the worst endpoint is
+the same block count (103.3 ps). Of the hundred worst endpoints, 92 are in ``car_tex_tag`` in the
+first run and 89 in the macro mode.
 
 The paths into the macros and out of their read data are reported apart in the macro mode. The
-worst path into a macro pin has 720.0 ps of slack (the write data of the latency FIFO, from the
-tag unit's second stage), and the worst from read data 1,753.2 ps (a data bank into the output
-queue of ``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
+worst path into a macro pin has 745.8 ps of slack (the read enable of the latency FIFO's RAM,
+from the FIFO's output register), and the worst from read data 1,774.6 ps (a data bank into the
+output queue of ``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
 
 Per-unit figures
 ----------------
@@ -73,18 +73,18 @@ the unit of its instance path, and every other cell to the unit whose flops or m
 ==============  ==========  =======  ==================  ===============
 unit            area (um2)  cells    flops, async reset  flops, no reset
 ==============  ==========  =======  ==================  ===============
-car_tex_regs    4,945.7     28,443   8,229               197
-car_tex_in      3,773.3     25,093   63                  6,645
-car_tex_lod     7,532.7     48,949   90                  12,720
-car_tex_probe   2,593.8     17,887   51                  4,126
-car_tex_addr    1,377.6     9,337    19                  1,847
-car_tex_tag     7,869.1     53,325   2,976               9,833
-car_tex_fill    1,292.7     8,755    23                  1,481
-car_tex_data    1,775.0     11,516   40                  2,854
-car_tex_filter  5,352.8     40,761   19                  3,696
-car_tex_top     2.3         19       1                   0
-between units   379.4       4,443    0                   0
-whole design    36,894.5    248,528  11,511              43,399
+car_tex_regs    4,946.3     28,384   8,229               197
+car_tex_in      4,987.3     33,043   83                  8,901
+car_tex_lod     7,736.0     50,130   108                 13,072
+car_tex_probe   2,715.2     18,758   51                  4,354
+car_tex_addr    1,515.6     10,433   21                  2,101
+car_tex_tag     7,865.3     53,262   2,976               9,833
+car_tex_fill    1,296.4     8,833    23                  1,481
+car_tex_data    1,875.1     10,952   42                  3,042
+car_tex_filter  5,356.2     40,748   19                  3,696
+car_tex_top     2.2         18       1                   0
+between units   363.1       4,060    0                   0
+whole design    38,658.7    258,621  11,553              46,677
 ==============  ==========  =======  ==================  ===============
 WNS 0.0 ps, TNS 0.0 ps
 
@@ -93,18 +93,18 @@ WNS 0.0 ps, TNS 0.0 ps
 ==============  ==========  =======  ==================  ===============  ======
 unit            area (um2)  cells    flops, async reset  flops, no reset  macros
 ==============  ==========  =======  ==================  ===============  ======
-car_tex_regs    4,931.3     28,271   8,229               197              0
-car_tex_in      3,773.3     24,687   63                  6,645            0
-car_tex_lod     7,507.8     48,785   90                  12,720           0
-car_tex_probe   2,596.0     17,821   51                  4,126            0
-car_tex_addr    1,378.2     9,291    19                  1,847            0
-car_tex_tag     7,858.7     53,168   2,976               9,833            0
-car_tex_fill    1,285.7     8,666    23                  1,481            0
-car_tex_data    6,253.9     8,775    47                  1,616            18
-car_tex_filter  5,359.5     40,802   19                  3,696            0
-car_tex_top     2.5         21       1                   0                0
-between units   387.8       4,673    0                   0                0
-whole design    41,334.6    244,960  11,518              42,161           18
+car_tex_regs    4,928.9     28,014   8,229               197              0
+car_tex_in      4,999.9     33,113   83                  8,901            0
+car_tex_lod     7,736.6     50,176   108                 13,072           0
+car_tex_probe   2,710.4     18,638   51                  4,354            0
+car_tex_addr    1,517.0     10,438   21                  2,101            0
+car_tex_tag     7,875.2     53,442   2,976               9,833            0
+car_tex_fill    1,289.4     8,705    23                  1,481            0
+car_tex_data    6,357.7     9,422    49                  1,804            18
+car_tex_filter  5,349.3     40,588   19                  3,696            0
+car_tex_top     2.4         20       1                   0                0
+between units   379.5       4,464    0                   0                0
+whole design    43,146.3    257,020  11,560              45,439           18
 ==============  ==========  =======  ==================  ===============  ======
 
 The flops with an asynchronous reset in ``car_tex_regs`` are the staged and committed
@@ -116,7 +116,8 @@ RAMs and macros
 
 Two RAMs are above 4,096 bits, both in ``car_tex_data``. ``car_ram_1r1w`` tiles each with the
 macro of least footprint. Every other RAM and FIFO of the unit, the front end's output FIFOs
-among them, stays in flops.
+among them, stays in flops. The 25 entries of 176 bits of ``car_tex_lod``'s output FIFO are kept
+in two FIFOs of 88 bits, 2,200 bits each.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +163,7 @@ the fixes take that choice off the chain in the RTL, where synthesis cannot undo
   had shared the two subtracts Qx - Qy and Qy - Qx behind the major-axis compare, which put a
   16-bit ripple subtract after it. The major stage now keeps the signed difference, and the count
   stage compares it with each threshold and its negative, which gives the same thermometer code.
-  The latency of the unit (22 cycles) and its output FIFO (23 entries, in flops) are unchanged.
+  The latency of the unit (22 cycles) and its output FIFO were unchanged by this.
   A first version with one more stage met the clock in both modes, but its 24-entry FIFO of
   176 bits went over 4,096 bits and onto four macros, so it was withdrawn.
 - Reference counts. A line's count took ``count + raise - release``, where the raise comes from
@@ -188,9 +189,9 @@ both, and a changed constant in each made the proof fail. Those checks are not p
 ``make formal``.
 
 On the RTL of this commit the unit tests ``tex_log2``, ``tex_front``, ``tex_filter``,
-``tex_regs`` and ``tex_tag`` and every ``tex`` and ``texsys`` line of ``dv/regress.list`` ran
-under the simulator (``tools/regress.sh`` on those 49 lines), and all 49 passed. ``make vunit`` of ``tex_log2`` and
-``tex_regs`` passed under Verilator.
+``tex_regs``, ``tex_reset`` and ``tex_tag``, the model's self-test and every ``tex`` and
+``texsys`` line of ``dv/regress.list`` ran under the simulator (``tools/regress.sh`` on those 51
+lines), and all 51 passed. ``make vtex TEST=smoke`` passed under Verilator.
 
 Limits
 ------

@@ -171,3 +171,43 @@ exactly 63 times the cost from its first response to its last. It prints
    * - ``invalid_slot``
      - a quad addressed to a slot that was never written
      - 1
+
+``tex_perf_pairs`` and ``tex_perf_split`` time resident runs of requests whose costs differ, for
+which the specification gives a bound and not an exact total: a run may take at most the sum of
+its requests' costs. Each run is sent once to make its lines resident and then timed. The first
+requests of the timed run are left out, because their responses come while the unit fills up.
+The window runs from the response of the last request left out to the run's last response, and
+its bound is the sum of the model's costs of the requests answered after the one that opens it. Both tests
+print ``perf <test>.<run>: <cycles> cycles (target <cycles>)`` and fail when the cycles exceed
+the target. The descriptors of ``tex_perf_split`` are given word by word in the test and its
+coordinates as FP32 bits, because its splits depend on the exact texel positions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - run
+     - requests
+     - target
+   * - ``grad_empty``
+     - 8 x 8 RGBA8 with 4 levels, trilinear, anisotropy up to 4, repeat. Explicit gradients at
+       u = 0.30 or 0.32 and v = 0.40 or 0.42 by pixel, du/dx = dv/dy = 0.02, every pixel
+       magnified (3 beats, 4 passes), each followed by an implicit request with no active pixel
+       (1 cycle). 68 requests, the first 8 left out.
+     - 150, 30 pairs of 5
+   * - ``grad_invalid``
+     - the same, with the second request of each pair sent to the invalid slot 7 with all four
+       pixels active
+     - 150
+   * - ``aniso_empty``, ``aniso_invalid``
+     - the same two with du/dx = 0.5, so that the pixels are anisotropic, still magnified at
+       LOD 0 and so still 4 passes
+     - 150
+   * - ``r8_7x9``
+     - 7 x 9 R8, one level, linear, anisotropy up to 6, repeat in u and clamp to edge in v. An
+       implicit request of mask 0x7 whose probes split at the u repeat edge (9 probes,
+       11 passes). 40 requests, the first 9 left out.
+     - 341, 31 of 11
+   * - ``rgba4444_9x7``
+     - 9 x 7 RGBA4444, repeat in u and v, mask 0xA (12 probes, 19 passes), counted the same way
+     - 589, 31 of 19

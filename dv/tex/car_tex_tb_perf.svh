@@ -281,3 +281,130 @@ task automatic test_perf_overhead();
   for (int i = 0; i < 64; i++) quads.push_back(corner_quad(7, d[0], 0.5, 0.5));
   perf_overhead_run("invalid_slot", quads, 1);
 endtask
+
+// tex_perf_pairs and tex_perf_split: runs of resident requests of mixed costs. The count leaves
+// out the first `lead` requests, whose responses come while the unit is still filling. From the
+// response of the last of them to the run's last response, the run may take no more cycles than
+// the model's costs of the requests in between.
+task automatic perf_mix_run(string test, string name, car_tex_quad quads[$], int built[$], int lead);
+  car_tex_expect run[$];
+  longint        span;
+  longint        cost = 0;
+  int unsigned   bursts;
+  int            n = quads.size();
+  string         kinds = "";
+  string         gaps = "";
+
+  // The first pass makes the lines resident
+  foreach (quads[i]) shader.push(quads[i]);
+  settle();
+  bursts = mem.bursts;
+  foreach (quads[i]) quads[i].tag = 16'(rng.u32());
+  perf_run(quads, run);
+  perf_resident(name, bursts);
+  if (run.size() != n) return;
+
+  // Costs by the model against the run as built
+  foreach (run[i]) begin
+    if (run[i].rsp.cost != built[i]) begin
+      tex_fail($sformatf("%s: request %0d costs %0d by the model, the run is built for %0d", name, i,
+                         run[i].rsp.cost, built[i]));
+      return;
+    end
+  end
+  for (int i = lead; i < lead + 2 && i < n; i++) begin
+    kinds = {kinds, $sformatf(" %0d/%0d/%0d/%0d", run[i].rsp.beats, run[i].rsp.probes, run[i].rsp.lookups,
+                              run[i].rsp.cost)};
+  end
+
+  for (int i = lead; i < n; i++) cost += run[i].rsp.cost;
+  span = run[n-1].rsp_cycle - run[lead-1].rsp_cycle;
+  for (int i = n - 8; i < n; i++) gaps = {gaps, $sformatf(" %0d", run[i].rsp_cycle - run[i-1].rsp_cycle)};
+  $display("perf %s.%s: %0d cycles (target %0d)", test, name, span, cost);
+  $display("TB: %s: requests %0d to %0d over %0d cycles, model costs %0d; beats/probes/passes/cost%s; last gaps%s",
+           name, lead, n - 1, span, cost, kinds, gaps);
+  if (span > cost) begin
+    tex_fail($sformatf("%s: requests %0d to %0d took %0d cycles, the specification gives at most %0d", name, lead,
+                       n - 1, span, cost));
+  end
+endtask
+
+// tex_perf_pairs: explicit-gradient quads of three beats and four passes, each followed by a
+// request without a pass (no active pixel, or an invalid slot), 8 requests of lead and 30 pairs
+task automatic test_perf_pairs();
+  car_tex_ref_desc d = plain_desc(8, 8, FmtRgba8, 4, MipLinear, 4);
+  car_tex_quad     quads[$];
+  int              built[$];
+  string           grads[2] = '{"grad", "aniso"};
+  string           fills[2] = '{"empty", "invalid"};
+  perf_setup(3);
+  load_desc(0, d);
+  commit();
+
+  foreach (grads[g]) begin
+    foreach (fills[m]) begin
+      quads.delete();
+      built.delete();
+      for (int i = 0; i < 68; i++) begin
+        car_tex_quad q;
+        if (i % 2 == 0) begin
+          q = new(0, ModeGrad);
+          q.affine(0.30, 0.40, 0.02, 0.0, 0.0, 0.02);
+
+          // Major axis of 4 texels against 0.16: anisotropic, but at LOD 0 still magnified
+          if (g == 1) for (int p = 0; p < 4; p++) q.dudx[p] = fp(0.5);
+          q.mask = 4'hf;
+          built.push_back(4);
+        end else begin
+          q = new(m == 0 ? 0 : 7, ModeImplicit);
+          q.affine(0.5, 0.5, 0.0, 0.0, 0.0, 0.0);
+          q.mask = m == 0 ? 4'h0 : 4'hf;
+          built.push_back(1);
+        end
+        q.bias = 0;
+        quads.push_back(q);
+      end
+      perf_mix_run("tex_perf_pairs", {grads[g], "_", fills[m]}, quads, built, 8);
+    end
+  end
+endtask
+
+// tex_perf_split: implicit quads whose anisotropic probes split at a repeat edge, each run of 40
+// equal requests with 9 of lead
+task automatic test_perf_split();
+  bit [31:0]   words[2][8] = '{
+    '{32'h7900_0000, 32'h0, 32'h0009_0007, 32'h000c_370b, 32'h0, 32'h7fff_8000, 32'h73e5_6d79, 32'h0},
+    '{32'h7900_0000, 32'h0, 32'h0007_0009, 32'h000c_3605, 32'h0, 32'h7fff_8000, 32'h7066_6254, 32'h0}};
+  bit [31:0]   coords[2][8] = '{
+    '{32'h3e63_60f6, 32'h3fcb_a1f3, 32'h3f31_0754, 32'h3fb4_fcb4, 32'h3fa5_39b1, 32'h3fe0_b5f1, 32'h3fe1_513c,
+      32'h3fca_10b1},
+    '{32'hbeb8_abf5, 32'hbfa6_3962, 32'hbeb3_51e0, 32'hbf97_9c1d, 32'hbf8e_eb47, 32'hbf8e_bc6b, 32'hbf8d_94c2,
+      32'hbf80_1f26}};
+  bit [3:0]    masks[2] = '{4'h7, 4'ha};
+  int          costs[2] = '{11, 19};
+  string       names[2] = '{"r8_7x9", "rgba4444_9x7"};
+  car_tex_quad quads[$];
+  int          built[$];
+  perf_setup(3);
+
+  foreach (names[c]) begin
+    car_tex_ref_desc d = new();
+    d.set_words(words[c]);
+    load_desc(0, d);
+    commit();
+    quads.delete();
+    built.delete();
+    for (int i = 0; i < 40; i++) begin
+      car_tex_quad q = new(0, ModeImplicit);
+      for (int p = 0; p < 4; p++) begin
+        q.u[p] = coords[c][2*p];
+        q.v[p] = coords[c][2*p+1];
+      end
+      q.mask = masks[c];
+      q.bias = 0;
+      quads.push_back(q);
+      built.push_back(costs[c]);
+    end
+    perf_mix_run("tex_perf_split", names[c], quads, built, 9);
+  end
+endtask

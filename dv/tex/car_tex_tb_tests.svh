@@ -1198,6 +1198,8 @@ task automatic run_test(string name);
     "perf_stream": test_perf_stream();
     "perf_floor": test_perf_floor();
     "perf_overhead": test_perf_overhead();
+    "perf_pairs": test_perf_pairs();
+    "perf_split": test_perf_split();
     default: begin
       tex_fail($sformatf("unknown test %s", name));
       report();

@@ -318,6 +318,7 @@ models (`doc/tex_model.rst`).
 | bilinear at one texel per pixel over a 1,024 x 1,024 RGBA8 texture in quad rows, 100-cycle read latency, memory never stalling (4,096 quads) | 1.000 probes a cycle, at most 27 reads outstanding | at least 0.9 | `make tex TEST=perf_stream` |
 | perspective floor, trilinear, anisotropy 16, 100-cycle read latency | 1.000 probes a cycle at the list's seed (48,874 probes in 48,886 cycles, at most 29 reads outstanding); 0.800 at another seed drawn earlier | reported | `make tex TEST=perf_floor` |
 | request cost | exactly max(beats, probes plus extra passes) cycles in every case run (one-pixel gradient requests, the 4 x 4 repeat corner, split probes at 5 x 5, 20 x 20 and 25 x 15 corners, two levels, empty and invalid requests) | max(beats, passes) | `make tex TEST=perf_overhead` |
+| runs of mixed requests, resident, response never stalling | exactly the sum of max(beats, passes) over the counted requests: three-beat gradient requests alternating with empty or invalid-slot requests (150 cycles for 30 pairs, four variants), and requests whose probes split at a repeat edge, 7 x 9 R8 (341 cycles for 31 requests) and 9 x 7 RGBA4444 (589 cycles for 31) | at most the sum of max(beats, passes) | `make tex TEST=perf_pairs`, `make tex TEST=perf_split` |
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
 | against double precision: LOD, probe positions, color | every checked pixel within the bounds; worst LOD 0.0056, probe position 0.0020 texel, color 0.0023 of full scale | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
 | discrete choices equal to double precision's | floor 99.65% of 1,433 pixels (four N misses and one level miss printed), random 100% of 2,141, cases 100% of 1,938 | at least 99% | the same tests |

@@ -62,7 +62,7 @@ set late_arrival {
   car_bin_front/busy_o                1000
   car_bin_front/pass_o                1900
   car_bin_front/pass_open_o           1400
-  car_bin_front/s_axis_tready_o        800
+  car_bin_front/s_axis_tready_o        900
   car_bin_front/tri_ready_i            450
   car_bin_front/unlisted_i             450
   car_bin_front/unlisted_valid_i       450

@@ -63,23 +63,15 @@ set late_arrival {
   car_bin_front/pass_o                1900
   car_bin_front/pass_open_o           1400
   car_bin_front/s_axis_tready_o        900
-  car_bin_front/tri_ready_i            450
-  car_bin_front/unlisted_i             450
-  car_bin_front/unlisted_valid_i       450
   car_bin_front/wr_ready_i            1200
   car_bin_walk/busy_o                 1000
   car_bin_walk/ref_ready_i             950
-  car_bin_walk/tri_ready_o             450
-  car_bin_walk/unlisted_o              450
-  car_bin_walk/unlisted_valid_o        450
-  car_bin_list/bank_pass_i             450
   car_bin_list/busy_o                 1000
   car_bin_list/ref_ready_o             950
   car_bin_list/tail_rd_o              1050
   car_bin_list/tail_rd_bin_i          2000
   car_bin_list/tail_rd_en_i           1800
   car_bin_list/wr_ready_i             1100
-  car_bin_wr_group/bank_pass_o         450
   car_bin_wr_group/busy_o             1000
   car_bin_wr_group/line_ready_o       1100
   car_bin_wr_group/pass_i             1900
@@ -87,7 +79,6 @@ set late_arrival {
   car_bin_wr_group/rec_ready_o        1200
   car_bin_wr_group/replay_bank_i      1700
   car_bin_wr_group/replay_start_i     1650
-  car_bin_replay/bank_pass_i           450
   car_bin_replay/busy_o               1000
   car_bin_replay/chunk_beat_ready_o   1800
   car_bin_replay/chunk_req_ready_i    1150

@@ -150,6 +150,12 @@ quad-queue entry and one free uv-queue entry for each enabled set. It reserves t
 cycle. A token needs one quad-queue entry; an end item needs none. After a quad with two uv sets
 the next cycle is left idle, because ``car_lod`` handles one set a cycle.
 
+Quads arrive through a ``car_skid`` register, so ``quad_ready_o`` is a flop and the queue free
+counts are compared on this side of the handshake. A quad that cannot issue in the cycle it
+arrives waits in the skid, and ready is low until it has issued. Its space is reserved when it
+issues, not when it arrives. While quads issue, the skid stays empty and the issue rate is that of
+the rules above. The unit is busy while the skid or the issue register holds an item.
+
 car_bary
 --------
 

@@ -43,16 +43,16 @@ smtbmc bitwuzla
 
 [script]
 credit:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=64 -G UvqDepth=64 -G CheckOrder=0
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_skid.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=64 -G UvqDepth=64 -G CheckOrder=0
 --
 d2:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=2 -G UvqDepth=2
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_skid.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=2 -G UvqDepth=2
 --
 d4:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_skid.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
 --
 reach:
-read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
+read_slang -D SYNTHESIS -D FORMAL -I . car_pkg.sv car_ram_1r1w.sv car_fifo.sv car_skid.sv car_issue.sv car_order.sv car_order_env.sv car_order_tracker.sv car_order_formal.sv --top car_order_formal -G QqDepth=4 -G UvqDepth=4
 --
 prep -top car_order_formal
 async2sync
@@ -64,6 +64,7 @@ opt_clean
 ../rtl/car_pkg.sv
 ../rtl/car_ram_1r1w.sv
 ../rtl/car_fifo.sv
+../rtl/car_skid.sv
 ../rtl/car_issue.sv
 ../rtl/car_order.sv
 ../rtl/car_assert.svh

@@ -54,7 +54,11 @@ module car_order_formal
   logic                    m_last;
   car_out_events_t         out_events;
   logic                    order_busy;
+  logic                    waiting;
   logic                    fire;
+  car_item_e               fire_kind;
+  logic [1:0]              fire_nuv;
+  logic [TagW-1:0]         fire_tag;
   logic                    handshake;
   logic [1:0]              fire_beats;
   logic [1:0]              fire_uv;
@@ -102,7 +106,11 @@ module car_order_formal
     .lod_second_o   (),
     .lod_collide_o  (lod_collide),
     .mark_stored_o  (mark_stored),
+    .held_o         (waiting),
     .fire_o         (fire),
+    .fire_kind_o    (fire_kind),
+    .fire_nuv_o     (fire_nuv),
+    .fire_tag_o     (fire_tag),
     .handshake_o    (handshake),
     .fire_beats_o   (fire_beats),
     .fire_uv_o      (fire_uv),
@@ -165,9 +173,9 @@ module car_order_formal
     .pick_i       (pick),
     .fire_i       (fire),
     .fire_beats_i (fire_beats),
-    .quad_kind_i  (quad_kind),
-    .quad_nuv_i   (quad_nuv),
-    .quad_tag_i   (quad_tag),
+    .quad_kind_i  (fire_kind),
+    .quad_nuv_i   (fire_nuv),
+    .quad_tag_i   (fire_tag),
     .owed_i       (owed),
     .handshake_i  (handshake),
     .stored_i     (mark_stored),
@@ -239,11 +247,50 @@ module car_order_formal
     end
   end
 
+  // ISSUE POINT
+  // Ready follows the harness's own record of a waiting item, and the issue register takes the
+  // item that the issue rule picks.
+  logic            out_of_reset_q;
+  logic            issued_q;
+  car_item_e       issued_kind_q;
+  logic [1:0]      issued_nuv_q;
+  logic [TagW-1:0] issued_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+      issued_q       <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      issued_q       <= fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issued_kind_q <= fire_kind;
+    issued_nuv_q  <= fire_nuv;
+    issued_tag_q  <= fire_tag;
+  end
+
+  always_comb begin
+    if (!rst_ni) begin
+      assert (!quad_ready);
+    end else begin
+      assert (quad_ready == (out_of_reset_q && !waiting));
+      assert (issue_valid == issued_q);
+      if (issued_q) begin
+        assert (issue_item.kind == issued_kind_q);
+        assert (issue_item.nuv == issued_nuv_q);
+        assert (issue_item.quad_x[TagW-1:0] == issued_tag_q);
+      end
+    end
+  end
+
   // CREDIT PROPERTIES
   always_comb begin
     if (rst_ni) begin
       // Reservation at the issue point
-      assert (reserve_qq == (fire && quad_kind != CarItemEnd));
+      assert (reserve_qq == (fire && fire_kind != CarItemEnd));
       assert (reserve_uvq == fire_uv);
       assert (!lod_collide);
 
@@ -302,12 +349,13 @@ module car_order_formal
     end
 
     // Reach: both queues full, the longest idle run, a two-set packet that leaves with the sink
-    // held ready
+    // held ready, a waiting item that issues while the next one is offered
     always_comb begin
       if (rst_ni) begin
         cover (32'(qq_held_q) == QqDepth && 32'(uvq_held_q) == UvqDepth);
         cover (idle && 32'(idle_q) == IdleMax - 1);
         cover (due && handshake && beat == 2'd2 && stored && held);
+        cover (waiting && quad_valid && fire);
       end
     end
   end
@@ -478,6 +526,15 @@ module car_order_formal
         end
       end
       assert (!(u_env.mark_issue_q && !issue_valid));
+      assert (u_env.gap_q == u_env.u_issue.gap_q);
+      assert (waiting == u_env.u_issue.u_skid.skid_valid_q);
+      assert (!(u_env.u_issue.u_skid.ready_q && waiting));
+      if (waiting) begin
+        assert (u_env.u_issue.quad.kind == u_env.wait_kind_q);
+        assert (u_env.u_issue.quad.nuv == u_env.wait_nuv_q);
+        assert (u_env.u_issue.quad.quad_x[TagW-1:0] == u_env.wait_tag_q);
+        assert (legal(1'b1, u_env.wait_kind_q, u_env.wait_nuv_q));
+      end
 
       // Credit registers and reference counts
       assert (qq_inflight == u_env.u_order.qq_inflight_q);

@@ -21,6 +21,9 @@ module car_issue
 
   `include "car_assert.svh"
 
+  logic       quad_valid;     // offered by the skid
+  car_quad_t  quad;
+  logic       quad_held;
   logic       need_qq;
   logic [1:0] need_uvq;
   logic       space_ok;
@@ -29,14 +32,31 @@ module car_issue
   logic       issue_valid_q;
   car_quad_t  issue_q;
 
+  // INPUT SKID
+  // Ready comes from a flop because the quad handshake crosses a layout cut.
+  car_skid #(
+    .Width ($bits(car_quad_t))
+  ) u_skid (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (quad_valid_i),
+    .open_i  (1'b1),
+    .ready_o (quad_ready_o),
+    .data_i  (quad_i),
+    .take_i  (fire),
+    .valid_o (quad_valid),
+    .data_o  (quad),
+    .held_o  (quad_held)
+  );
+
   // QUEUE NEEDS
   always_comb begin
     need_qq  = 1'b0;
     need_uvq = 2'd0;
-    unique case (quad_i.kind)
+    unique case (quad.kind)
       CarItemPrim: begin
         need_qq  = 1'b1;
-        need_uvq = quad_i.nuv;
+        need_uvq = quad.nuv;
       end
       CarItemToken: begin
         need_qq = 1'b1;
@@ -48,10 +68,8 @@ module car_issue
 
   assign space_ok = (qq_free_i >= QqCountW'(need_qq)) && (uvq_free_i >= UvqCountW'(need_uvq));
 
-  // A two-set quad keeps lod busy for two cycles, so the following cycle issues nothing. Ready
-  // does not look at rst_ni, because quad_valid_i comes from a flop that is low in reset.
-  assign quad_ready_o  = !gap_q && space_ok;
-  assign fire          = quad_valid_i && quad_ready_o;
+  // A two-set quad keeps lod busy for two cycles, so the following cycle issues nothing
+  assign fire          = quad_valid && !gap_q && space_ok;
   assign reserve_qq_o  = fire && need_qq;
   assign reserve_uvq_o = fire ? need_uvq : 2'd0;
 
@@ -62,26 +80,27 @@ module car_issue
       gap_q         <= 1'b0;
     end else begin
       issue_valid_q <= fire;
-      gap_q         <= fire && (quad_i.kind == CarItemPrim) && (quad_i.nuv == 2'd2);
+      gap_q         <= fire && (quad.kind == CarItemPrim) && (quad.nuv == 2'd2);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      issue_q <= quad_i;
+      issue_q <= quad;
     end
   end
 
   assign issue_valid_o = issue_valid_q;
   assign issue_o       = issue_q;
-  assign busy_o        = issue_valid_q;
+  assign busy_o        = issue_valid_q | quad_held;
 
   // CHECKS
   `CAR_ASSERT(issue_nuv_range_a, quad_valid_i && quad_i.kind == CarItemPrim |-> quad_i.nuv <= 2'd2)
   `CAR_ASSERT(issue_kind_a, quad_valid_i |-> quad_i.kind != CarItemRsvd)
   `CAR_ASSERT(issue_gap_a, issue_valid_q && issue_q.kind == CarItemPrim && issue_q.nuv == 2'd2 |=>
                            !issue_valid_q)
-  `CAR_ASSERT(issue_hold_a, quad_valid_i && !quad_ready_o |=> quad_valid_i && $stable(quad_i))
+  `CAR_ASSERT(quad_hold_a, quad_valid_i && !quad_ready_o |=> quad_valid_i && $stable(quad_i))
+  `CAR_ASSERT(issue_hold_a, quad_valid && !fire |=> quad_valid && $stable(quad))
   `CAR_ASSERT_KNOWN(issue_valid_known_a, issue_valid_o)
 
 endmodule

@@ -18,7 +18,7 @@ module car_order_env
   input  car_item_e               quad_kind_i,
   input  logic [1:0]              quad_nuv_i,
   input  logic [TagW-1:0]         quad_tag_i,
-  input  logic [MarkW-1:0]        quad_mark_i,     // follows the item to its quad entry
+  input  logic [MarkW-1:0]        quad_mark_i,     // given as the item issues, kept to its quad entry
   output logic                    quad_ready_o,
   input  logic                    m_ready_i,
   output logic                    m_valid_o,
@@ -43,7 +43,11 @@ module car_order_env
   output logic [MarkW-1:0]        mark_stored_o,
 
   // Reference counts
-  output logic                    fire_o,
+  output logic                    held_o,          // an admitted item waits to issue
+  output logic                    fire_o,          // the item at the head issues
+  output car_item_e               fire_kind_o,
+  output logic [1:0]              fire_nuv_o,
+  output logic [TagW-1:0]         fire_tag_o,
   output logic                    handshake_o,
   output logic [1:0]              fire_beats_o,
   output logic [1:0]              fire_uv_o,
@@ -197,6 +201,56 @@ module car_order_env
   assign lod_collide_o = second_q.valid && lod_out.valid;
   assign mark_stored_o = qq_we ? bary_out.mark : '0;
 
+  // ISSUE RULE
+  // The admitted item at the head issues once the queues have space for every beat it will
+  // write, except in the cycle after a two-set quad. Until then it waits, and nothing else is
+  // admitted.
+  logic            accept;
+  logic            head_valid;
+  car_item_e       head_kind;
+  logic [1:0]      head_nuv;
+  logic [TagW-1:0] head_tag;
+  logic            head_qq;
+  logic [1:0]      head_uv;
+  logic            wait_q;
+  car_item_e       wait_kind_q;
+  logic [1:0]      wait_nuv_q;
+  logic [TagW-1:0] wait_tag_q;
+  logic            gap_q;
+
+  assign accept     = quad_valid_i && quad_ready;
+  assign head_valid = wait_q || accept;
+  assign head_kind  = wait_q ? wait_kind_q : quad_kind_i;
+  assign head_nuv   = wait_q ? wait_nuv_q : quad_nuv_i;
+  assign head_tag   = wait_q ? wait_tag_q : quad_tag_i;
+  assign head_qq    = head_kind == CarItemPrim || head_kind == CarItemToken;
+  assign head_uv    = (head_kind == CarItemPrim) ? head_nuv : 2'd0;
+  assign fire_o     = head_valid && !gap_q && 32'(qq_free_o) >= 32'(head_qq) &&
+                      32'(uvq_free_o) >= 32'(head_uv);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= 1'b0;
+      gap_q  <= 1'b0;
+    end else begin
+      wait_q <= head_valid && !fire_o;
+      gap_q  <= fire_o && head_kind == CarItemPrim && head_nuv == 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!wait_q) begin
+      wait_kind_q <= quad_kind_i;
+      wait_nuv_q  <= quad_nuv_i;
+      wait_tag_q  <= quad_tag_i;
+    end
+  end
+
+  assign held_o      = wait_q;
+  assign fire_kind_o = head_kind;
+  assign fire_nuv_o  = head_nuv;
+  assign fire_tag_o  = head_tag;
+
   // REFERENCE COUNTS
   // Owed beats belong to admitted items and have not yet been taken by the sink. A queue returns
   // its credit at the edge that loads the output register, one cycle before the beat shows on the
@@ -210,7 +264,6 @@ module car_order_env
   logic [UvqCountW-1:0] uvq_inflight_q;
   logic [UvqCountW-1:0] uvq_stored_q;
 
-  assign fire_o      = quad_valid_i && quad_ready;
   assign handshake_o = m_valid && m_ready_i;
   assign new_beat    = m_valid && fresh_q;
   assign m_kind      = car_beat_e'(m_user[1:0]);
@@ -221,10 +274,10 @@ module car_order_env
     fire_beats_o = 2'd0;
     fire_uv_o    = 2'd0;
     if (fire_o) begin
-      unique case (quad_kind_i)
+      unique case (head_kind)
         CarItemPrim: begin
           fire_beats_o = 2'd1;
-          fire_uv_o    = quad_nuv_i;
+          fire_uv_o    = head_nuv;
         end
         CarItemToken: fire_beats_o = 2'd1;
         default: begin

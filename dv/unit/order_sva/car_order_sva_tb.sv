@@ -52,7 +52,11 @@ module car_order_sva_tb;
   logic                    m_last;
   car_out_events_t         out_events;
   logic                    order_busy;
+  logic                    waiting;
   logic                    fire;
+  car_item_e               fire_kind;
+  logic [1:0]              fire_nuv;
+  logic [TagW-1:0]         fire_tag;
   logic                    handshake;
   logic [1:0]              fire_beats;
   logic [1:0]              fire_uv;
@@ -100,7 +104,11 @@ module car_order_sva_tb;
     .lod_second_o   (lod_second),
     .lod_collide_o  (lod_collide),
     .mark_stored_o  (mark_stored),
+    .held_o         (waiting),
     .fire_o         (fire),
+    .fire_kind_o    (fire_kind),
+    .fire_nuv_o     (fire_nuv),
+    .fire_tag_o     (fire_tag),
     .handshake_o    (handshake),
     .fire_beats_o   (fire_beats),
     .fire_uv_o      (fire_uv),
@@ -154,9 +162,9 @@ module car_order_sva_tb;
       .pick_i       (pick[tracker]),
       .fire_i       (fire),
       .fire_beats_i (fire_beats),
-      .quad_kind_i  (quad_kind),
-      .quad_nuv_i   (quad_nuv),
-      .quad_tag_i   (quad_tag),
+      .quad_kind_i  (fire_kind),
+      .quad_nuv_i   (fire_nuv),
+      .quad_tag_i   (fire_tag),
       .owed_i       (owed),
       .handshake_i  (handshake),
       .stored_i     (mark_stored[tracker]),
@@ -221,9 +229,29 @@ module car_order_sva_tb;
     quad_valid && !quad_ready |=> quad_valid && $stable(quad_kind) && $stable(quad_nuv) &&
                                   $stable(quad_tag)) else fail("hold_a");
 
-  // Reservation at the issue point
+  // Ready from the issue point's own state, low in the first cycle after reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  ready_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quad_ready == (out_of_reset_q && !waiting)) else fail("ready_a");
+
+  // Issue and reservation at the issue point
+  issue_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |=> issue_valid && issue_item.kind == $past(fire_kind) &&
+             issue_item.nuv == $past(fire_nuv) && issue_item.quad_x[TagW-1:0] == $past(fire_tag))
+    else fail("issue_a");
+  issue_idle_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fire |=> !issue_valid) else fail("issue_idle_a");
   reserve_qq_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reserve_qq == (fire && quad_kind != CarItemEnd)) else fail("reserve_qq_a");
+    reserve_qq == (fire && fire_kind != CarItemEnd)) else fail("reserve_qq_a");
   reserve_uvq_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     reserve_uvq == fire_uv) else fail("reserve_uvq_a");
   lod_gap_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -338,6 +366,7 @@ module car_order_sva_tb;
   int unsigned uvq_full_cycles;
   int unsigned idle_cycles;
   int unsigned gaps;
+  int unsigned waiting_cycles;
   int unsigned packets_checked;
   int unsigned stored_checked;
   int unsigned beats_seen;
@@ -348,6 +377,7 @@ module car_order_sva_tb;
       uvq_full_cycles <= 0;
       idle_cycles     <= 0;
       gaps            <= 0;
+      waiting_cycles  <= 0;
       packets_checked <= 0;
       stored_checked  <= 0;
       beats_seen      <= 0;
@@ -356,6 +386,7 @@ module car_order_sva_tb;
       if (32'(uvq_stored) == UvqDepth) uvq_full_cycles <= uvq_full_cycles + 1;
       if (idle) idle_cycles <= idle_cycles + 1;
       if (lod_second) gaps <= gaps + 1;
+      if (waiting) waiting_cycles <= waiting_cycles + 1;
       if (handshake) beats_seen <= beats_seen + 1;
       packets_checked <= packets_checked + $countones(done);
       stored_checked  <= stored_checked + $countones(done & stored & held);
@@ -375,11 +406,12 @@ module car_order_sva_tb;
              cycle, beats_seen, packets_checked, stored_checked);
     $display("order_sva: quad queue full %0d cycles, uv queue full %0d cycles, %0d idle cycles, %0d lod gaps",
              qq_full_cycles, uvq_full_cycles, idle_cycles, gaps);
+    $display("order_sva: an item waited at the issue point in %0d cycles", waiting_cycles);
     if (qq_full_cycles == 0) fail("quad_queue_never_full");
     if (uvq_full_cycles == 0) fail("uv_queue_never_full");
     if (packets_checked < MinPackets) fail("too_few_packets");
     if (stored_checked == 0) fail("no_packet_with_ready_sink");
-    if (idle_cycles == 0 || gaps == 0) fail("stimulus_too_narrow");
+    if (idle_cycles == 0 || gaps == 0 || waiting_cycles == 0) fail("stimulus_too_narrow");
     unit_finish(errors);
   end
 

@@ -91,20 +91,31 @@ The harness drives ``car_issue`` from free inputs: valid, item kind, number of u
 - an item is never of the reserved kind, and a quad has at most two uv sets,
 - an item is held, unchanged, from valid until ready.
 
-The environment counts the beats owed, the entries reserved and not yet written, and the entries
-stored, from the issue handshake, the stand-in writes and the beats seen on the port. A beat is
-taken from its queue (and its credit returned) one cycle before it shows on the port, which the
-counts account for. The tracker follows one admitted packet, picked at random when it is
-admitted, with the number of owed beats ahead of it.
+``car_issue`` takes its input through a skid register, so an item can be admitted and wait
+before it issues. The environment keeps its own record of the waiting item and applies the issue
+rule to the item at the head: it issues once the queues have space for all its beats, except in
+the cycle after a two-set quad. The environment counts the beats owed, the entries reserved and
+not yet written, and the entries stored, from that issue, the stand-in writes and the beats seen
+on the port. A beat is taken from its queue (and its credit returned) one cycle before it shows
+on the port, which the counts account for. The tracker follows one packet, picked at random when
+it issues, with the number of owed beats ahead of it.
 
 .. list-table::
    :header-rows: 1
 
    * - group
      - property
+   * - issue
+     - ``quad_ready_o`` is low in reset and in the first cycle after it, and from then on it is
+       high exactly when no admitted item waits
+   * - issue
+     - the issue register holds, in the cycle after each issue of the rule, exactly the issued
+       item, and is empty otherwise
+   * - issue
+     - ``busy_o`` is set while an admitted item waits
    * - credits
      - the issue point reserves one quad entry for a quad or a token and one uv entry per set,
-       exactly when it admits the item
+       exactly when the item issues
    * - credits
      - free + reserved in flight + stored equals the depth, for each queue, in every cycle
    * - credits
@@ -132,7 +143,7 @@ admitted, with the number of owed beats ahead of it.
        last beat leaves within A + 1 + n + LodLat + 3 cycles (A the beats ahead of it, n its uv
        sets)
 
-Because the tracked packet can be any admitted packet, the order group shows that every packet
+Because the tracked packet can be any issued packet, the order group shows that every packet
 leaves exactly once, in issue order, and that no beat appears that was not admitted.
 
 In the credit group, stored means written and not yet taken by the serializer, counted from the
@@ -229,6 +240,8 @@ Internal invariants
 The invariants are asserted, never assumed, and are proved with the properties. The harness
 reads the state of the environment, the queues and the serializer by hierarchical reference.
 
+- Issue: the environment's waiting item and gap flag equal the skid register and gap flag of
+  ``car_issue``, and the skid's ready flop is low while it holds an item.
 - Credits: the items and uv sets in flight in the stand-ins, the empty slot behind every
   two-set quad, the credit registers of ``car_order``, and the count and pointers of both queues.
 - Contents: every live quad entry holds a quad or token beat with at most two sets (none for a
@@ -249,8 +262,9 @@ steps. The progress bound on the tracked packet needs the long window. Without i
 properties close with eight steps at depth 4.
 
 The ``reach`` task checks that the depth-4 harness can fill both queues at once, run the port
-idle for the full five cycles while a beat is owed, and send a two-set packet with the sink held
-ready, so the proofs do not rest on assumptions that rule these out.
+idle for the full five cycles while a beat is owed, send a two-set packet with the sink held
+ready, and issue a waiting item while the next one is offered, so the proofs do not rest on
+assumptions that rule these out.
 
 Running
 -------
@@ -332,6 +346,11 @@ running. SymbiYosys runs the tasks of one job file side by side, and the whole t
      - cover, up to 20 steps
      - 22 s
      - all three reached
+
+When ``car_issue`` took its quads through ``car_skid``, the four tasks of ``car_order.sby`` were
+run again with ``sby`` from ``formal/``, side by side, on the machine loaded to between 35 and 48.
+All passed: ``credit`` in 1 min 19 s, ``d2`` in 1 min 25 s, ``d4`` in 3 min 8 s, and ``reach`` in
+1 min 2 s with its four covers reached, the waiting item at step 4. The step counts are unchanged.
 
 The binner's jobs were run alone with ``sby`` from ``formal/``, each task once, on the same
 loaded machine:
@@ -475,6 +494,18 @@ as it stands, and as a bounded check of 24 steps with the internal invariants sw
    * - the FIFO writes a bypassed entry over its head
      - counterexample, uv stream invariant
      - counterexample, uv set of the tracked packet
+   * - the issue point's ready opened only when the item at the skid's output has space
+     - counterexample, ready rule
+     - counterexample, ready rule
+   * - the issue point leaves a gap after a one-set quad as well
+     - counterexample, gap invariant
+     - counterexample, quad-queue reservation
+   * - ``busy_o`` of the issue point leaves out the skid
+     - counterexample, ``busy_o`` while an item waits
+     - counterexample, ``busy_o`` while an item waits
+   * - the issue register loads ``quad_i`` instead of the skid's output
+     - counterexample, issue register contents
+     - counterexample, issue register contents
 
 Two bugs that only slow the output down were run through the ``d4`` task: a serializer that
 takes a uv beat only into an empty output register, and a FIFO that reads its RAM only into an
@@ -532,7 +563,8 @@ runs 6,000 cycles in phases: sink always ready, light traffic (so the port idles
 with two-set quads (the uv queue fills), and sink stalled with tokens and quads without uv sets
 (the quad queue fills). The test then drains and checks that every credit has returned. It prints
 ``TEST PASSED`` last only if no assertion of its own fired, both queues were seen full, at least
-200 packets were followed to the end, the port idled and the lod gap was used.
+200 packets were followed to the end, the port idled, the lod gap was used and an item waited at
+the issue point.
 
 .. code-block:: sh
 

@@ -97,7 +97,7 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_issue``
      - ``unit:order``
      - order
-     - M51
+     - Q1
      - M52
    * - ``car_recip``
      - ``unit:recip``
@@ -382,6 +382,10 @@ Draws
    * - M82
      - ``draw.py --units shared --files car_skid.sv --control 1 --data 0 --seed 67 --prefix S``
      - ``car_skid`` had no row; to be numbered on when the table is merged
+   * - Q1
+     - ``draw.py --units order --files car_issue.sv --control 1 --data 0 --seed 93 --prefix Q``
+     - in place of M51, whose text went when the issue point took its quads through
+       ``car_skid``; to be numbered on when the table is merged
    * - M83, M84
      - ``draw.py --units tex_in --control 1 --data 1 --seed 69``
      - texture input stage, first draw
@@ -492,6 +496,9 @@ Retired rows
      - ``car_tex_lod_log2.sv``
      - line gone, the log2 block was cut after its table read and reads the exponent from its
        split record
+   * - M51
+     - ``car_issue.sv``
+     - line gone, the gap flag is decoded from the skid's output quad, not from ``quad_i``
 
 The proof jobs of M21 and M27 left with their rows. M27 was the only waived row.
 
@@ -578,6 +585,11 @@ killed, M86, M99 and M101 survived and were proved equivalent, and M94 survived 
 unit test takes one or two seconds under the simulator, so these rows add little to ``make
 mutants``, and the three proofs took 6, 24 and 14 seconds. So 81 live rows stand: 72 killed, 7
 proved equivalent and 2 waived.
+
+When ``car_issue`` took its quads through ``car_skid``, the gap flag came to be decoded from the
+skid's output, so M51 lost its text and was retired, and Q1 was drawn in its place. M52 and Q1
+were run with ``dv/mutants/run.sh M52 Q1`` and both were killed by the ``order`` testbench's
+watchdog. The count of 81 live rows, 72 of them killed, is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -817,12 +829,6 @@ proved equivalent and 2 waived.
      - uv beat count rises
      - ``unit:order``
      - killed (assertion)
-   * - M51
-     - order
-     - control
-     - issue gap with ``||``
-     - ``unit:order``
-     - killed (watchdog)
    * - M52
      - order
      - data
@@ -1075,6 +1081,12 @@ proved equivalent and 2 waived.
      - head error starts at one
      - ``unit:tex_tag``
      - killed
+   * - Q1
+     - order
+     - control
+     - issue only in the cycle after a two-set quad
+     - ``unit:order``
+     - killed (watchdog)
 
 Every live row but the waived M48 and M94 is killed or proved, and each file group of the units
 table with a testbench of its own has at least one killed or proved row of each class, apart

@@ -277,6 +277,7 @@ module car_order_formal
       assert (!quad_ready);
     end else begin
       assert (quad_ready == (out_of_reset_q && !waiting));
+      assert (!(waiting && !issue_busy));
       assert (issue_valid == issued_q);
       if (issued_q) begin
         assert (issue_item.kind == issued_kind_q);

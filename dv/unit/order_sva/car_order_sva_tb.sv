@@ -279,6 +279,8 @@ module car_order_sva_tb;
     uvq_left |-> uvq_stored_q != '0) else fail("uvq_underflow_a");
   busy_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     owed != '0 |-> issue_busy || order_busy) else fail("busy_a");
+  busy_waiting_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    waiting |-> issue_busy) else fail("busy_waiting_a");
   port_hold_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_valid && !m_ready |=> m_valid && $stable(m_data) && $stable(m_user) && $stable(m_last))
     else fail("port_hold_a");

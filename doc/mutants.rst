@@ -97,7 +97,7 @@ exercises that file. The table lists the live rows of each file group.
    * - ``car_issue``
      - ``unit:order``
      - order
-     - Q1
+     - M104
      - M52
    * - ``car_recip``
      - ``unit:recip``
@@ -382,10 +382,10 @@ Draws
    * - M82
      - ``draw.py --units shared --files car_skid.sv --control 1 --data 0 --seed 67 --prefix S``
      - ``car_skid`` had no row; to be numbered on when the table is merged
-   * - Q1
+   * - M104
      - ``draw.py --units order --files car_issue.sv --control 1 --data 0 --seed 93 --prefix Q``
      - in place of M51, whose text went when the issue point took its quads through
-       ``car_skid``; to be numbered on when the table is merged
+       ``car_skid``; drawn as Q1 and numbered on when the table was merged
    * - M83, M84
      - ``draw.py --units tex_in --control 1 --data 1 --seed 69``
      - texture input stage, first draw
@@ -587,8 +587,8 @@ mutants``, and the three proofs took 6, 24 and 14 seconds. So 81 live rows stand
 proved equivalent and 2 waived.
 
 When ``car_issue`` took its quads through ``car_skid``, the gap flag came to be decoded from the
-skid's output, so M51 lost its text and was retired, and Q1 was drawn in its place. M52 and Q1
-were run with ``dv/mutants/run.sh M52 Q1`` and both were killed by the ``order`` testbench's
+skid's output, so M51 lost its text and was retired, and M104 was drawn in its place. M52 and M104
+were run with ``dv/mutants/run.sh M52 M104`` and both were killed by the ``order`` testbench's
 watchdog. The count of 81 live rows, 72 of them killed, is unchanged.
 
 .. list-table::
@@ -1081,7 +1081,7 @@ watchdog. The count of 81 live rows, 72 of them killed, is unchanged.
      - head error starts at one
      - ``unit:tex_tag``
      - killed
-   * - Q1
+   * - M104
      - order
      - control
      - issue only in the cycle after a two-set quad

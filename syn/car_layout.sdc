@@ -45,14 +45,18 @@ set late_arrival {
   car_order_group/issue_busy_o        1000
   car_order_group/order_busy_o        1000
   car_order_group/qq_wdata_i          1550
+  car_order_group/qq_we_i              800
   car_order_group/tok_full_o           700
   car_order_group/tok_pop_i           1150
   car_order_group/tok_push_i          1350
   car_bary/busy_o                     1000
   car_bary/bary_o                     1500
+  car_bary/bary_valid_o                800
   car_bary/qq_wdata_o                 1550
+  car_bary/qq_we_o                     800
   car_bary/tok_pop_o                  1150
   car_lod/bary_i                      1500
+  car_lod/bary_valid_i                 800
   car_lod/busy_o                      1000
   car_bin_regs/busy_i                 1100
   car_bin_regs/mem_events_i           1200

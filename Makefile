@@ -224,3 +224,23 @@ drc-%:
 
 layout-table:
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
+
+# Timing of a whole block (BLOCK=car_top or car_bin_top) on the routed units of make pnr, across the
+# cuts between them. Not run in CI.
+BLOCK ?= car_top
+BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fine:car_fine \
+  u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
+BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \
+  u_list:car_bin_list u_wr_group:car_bin_wr_group u_replay:car_bin_replay u_axi_rd:car_bin_axi_rd
+BLOCK_DIR = $(BUILD)/block/$(BLOCK)
+
+.PHONY: block-timing
+
+block-timing:
+	mkdir -p $(BLOCK_DIR)
+	$(call block_top_cmd,$(BLOCK_DIR)/top.v,$(BLOCK),$(foreach pair,$(BLOCK_UNITS_$(BLOCK)),$(word 2,$(subst :, ,$(pair)))))
+	BLOCK_TOP=$(BLOCK) DESIGN_NAME=$(BLOCK) BLOCK_NETLIST=$(BLOCK_DIR)/top.v \
+	  BLOCK_UNITS="$(BLOCK_UNITS_$(BLOCK))" BLOCK_SDC=syn/car_layout.sdc PNR_DIR=$(BUILD)/pnr \
+	  REPORT=$(BLOCK_DIR)/timing.txt \
+	  $(call block_timing_cmd,$(BLOCK_DIR)/timing.log)
+	cat $(BLOCK_DIR)/timing.txt

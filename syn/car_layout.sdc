@@ -28,8 +28,14 @@ set_clock_uncertainty $uncertainty [get_clocks io_clk]
 # synthesis of each unit alone. A few registered outputs in front of long input paths are asked
 # for earlier than the default. The busy lines meet in an OR between the units, and the read data
 # and error of the APB port are formed in the access phase from the address, so they take the
-# 600 ps that the block's own constraints leave the host.
+# 600 ps that the block's own constraints leave the host. The block's ports keep the same
+# arrivals when the whole block is timed on its routed units.
 set late_arrival {
+  car_top/prdata_o                    1850
+  car_top/pslverr_o                   1850
+  car_bin_top/prdata_o                1850
+  car_bin_top/pslverr_o               1850
+  car_bin_top/s_axis_tready_o          900
   car_regs/busy_i                     1100
   car_regs/out_ev_i                   1000
   car_regs/prdata_o                   1850

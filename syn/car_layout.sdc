@@ -52,6 +52,7 @@ set late_arrival {
   car_order_group/order_busy_o        1000
   car_order_group/qq_wdata_i          1550
   car_order_group/qq_we_i              800
+  car_order_group/tok_empty_o          700
   car_order_group/tok_full_o           700
   car_order_group/tok_pop_i           1150
   car_order_group/tok_push_i          1350
@@ -60,6 +61,7 @@ set late_arrival {
   car_bary/bary_valid_o                800
   car_bary/qq_wdata_o                 1550
   car_bary/qq_we_o                     800
+  car_bary/tok_empty_i                 700
   car_bary/tok_pop_o                  1150
   car_lod/bary_i                      1500
   car_lod/bary_valid_i                 800

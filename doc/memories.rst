@@ -214,8 +214,8 @@ no random start state and without timing. The testbench checks every cycle after
    * - macros in the netlist
      - 4 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 33 ``fakeregfile_32x46``
    * - cells and area (macros included) at the slow corner
-     - 877,813 cells, 139,921.1 um2, WNS -33.5 ps before the coarse fix; WNS 0 and a worst
-       endpoint of +12.9 ps after it (``doc/synthesis.rst``)
+     - 141,314.9 um2, WNS 0 and a worst endpoint of +81.9 ps at this commit; WNS -33.5 ps before
+       the coarse fix (``doc/synthesis.rst``)
    * - smoke test on the netlist
      - passes: 566 cycles, 241 output beats, every control output known from the first cycle
        after reset
@@ -225,6 +225,6 @@ no random start state and without timing. The testbench checks every cycle after
 The timing of this run rests on estimated wires and ideal clocks. Before the accept-corner offset
 of ``car_coarse`` was split over two stages it missed by 33.5 ps at the corner sums
 (``u_prep.sum_q``), a stage that met with slack in ``make synth`` of the same RTL; the macro
-mode now meets the clock, by 12.9 ps at its worst endpoint. The balanced goal shapes each path only as far as its own estimate needs, so a
+mode now meets the clock, by 81.9 ps at its worst endpoint. The balanced goal shapes each path only as far as its own estimate needs, so a
 different design around the path (here the macros in place of the one-word RAMs) moves it. The
 netlist is used here for function only. No other top-level test has been run on the netlist.

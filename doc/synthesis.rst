@@ -59,23 +59,24 @@ clip in setup and the registers.
 =============  ==========  =======  ==================  ===============
 unit           area (um2)  cells    flops, async reset  flops, no reset
 =============  ==========  =======  ==================  ===============
-car_setup      28,967.4    193,842  575                 44,784
-car_coarse     13,575.6    88,600   76                  18,238
-car_fine       10,304.8    63,031   569                 15,137
-car_issue      238.9       1,188    2                   533
-car_bary       44,910.8    293,657  836                 62,566
-car_lod        33,568.9    224,338  551                 47,871
-car_order      1,908.9     11,578   65                  3,608
-car_regs       338.5       1,818    568                 0
-token FIFO     528.8       2,929    26                  1,024
-between units  105.6       1,691    0                   0
-whole design   134,448.2   882,672  3,268               193,761
+car_setup      28,903.4    193,857  575                 44,586
+car_coarse     13,584.0    89,586   76                  18,238
+car_fine       10,340.9    63,402   569                 15,137
+car_issue      506.9       2,787    4                   1,066
+car_bary       46,018.1    302,006  832                 63,402
+car_lod        33,616.0    224,381  551                 47,871
+car_order      1,897.4     11,690   65                  3,608
+car_regs       335.2       1,776    568                 0
+token FIFO     525.8       2,861    26                  1,024
+between units  112.1       1,877    0                   0
+whole design   135,839.7   894,223  3,266               194,932
 =============  ==========  =======  ==================  ===============
 
-The clock is met with WNS 0 and TNS 0. The worst endpoint has 69.5 ps of slack, in F at the first
-tile of ``car_coarse``.
+The clock is met with WNS 0 and TNS 0. The worst endpoint has 31.5 ps of slack, at a sign flop of
+the coordinate stage in ``car_lod``. ``car_issue`` holds one quad in its input skid, so that its
+ready comes from a flop.
 
-Flops with an asynchronous reset went from 127,786 to 3,268. The rest are valid bits and control
+Flops with an asynchronous reset went from 127,786 to 3,266. The rest are valid bits and control
 state. The whole design is 4.2% smaller than before the rework, although the timing closure added
 operand copies and pipeline registers in ``car_setup``, ``car_coarse`` and ``car_bary``.
 
@@ -85,8 +86,9 @@ Both synthesis runs
 The design must meet the clock at the slow corner in two runs of the same RTL, constraints and
 goal: ``make synth``, which cuts the large RAMs to one word, and the synthesis step of
 ``make netlist-sim`` (``SYNTH_RAMS=macros``), which keeps the register-file macros as cells of the
-netlist. Both figures below are from the RTL of this commit. Before the bin-token change the
-same two runs gave +70.6 ps and +5.9 ps.
+netlist. Both figures below are from the RTL of this commit. Before the issue point took its
+quads through a skid register the same two runs gave +69.5 ps and +12.9 ps, the latter at the
+quad packer's valid in ``car_fine``, whose ready came through ``car_issue`` without a register.
 
 .. list-table::
    :header-rows: 1
@@ -96,10 +98,10 @@ same two runs gave +70.6 ps and +5.9 ps.
      - worst endpoint
    * - ``make synth``
      - 0, 0
-     - +69.5 ps, F at the first tile in ``car_coarse``
+     - +31.5 ps, a sign flop of the coordinate stage in ``car_lod``
    * - synthesis of ``make netlist-sim``
      - 0, 0
-     - +12.9 ps, the quad packer's valid in ``car_fine``
+     - +81.9 ps, a product register of ``car_bary`` behind a slot RAM macro
 
 The macro run used to miss by 33.5 ps at the accept-corner offset of ``car_coarse`` (accept corner
 less reject corner, 40 bits), which synthesis had built as one carry chain of about 36 full adders

@@ -140,9 +140,9 @@ Each figure names the make target that measured it. The requirement is given bes
 | back-to-back tokens | 1.00 token a cycle | one a cycle | `make top TEST=perf_tokens` |
 | barycentric error at covered positions, w ratios up to 2^16 | worst 2^-22.6 over 1,544,606 checked pixels, no miss | 2^-18 | `make test` (SB-STAT lines) |
 | LOD within 1/32 of the model, inside the interface's uv range | 100% of 1,648,608 checked pixels | 99% | `make test` (SB-STAT lines) |
-| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +69.5 ps | 2,500 ps clock | `make synth` |
-| the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +12.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
-| area after synthesis, whole design | 134,448 um2, 882,672 cells, 3,268 flops with reset and 193,761 without | none | `make synth` |
+| worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +31.5 ps | 2,500 ps clock | `make synth` |
+| the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +81.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
+| area after synthesis, whole design | 135,840 um2, 894,223 cells, 3,266 flops with reset and 194,932 without | none | `make synth` |
 | layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +406.7 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,787 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
@@ -162,24 +162,21 @@ design, balanced goal). "Before" is the design before the valid-bit rework of th
 
 | unit | before: area, cells, reset flops, other flops | after: area, cells, reset flops, other flops |
 | --- | --- | --- |
-| car_setup | 30,466, 171,754, 6,513, 47,602 | 28,967, 193,842, 575, 44,784 |
-| car_coarse | 11,635, 71,664, 76, 17,983 | 13,576, 88,600, 76, 18,238 |
-| car_fine | 10,470, 65,636, 569, 15,248 | 10,305, 63,031, 569, 15,137 |
-| car_issue | 239, 1,132, 2, 533 | 239, 1,188, 2, 533 |
-| car_bary | 44,479, 247,581, 64,154, 1,402 | 44,911, 293,657, 836, 62,566 |
-| car_lod | 40,233, 231,425, 55,816, 1,959 | 33,569, 224,338, 551, 47,871 |
-| car_order | 1,911, 11,814, 65, 3,612 | 1,909, 11,578, 65, 3,608 |
-| car_regs | 319, 1,627, 565, 0 | 339, 1,818, 568, 0 |
-| token FIFO | 527, 2,870, 26, 1,024 | 529, 2,929, 26, 1,024 |
-| between units | 72, 955, 0, 0 | 106, 1,691, 0, 0 |
-| whole design | 140,349, 806,458, 127,786, 89,363 | 134,448, 882,672, 3,268, 193,761 |
+| car_setup | 30,466, 171,754, 6,513, 47,602 | 28,903, 193,857, 575, 44,586 |
+| car_coarse | 11,635, 71,664, 76, 17,983 | 13,584, 89,586, 76, 18,238 |
+| car_fine | 10,470, 65,636, 569, 15,248 | 10,341, 63,402, 569, 15,137 |
+| car_issue | 239, 1,132, 2, 533 | 507, 2,787, 4, 1,066 |
+| car_bary | 44,479, 247,581, 64,154, 1,402 | 46,018, 302,006, 832, 63,402 |
+| car_lod | 40,233, 231,425, 55,816, 1,959 | 33,616, 224,381, 551, 47,871 |
+| car_order | 1,911, 11,814, 65, 3,612 | 1,897, 11,690, 65, 3,608 |
+| car_regs | 319, 1,627, 565, 0 | 335, 1,776, 568, 0 |
+| token FIFO | 527, 2,870, 26, 1,024 | 526, 2,861, 26, 1,024 |
+| between units | 72, 955, 0, 0 | 112, 1,877, 0, 0 |
+| whole design | 140,349, 806,458, 127,786, 89,363 | 135,840, 894,223, 3,266, 194,932 |
 
-Before the rework the whole design missed the clock under this goal by 116.1 ps. The `car_setup`
-and `car_bary` rows predate the depth change and the trimmed setup storage. Alone, at this commit,
-`make synth SYNTH_TOP=car_setup` gives 197,265 cells and 28,900.1 um2 against 197,027 and
-28,927.8 before, and `make synth SYNTH_TOP=car_bary` 293,171 cells, 43,625.2 um2 and 58,735 flops,
-each meeting the clock (WNS 0). The whole design was not synthesized again, because the run ran
-out of memory on the shared machine.
+Before the rework the whole design missed the clock under this goal by 116.1 ps. The `car_issue`
+row has grown by the skid register at its quad input, which holds one quad so that the quad
+ready comes from a flop.
 
 ### Layout per unit
 
@@ -342,8 +339,8 @@ models (`doc/tex_model.rst`).
 - The netlist simulation checks function only, without timing, and only the smoke and random
   tests run on it.
 - Synthesis under the balanced goal meets the clock with thin margins that move with unrelated
-  edits. The synthesis of `make netlist-sim`, with the register-file macros, meets it by 12.9 ps
-  at the quad packer of `car_fine` and by 23.8 ps at F of `car_coarse` (`doc/synthesis.rst`).
+  edits: `make synth` by 31.5 ps in `car_lod`, and the synthesis of `make netlist-sim`, with the
+  register-file macros, by 81.9 ps at a macro read of `car_bary` (`doc/synthesis.rst`).
 - `inv_area2` from setup is within 1.5 ulp of the exact 1/(2A), not 1 ulp, in about 2% of
   triangles (`doc/setup_weight.rst`). The barycentric bound holds with a wide margin.
 - For the triangle-in, malformed, rejected and culled counters the cycle in which a count lands

@@ -7,13 +7,13 @@ block's clock of 400 MHz (2,500 ps). The whole block comes to about 900,000 cell
 uses the same settings (``syn/config.mk``) and the same constraints (``syn/car_layout.sdc``). The
 unit is chosen by the make variable ``UNIT``, which sets the design name. A binner unit
 (``car_bin_*``) reads ``rtl/car_bin.f`` and the others ``rtl/car.f``. The issue point, the two
-order queues and the token FIFO are laid out together through a wrapper, ``syn/car_order_group.sv``,
-which wires them as ``car_top`` does. The wrapper is used by layout and the equivalence check only.
+order queues and the token FIFO are one layout unit, ``car_order_group``, which ``car_top``
+instantiates as it does the other units.
 
 The binner, ``car_bin_top``, comes to about 190,000 cells and is laid out the same way, from the
-same config and constraints, unit by unit. Its write port and bank state are laid out together
-through ``syn/car_bin_wr_group.sv``, which wires ``car_bin_axi_wr`` and ``car_bin_bank`` as
-``car_bin_top`` does. The binner's units are in the section `Binner`_ below.
+same config and constraints, unit by unit. Its write port and bank state are one layout unit,
+``car_bin_wr_group``, which ``car_bin_top`` instantiates. The binner's units are in the section
+`Binner`_ below.
 
 The commands and the tools behind them are described in ``tools/README.rst``.
 
@@ -29,7 +29,11 @@ Running
 - ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
   existing layout.
 - ``make layout-table``: the table from the reports that exist. A missing report, or a report
-  without the expected line, shows as ``missing`` and fails it.
+  without the expected line, shows as ``missing`` and fails it, and so does a negative setup or
+  hold slack at either corner, an unrouted net or a router violation. Each ``pnr-<unit>`` target
+  prints its own row, so one unit fails in the same way.
+- ``make block-timing BLOCK=car_top`` (or ``car_bin_top``): the whole block timed at both corners
+  on the routed netlists and parasitics of its units (section Block timing).
 
 Each run starts from an empty ``build/pnr/<unit>`` and uses 4 cores (``PNR_CORES``). The
 equivalence check works in ``build/eq/<unit>`` and the DRC in ``build/drc/<unit>``. Layout is not
@@ -124,9 +128,10 @@ listed for every unit, so a unit without RAMs reads them and leaves them unused.
        ``car_bin_list`` and 40 for ``car_bin_front``
      - room for the hold buffers, and for the rows of macros with their channels inside the
        30 um margin
-   * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
-     - routing took up to 7 ps of hold slack at BC after repair to 0
+   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 20 ps, 40 ps
+     - detailed routing took up to 20 ps from the slacks that repair left at global routing, and
+       nothing repairs timing after it
    * - ``TNS_END_PERCENT``
      - 100
      - setup repair works on every failing end, not only the worst
@@ -149,8 +154,7 @@ macro's pins face a channel of standard cells.
 Constraints
 -----------
 
-All times are in picoseconds. The maximum port delays are those of the unit synthesis
-constraints, a fifth of the period, and every port has its own minimum and maximum delay.
+All times are in picoseconds, after the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -163,24 +167,53 @@ constraints, a fifth of the period, and every port has its own minimum and maxim
      - period 2,500, source latency 150
    * - clock uncertainty, setup and hold, both clocks
      - 50
-   * - input delay, every input but the clock, from ``io_clk``
-     - max 500, min 50
-   * - output delay, every output, to ``core_clk``
-     - max 500, min 0
+   * - port window, every port but the clock
+     - changes no earlier than 200, settles by 650 or by its listed later arrival
+   * - input delay from ``io_clk``
+     - max: arrival minus 150, min 50
+   * - output delay to ``io_clk``
+     - max: 2,650 minus arrival, min 0
 
-A unit is laid out alone, but each of its inputs comes from a register of a neighbouring unit that
-sits down a clock tree like its own. The input delays are therefore given from a virtual clock
-whose source latency of 150 ps stands for that tree, which is about the insertion delay that clock
-tree synthesis gives the units here (161 ps at the token FIFO macros of the order group). It moves
-the minimum and the maximum input delay alike, so setup on the inputs loses what hold gains.
-Without it an input launched at the ideal edge, and hold repair padded every input to the depth of
-the local tree: the order group then missed hold by 156.5 ps at WC and 119.7 ps at BC on the write
-data of the token FIFO macros after three runs, with two thirds of its cells hold buffers.
+A unit is laid out alone, and each of its ports meets a neighbouring unit, or the integrator,
+whose registers sit down a clock tree like its own. Both sides of every cut keep to one window:
+the signal changes no earlier than 200 ps and settles by 650 ps. The inputs take the window from
+a virtual clock whose source latency of 150 ps stands for the neighbour's tree, which is about the
+insertion delay that clock tree synthesis gives the units here (161 ps at the token FIFO macros of
+the order group). The outputs are timed against the same clock, so a sender's output delay and its
+receiver's input delay add up to the period, and every output must hold until 200 ps at both
+corners. For setup the uncertainty counts on both sides of a cut, which leaves 50 ps for the wire
+between the units. For hold the sender keeps its output to 200 ps exactly, and the receiver adds
+the uncertainty.
 
-The outputs stay on the core clock. The virtual clock's latency is the same at both corners, so at
-BC, where the real tree is faster, it asked the outputs for hold that a neighbour on an equally fast
-tree does not need. With the outputs on it as well, ``car_coarse`` and ``car_fine`` missed hold at
-BC by 2.7 ps and 0.1 ps.
+Note that the window holds at BC as at WC, although the real trees are faster there. A sender
+therefore pads its outputs at BC for a neighbour whose tree may be slower, and a receiver never
+relies on a faster one.
+
+A port that logic forms after a register, or that an input reaches through logic, cannot settle by
+650 ps. Such a port has a later arrival in the SDC's table, given once and used for the sender's
+output and the receiver's input alike, so each such cut splits the period between the logic in
+front of it and the logic behind it. The splits follow the depths that synthesis of each unit alone
+gave on either side. A registered output under a deep clock tree gets a later arrival too. No port
+is asked for earlier than 650 ps, because an output that settles well before that at WC cannot
+also hold until 200 ps at BC. The listed ports are:
+
+- the busy lines of every unit (1,000), which meet in an OR between the units before the register
+  file (1,100);
+- in ``car_top``: the token push (1,350) and pop (1,150), the token FIFO's full and empty flags
+  (700, decoded under the order group's tree of about 400 ps), the quad queue write (800) and its
+  data (1,550), the barycentric valid (800, under the 460 ps tree of ``car_bary``) and item
+  (1,500), the tile ready (1,000) and the output events (1,000);
+- in ``car_bin_top``: the read request readies (1,150), the chunk and data beat readies (1,800,
+  1,300), the read error (1,200), the tail reads (1,050 out, 1,800 and 2,000 back), the bank free
+  lines (700), the pass open and pass lines (1,400, 1,900), the replay start and bank (1,650,
+  1,700), the record and line readies (1,200, 1,100), the list ready (950) and the input ready
+  (900);
+- the APB read data and error (1,850), which the register files form in the access phase from
+  the address, so they take the 600 ps that the block's own constraints leave the host.
+
+The quad handshake between ``car_fine`` and the order group is not in the list: ``car_issue``
+takes the quad into a skid register and its ready comes from a flop. The table is checked whole
+by ``make block-timing`` (below).
 
 There is one timing exception:
 
@@ -191,8 +224,9 @@ There is one timing exception:
   tree synthesis. From there on recovery and removal are timed and repaired like any other check,
   so the figures in the table include them. The reset is timed to data pins at every step.
 
-Note that the 50 ps uncertainty also applies to hold. Short register-to-register paths then need
-hold buffers, and on the larger units these run to about a third of the cell count.
+Note that the 50 ps uncertainty also applies to hold. Short register-to-register paths and the
+outputs then need hold buffers, and on the larger units these run to about a third of the cell
+count.
 
 Equivalence
 -----------
@@ -300,50 +334,45 @@ are judged only by that run on ``car_regs``, where there are none.
    * - unit
      - routing part
      - cell part (of them lone-cell rules)
-     - run time (routing, cells)
+     - run time (cells)
    * - ``car_regs``
-     - 3,498
-     - 289 (261)
-     - 328 s, 49 s
+     - stopped at 120 s of processor time
+     - 293 (265)
+     - 30 s
    * - ``car_coarse``
-     - not finished
-     - 655 (615)
-     - -, 258 s
+     - stopped at 120 s of processor time
+     - 601 (561)
+     - 33 s
    * - ``car_fine``
-     - not finished
-     - 585 (545)
-     - -, 211 s
+     - stopped at 120 s of processor time
+     - 603 (565)
+     - 61 s
    * - ``car_setup``
-     - not finished
-     - 704 (659)
-     - -, 54 s
+     - stopped at 120 s of processor time
+     - 756 (709)
+     - 30 s
    * - ``car_order_group``
-     - not finished
-     - 434 (389)
-     - -, 351 s
+     - stopped at 120 s of processor time
+     - 400 (357)
+     - 19 s
    * - ``car_bary``
-     - not finished
-     - 723 (673)
-     - -, 22 s
+     - stopped at 120 s of processor time
+     - 728 (673)
+     - 22 s
    * - ``car_lod``
-     - not run
-     - 745 (685)
-     - -, 86 s
+     - stopped at 120 s of processor time
+     - 723 (663)
+     - 19 s
 
-The counts above are of the layouts in the results table below. The routing part of ``car_coarse``,
-``car_fine`` and ``car_order_group`` ran for 85 to 120 minutes on a machine shared with other
-jobs at a load of 20 to 50 and was stopped still in the V1 enclosure rules, less than halfway
-through the part, whose V1 rules took 209 s of its 341 s on ``car_regs``. It was not started on
-``car_lod``. On ``car_bary`` it was run with ``make drc`` and did not get past the first M3 rule.
-It grew to 11.0 GB and was killed by the machine's out-of-memory handler after 2,876 s. On
-``car_setup`` it ran within ``make pnr`` at this commit, before the part had its limit of
-processor time (``DRC_ROUTING_CPU_S``), and we stopped it for time after 1,538 s at 4.6 GB, with
-17 of the part's 151 rules done (through V1.S.1), before the V1 enclosure rules. At the same time
-and also without the limit, the part finished on a layout of ``car_bin_front`` from the same RTL
-at 45 % utilization, in 1,908 s at up to 3.0 GB, with 38,920 violations in M4.S.3, M4.S.4,
-M4.S.5, M5.S.5, V1.S.4, V2.M3.AUX.2, V4.M5.AUX.2 and V5.M6.AUX.2. We did not check where each of
-them lies. Those units show the cell part alone, and ``make pnr`` fails on their missing
-reports.
+The counts above are of the layouts in the results table below. The routing part stopped at its
+limit of 120 s of processor time on every unit at this commit, ``car_regs`` included, whose
+earlier and smaller layout (before the port window added its output hold buffers) it checked in
+full: 3,498 violations of the rules below, in 328 s. The larger units had stopped in earlier runs
+too, still in the V1 enclosure rules after 85 to 120 minutes without a limit, and on ``car_bary``
+the part grew to 11.0 GB and was ended by the machine's out-of-memory handler. On a layout of
+``car_bin_front`` from an earlier RTL it finished without a limit in 1,908 s with 38,920
+violations in M4.S.3, M4.S.4, M4.S.5, M5.S.5, V1.S.4, V2.M3.AUX.2, V4.M5.AUX.2 and V5.M6.AUX.2,
+the rules listed below. ``make pnr`` fails on the missing routing reports.
 
 The violations found, with where they lie and why they stay:
 
@@ -374,6 +403,9 @@ The violations found, with where they lie and why they stay:
    * - LIG.S.4-5
      - inside ``DFFHQNx1_ASAP7_75t_R``, ``DFFHQNx2_ASAP7_75t_R`` and ``DFFHQNx3_ASAP7_75t_R``
      - library cells; the flops of every data register without reset
+   * - GATE.ACTIVE.S.4
+     - inside ``AO211x2_ASAP7_75t_R``, two in ``car_setup``
+     - a library cell, placed in this layout only
    * - V0.S.1
      - inside ``DFFASRHQNx1_ASAP7_75t_R``, ``TIEHIx1_ASAP7_75t_R`` and ``TIELOx1_ASAP7_75t_R``
      - library cells, as above
@@ -408,105 +440,189 @@ standard cells and macros, without fill.
      - macros
      - equivalence
    * - ``car_regs``
-     - 751.3
-     - 40.1
-     - 1,052.3
-     - 18.6
+     - 38.5
+     - 49.7
+     - 338.5
+     - 36.2
      - 0
-     - 3,787
+     - cell part 293, routing part stopped
      - 0
-     - 473
+     - 640
      - 0
      - equivalent
    * - ``car_setup``
-     - 406.7
-     - 71.1
-     - 985.5
-     - 14.2
+     - 93.0
+     - 85.0
+     - 320.7
+     - 32.8
      - 0
-     - cell part 704, routing part not finished
+     - cell part 756, routing part stopped
      - 0
-     - 37,727
+     - 43,071
      - 0
      - equivalent
    * - ``car_coarse``
-     - 523.0
-     - 58.1
-     - 1,316.6
-     - 12.8
+     - 94.3
+     - 68.9
+     - 335.1
+     - 20.6
      - 0
-     - cell part 655, routing part not finished
+     - cell part 601, routing part stopped
      - 0
-     - 17,776
+     - 19,952
      - 0
      - equivalent
    * - ``car_fine``
-     - 472.9
-     - 46.2
-     - 1,386.3
-     - 14.5
+     - 96.3
+     - 66.6
+     - 339.8
+     - 21.7
      - 0
-     - cell part 585, routing part not finished
+     - cell part 603, routing part stopped
      - 0
-     - 13,941
+     - 15,791
      - 0
      - equivalent
    * - ``car_order_group``
-     - 894.9
-     - 38.5
-     - 1,145.6
-     - 11.0
+     - 2.5
+     - 53.6
+     - 158.5
+     - 34.8
      - 0
-     - cell part 434, routing part not finished
+     - cell part 400, routing part stopped
      - 0
-     - 9,592
+     - 10,754
      - 20
      - equivalent
    * - ``car_bary``
-     - 462.5
-     - 11.0
-     - 1,199.9
-     - 11.3
+     - 70.5
+     - 57.7
+     - 380.5
+     - 28.4
      - 0
-     - cell part 723, routing part not finished
+     - cell part 728, routing part stopped
      - 0
-     - 60,977
+     - 68,558
      - 16
      - equivalent
    * - ``car_lod``
-     - 706.8
-     - 36.9
-     - 1,349.1
-     - 7.8
+     - 41.6
+     - 62.3
+     - 299.1
+     - 29.9
      - 0
-     - cell part 745, routing part not run
+     - cell part 723, routing part stopped
      - 0
-     - 44,477
+     - 50,000
      - 17
      - equivalent
 
-``car_setup`` was laid out again at this commit, after the unread and constant registers of the
-setup front end and edge unit were removed. ``car_bary`` was laid out earlier, after the depth
-change, and its RTL has not changed since. ``car_regs`` was laid out again after its sticky
-errors, interrupt and counters moved to the shared ``car_event_regs``, with the same steps. Its
-equivalence check passed and both DRC parts finished, the routing part in 107 s of processor time.
-The other four units were laid out from the RTL before these changes, and none of the files they
-contain has changed since.
+Every unit was laid out again at this commit with the port window and margins above, and every
+routed netlist is proved equal to its RTL with the same job. The worst WC setup slack is 2.5 ps
+(``car_order_group``, at the output events from the quad stream's ready) and the worst hold slack
+20.6 ps (``car_coarse``, BC). Setup slack is lower than in the layouts before the window, because
+an output must now settle by 650 ps, or by its later arrival, instead of 1,950 ps.
 
-The figures were measured by the steps of ``make pnr`` (``make layout-<unit>``,
-``make equiv-<unit>``, ``make drc-<unit>`` and ``make layout-table``) on the RTL named above, with
-3 cores for each layout (2 for ``car_fine`` and ``car_order_group``). Every unit is routed with
-every net routed, no router violation and positive setup and hold slack at WC and BC. The worst WC
-setup slack is 406.7 ps (``car_setup``) and the worst hold slack 7.8 ps (``car_lod``). All seven
-units are proved equal to their RTL with the same job. ``car_bary`` gave no answer in the first
-run at this commit (1,784 s of its 1,800 s, on a machine at a load of about 45, where the check
-left out its ladder of synthesis stages for time, memory or disk) and was proved in a second run
-of the same job with a budget of 3,600 s (``EQ_WALL_S``), which took 343 s.
+The window was reached in these runs, each from an empty folder with the steps of ``make pnr``:
 
-Run times and peak memory, with 3 cores for layout, on a machine shared with other jobs at a load of
-about 28 (about 45 for ``car_bary`` and 30 to 37 for ``car_setup``), so the times are only a
-guide. The DRC run
-times are in the DRC table above.
+- With repair to 0 ps of setup and 20 ps of hold, ``car_order_group`` ended at WC setup -1.84 ps
+  on ``tok_full_o`` with 2 router violations, ``car_coarse`` at BC hold -1.42 ps on ``tile_o``,
+  and ``car_setup`` with every slack positive. Detailed routing had taken up to 20 ps from the
+  slacks that repair left, so the margins became 20 ps and 40 ps.
+- ``car_order_group`` then missed on ``tok_full_o`` again (-1.59 ps) and, after that flag had its
+  700 ps, on ``tok_empty_o`` (-0.34 ps; one run between them had every slack positive and 2 router
+  violations on M5). Both flags are decoded from the token FIFO's counts under a clock tree of
+  about 400 ps, which its 20 macros make deep, so both have 700 ps.
+- ``car_bary`` ended at WC setup -76.58 ps on ``qq_we_o`` and -49.35 ps on ``bary_valid_o``,
+  both straight from registers under its clock tree of 460 ps, so both have 800 ps.
+- ``car_bin_front`` ended at BC hold -16.38 ps on ``s_axis_tready_o``, whose late input left hold
+  repair no setup slack at 800 ps, so the port has 900 ps.
+- ``car_bin_walk`` ended at BC hold -27.58 ps on ``unlisted_o``, which was then asked for by
+  450 ps: an output that settles well before 650 ps at WC cannot hold until 200 ps at BC, so no
+  port is asked for earlier than the default.
+
+Each change of an arrival was laid out again on both sides of its cut.
+
+Block timing
+------------
+
+``make block-timing`` times a whole block on the routed netlists and parasitics of its layout
+units. Synthesis writes the block's top with the units as boxes, which leaves only the gates
+between them (the OR of the busy lines, the bank-free compares), and the router's timer links it
+with every unit's ``6_final.v`` and reads each unit's ``6_final.spef`` under its instance. The
+clock is propagated through each unit's own tree from an ideal edge at the unit's clock pin, the
+wires between the units have no layout and count as ideal, and the block's own ports keep the
+window and later arrivals of ``syn/car_layout.sdc``. The reset is timed to the asynchronous pins.
+For each unit the report gives the worst setup and hold path at each corner through any of its
+ports, so every cut is timed with both of its sides as built, with the real skew between the
+units' trees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - through the ports of
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``car_regs``
+     - 49.4
+     - 50.1
+     - 343.1
+     - 35.7
+   * - ``car_setup``
+     - 111.9
+     - 104.1
+     - 341.9
+     - 42.9
+   * - ``car_coarse``
+     - 735.0
+     - 303.4
+     - 1,286.9
+     - 119.3
+   * - ``car_fine``
+     - 659.9
+     - 303.4
+     - 1,246.0
+     - 119.3
+   * - ``car_order_group``
+     - 45.3
+     - 127.1
+     - 316.0
+     - 53.9
+   * - ``car_bary``
+     - 413.9
+     - 381.3
+     - 1,236.9
+     - 138.8
+   * - ``car_lod``
+     - 672.2
+     - 357.2
+     - 1,245.3
+     - 124.4
+   * - whole block
+     - 45.3
+     - 50.1
+     - 316.0
+     - 22.9
+
+Every slack is positive. The worst setup path, +45.3 ps at WC, leaves ``car_order_group`` at the
+``m_axis_tlast_o`` port of the block, and the worst hold path, +22.9 ps at BC, is also at a port of
+the block. Between units the worst setup path runs from the issue register of
+``car_order_group`` into ``car_bary`` (+413.9 ps at WC), and the worst hold path from
+``car_coarse`` into ``car_fine`` (+119.3 ps at BC). The quad handshake between ``car_fine`` and
+``car_issue`` is inside these figures on both sides of its cut. The run took 281 s.
+
+The first run took the block's ports from the synthesis constraints (``syn/car_top.sdc``, inputs
+from 50 ps after the ideal edge) and failed hold at three input ports, by up to 99.9 ps at
+``pwdata_i``, because the units had been laid out for inputs that change no earlier than 200 ps.
+The block's ports now keep the units' window.
+
+``car_bin_top`` cannot be timed this way, because ``car_bin_list`` has no routed netlist. Its cuts
+are met only as budgets, each side against the window in its own layout.
+
+Run times and peak memory, with 3 cores for each layout and up to six layouts at a time on this
+8-core machine, so the times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -516,44 +632,40 @@ times are in the DRC table above.
      - layout
      - equivalence
    * - ``car_regs``
-     - 4 s, 0.2 GB
-     - 97 s, 0.4 GB
+     - 3 s, 0.2 GB
+     - 87 s, 0.4 GB
      - 3 s, 0.1 GB
    * - ``car_setup``
-     - 65 s, 1.2 GB
-     - 598 s, 3.5 GB
-     - 262 s, 3.9 GB
+     - 70 s, 1.2 GB
+     - 899 s, 3.8 GB
+     - 233 s, 3.9 GB
    * - ``car_coarse``
-     - 220 s, 0.7 GB
-     - 1,791 s, 1.7 GB
-     - 231 s, 2.5 GB
+     - 32 s, 0.8 GB
+     - 299 s, 1.8 GB
+     - 125 s, 2.4 GB
    * - ``car_fine``
-     - 86 s, 0.5 GB
-     - 474 s, 1.4 GB
-     - 100 s, 1.3 GB
+     - 35 s, 0.6 GB
+     - 437 s, 1.5 GB
+     - 89 s, 1.3 GB
    * - ``car_order_group``
-     - 19 s, 0.2 GB
-     - 262 s, 0.9 GB
-     - 27 s, 0.3 GB
+     - 4 s, 0.2 GB
+     - 182 s, 1.0 GB
+     - 7 s, 0.4 GB
    * - ``car_bary``
-     - 37 s, 1.9 GB
-     - 458 s, 5.4 GB
-     - 343 s, 4.8 GB (second run)
+     - 90 s, 2.0 GB
+     - 1,765 s, 5.8 GB
+     - 404 s, 4.8 GB
    * - ``car_lod``
-     - 399 s, 1.3 GB
-     - 3,700 s, 3.7 GB
-     - 341 s, 3.6 GB
+     - 54 s, 1.4 GB
+     - 825 s, 4.2 GB
+     - 198 s, 4.0 GB
 
 Binner
 ------
 
-The binner's units are laid out with the steps, config and constraints above. The front end was
-laid out again at this commit, after the trimming of the shared edge unit and the later move of
-an ended pass's counts in its pass control. The register file and bin walk were laid out after
-the split of the front end and walk into their stage files and the move of the register file's
-error and counter blocks to ``car_event_regs``, as was the last attempt at the list. The write group, replay and read port were laid out before those
-merges, which changed for them only package types and a function that they do not use, and their
-routed netlists were checked again against the RTL of this commit.
+The binner's units are laid out with the steps, config and constraints above. Every unit but the
+list was laid out again at this commit, with the port window and the later arrivals of the
+binner's cuts.
 
 One setting depends on the unit: the core utilization is lowered for a unit with many macros so
 that its rows of macros, with their channels, fit inside the 30 um margin. ``car_bin_list`` holds
@@ -618,36 +730,36 @@ fewer unused bits. That is a change of the list's RTL.
      - macros
      - equivalence
    * - ``car_bin_regs``
-     - 563.5
-     - 39.7
-     - 952.0
-     - 16.8
+     - 54.5
+     - 78.9
+     - 336.7
+     - 30.6
      - 0
-     - cell part 487, routing part stopped
+     - cell part 491, routing part stopped
      - 0
-     - 1,610
+     - 2,000
      - 0
      - equivalent
    * - ``car_bin_front``
-     - 476.9
-     - 38.7
-     - 1,128.5
-     - 14.5
+     - 47.5
+     - 69.3
+     - 131.0
+     - 20.6
      - 0
-     - cell part 617, routing part stopped
+     - cell part 609, routing part stopped
      - 0
-     - 7,038
+     - 8,018
      - 6
      - equivalent
    * - ``car_bin_walk``
-     - 579.2
-     - 48.0
-     - 1,442.7
-     - 15.5
+     - 96.9
+     - 64.3
+     - 350.0
+     - 29.5
      - 0
-     - cell part 553, routing part stopped
+     - cell part 528, routing part stopped
      - 0
-     - 5,810
+     - 6,675
      - 0
      - equivalent
    * - ``car_bin_list``
@@ -655,43 +767,43 @@ fewer unused bits. That is a change of the list's RTL.
      - -
      - -
      - -
-     - not routed, 9,997 left
+     - not laid out again
      - not run
      - -
      - -
      - 128
      - not run
    * - ``car_bin_wr_group``
-     - 953.0
-     - 68.5
-     - 1,130.8
-     - 14.7
+     - 25.8
+     - 55.3
+     - 217.7
+     - 25.7
      - 0
-     - cell part 415, routing part stopped
+     - cell part 404, routing part stopped
      - 0
-     - 2,493
+     - 3,365
      - 0
      - equivalent
    * - ``car_bin_replay``
-     - 395.4
-     - 29.1
-     - 845.1
-     - 15.2
+     - 51.2
+     - 56.7
+     - 314.8
+     - 20.6
      - 0
-     - cell part 570, routing part stopped
+     - cell part 605, routing part stopped
      - 0
-     - 6,709
+     - 7,466
      - 14
      - equivalent
    * - ``car_bin_axi_rd``
-     - 809.5
-     - 39.0
-     - 1,065.7
-     - 14.1
+     - 64.7
+     - 54.3
+     - 266.4
+     - 16.6
      - 0
-     - cell part 380, routing part stopped
+     - cell part 416, routing part stopped
      - 0
-     - 3,142
+     - 3,347
      - 11
      - equivalent
 
@@ -707,40 +819,39 @@ binner are checked by the router's own count alone.
      - routing part
      - run time (cells)
    * - ``car_bin_regs``
-     - 487 (451)
+     - 491 (455)
      - stopped at 120 s of processor time
-     - 104 s
+     - 45 s
    * - ``car_bin_front``
-     - 617 (571)
+     - 609 (563)
      - stopped at 120 s of processor time
-     - 34 s
+     - 62 s
    * - ``car_bin_walk``
-     - 553 (515)
+     - 528 (493)
      - stopped at 120 s of processor time
-     - 102 s
+     - 43 s
    * - ``car_bin_list``
      - not run
      - not run
      - -
    * - ``car_bin_wr_group``
-     - 415 (373)
+     - 404 (357)
      - stopped at 120 s of processor time
-     - 50 s
+     - 29 s
    * - ``car_bin_replay``
-     - 570 (519)
-     - stopped at 120 s of processor time
-     - 38 s
-   * - ``car_bin_axi_rd``
-     - 380 (333)
+     - 605 (553)
      - stopped at 120 s of processor time
      - 49 s
+   * - ``car_bin_axi_rd``
+     - 416 (369)
+     - stopped at 120 s of processor time
+     - 30 s
 
 The cell part found the rules of the rasterizer's units and no other: the lone-cell rules listed
 above, and LIG.LISD.S.7, LIG.S.4-5, LIG.SDT.S.8 and V0.S.1 inside the tie cells and flops.
 
-Run times and peak memory, with 3 cores for layout, two layouts at a time on a machine shared with
-other jobs at a load of 20 to 55. ``car_bin_front`` was laid out again alone, at a load of about
-30.
+Run times and peak memory, with 3 cores for layout, up to six layouts at a time on this 8-core
+machine, so the times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -750,52 +861,52 @@ other jobs at a load of 20 to 55. ``car_bin_front`` was laid out again alone, at
      - layout
      - equivalence
    * - ``car_bin_regs``
-     - 4 s, 0.2 GB
-     - 205 s, 0.4 GB
-     - 24 s, 0.3 GB
+     - 5 s, 0.2 GB
+     - 133 s, 0.4 GB
+     - 8 s, 0.3 GB
    * - ``car_bin_front``
-     - 5 s, 0.3 GB
-     - 63 s, 0.8 GB
-     - 14 s, 0.9 GB
+     - 18 s, 0.3 GB
+     - 232 s, 0.9 GB
+     - 37 s, 0.9 GB
    * - ``car_bin_walk``
-     - 12 s, 0.3 GB
-     - 288 s, 0.7 GB
-     - 150 s, 1.0 GB
+     - 11 s, 0.3 GB
+     - 255 s, 0.7 GB
+     - 56 s, 1.0 GB
    * - ``car_bin_list``
-     - 56 s, 0.7 GB
-     - not routed
-     - not run
+     - -
+     - not laid out again
+     - -
    * - ``car_bin_wr_group``
-     - 3 s, 0.2 GB
-     - 127 s, 0.5 GB
-     - 17 s, 0.3 GB
+     - 4 s, 0.2 GB
+     - 182 s, 0.5 GB
+     - 7 s, 0.3 GB
    * - ``car_bin_replay``
-     - 3 s, 0.2 GB
-     - 114 s, 0.9 GB
-     - 33 s, 0.6 GB
+     - 11 s, 0.2 GB
+     - 228 s, 0.9 GB
+     - 16 s, 0.5 GB
    * - ``car_bin_axi_rd``
-     - 2 s, 0.2 GB
-     - 98 s, 0.5 GB
-     - 9 s, 0.2 GB
+     - 4 s, 0.2 GB
+     - 136 s, 0.5 GB
+     - 5 s, 0.2 GB
 
 Known issues
 ------------
 
 - ``car_bin_list`` does not route (section `Binner`_), so it has no equivalence or DRC result and
   the binner is not released.
-- On every binner unit the routing part of the KLayout DRC stopped at its limit of 120 s of
-  processor time.
-- Both parts of the KLayout DRC finished on ``car_regs`` only. On the other units the routing part did
-  not finish or was not run, so their wires and vias are checked by the router's own count alone,
-  and ``make pnr`` fails on their missing reports. Interactions between neighbouring cells are
-  judged only on ``car_regs``. The cell part of ``car_lod`` was run by the commands of
-  ``syn/drc.sh`` outside ``make``, without the routing part. On ``car_bary`` the routing part
-  ran out of memory in the M3 rules, and on ``car_setup`` it was stopped for time in the V1
-  rules.
-- The first equivalence check of ``car_bary`` ran out of its 1,800 s with no answer, at this
-  commit as at the one before; its second run proved it.
+- The routing part of the KLayout DRC stopped at its limit on every unit at this commit, so the
+  wires and vias are checked by the router's own count alone, and ``make pnr`` fails on the
+  missing routing reports. Interactions between neighbouring cells were judged in full only on an
+  earlier layout of ``car_regs``.
 - LVS is not run (see above).
 - The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
-  Each unit is laid out alone, with the port constraints above standing in for its neighbours.
+  Each unit is laid out alone, with the port window standing in for its neighbours. The block
+  timing joins the routed units with an ideal edge at each unit's clock pin and ideal wires
+  between them, so a top-level clock tree and the wires between the units are not timed.
+- The port window takes a neighbour's clock tree to be 150 ps deep, while the trees of
+  ``car_order_group`` and ``car_bary`` came to about 400 ps and 460 ps, so four of their
+  registered outputs have later arrivals. The block timing, with every tree as built, has every
+  slack positive.
+- ``car_bin_top`` is not timed at the block level, because ``car_bin_list`` has no routed netlist.
 - The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
   built, so short register-to-register paths take many hold buffers.

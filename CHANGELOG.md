@@ -22,6 +22,13 @@
 - The routing part of the KLayout DRC stops at 120 s of processor time, what it took on
   `car_regs`, and the layout table names a part that stopped.
 
+- `make block-timing`: a whole block timed at both corners on the routed netlists and
+  parasitics of its layout units, through every cut with both of its sides as built
+  (`doc/layout.rst`, section Block timing). It runs on `car_top`; `car_bin_top` waits for a routed
+  `car_bin_list`.
+- Texture tests `perf_pairs` and `perf_split`, which time resident runs of mixed requests against
+  the sum of max(beats, passes).
+
 ### Changed
 
 - The setup front end and the binner's front end share one packet parser (`car_packet_parse`),
@@ -40,6 +47,18 @@
   the gamma, cull mode and winding that the edge record carries (`doc/setup.rst`). `car_setup` and
   `car_bin_front`, which shares the edge unit, are laid out again (`doc/layout.rst`).
 
+- `car_issue` takes its quads through the shared skid register, so the quad ready that `car_fine`
+  sees comes from a flop and no cycle runs through both units.
+- The issue point, order queues and token FIFO form `car_order_group`, and the binner's write
+  port and bank state `car_bin_wr_group`, modules that the tops instantiate, so each block's
+  hierarchy is the set of its layout units.
+- Layout constraints: both sides of every cut keep to one port window (a change no earlier than
+  200 ps and an arrival by 650 ps after the ideal edge), with a listed later arrival for each port
+  that logic forms, and setup and hold are repaired to margins of 20 ps and 40 ps. Every unit but
+  `car_bin_list` is laid out again with them (`doc/layout.rst`).
+- The texture unit's input holds four requests, and its credit loops are sized for a one-cycle
+  stall behind a FIFO's output register.
+
 ### Fixed
 
 - The binner front end's pass control missed the clock in unit synthesis by up to 162.9 ps, from
@@ -53,6 +72,16 @@
 - Depth no longer overflows where z_1 - z_0 or z_2 - z_0 lies beyond the FP32 range: `car_bary`
   forms it from the shares e_i z_i and saturates an infinity at a helper pixel, and setup passes
   z through instead of the differences (`depth_range` passes).
+
+- `make pnr` fails a unit on a negative setup or hold slack at either corner, an unrouted net or
+  a router violation, not only on a missing report.
+- The single-quad rate test checks three cycles a triangle in every mode, not only without uv
+  sets.
+- Two resident request mixes of the texture unit took more than the sum of max(beats, passes):
+  three-beat requests behind one-cycle requests, and probes split at a repeat edge.
+- The interface specifications say when flags and counters land behind earlier work, which rule
+  wins between rejection and culling, what a flushing bank and an ended replay are, what a run of
+  texture requests costs and that a read burst may pause.
 
 ## 1.0
 

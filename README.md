@@ -143,9 +143,10 @@ Each figure names the make target that measured it. The requirement is given bes
 | worst slack at 400 MHz, slow corner, whole design, balanced goal | WNS 0, TNS 0, worst endpoint +31.5 ps | 2,500 ps clock | `make synth` |
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +81.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 135,840 um2, 894,223 cells, 3,266 flops with reset and 194,932 without | none | `make synth` |
-| layout of every unit at 400 MHz, WC and BC | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +406.7 ps, worst hold +7.8 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | all seven units proved equal with the same job (`car_bary` at its second run) | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | both parts finished on `car_regs` (3,787 violations); the cell part alone on the other units, whose routing part did not finish or was not run; every violation lies in a library cell, a via definition or an M4 or M5 wire, each listed with its rule and reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +2.5 ps, worst hold +20.6 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| the whole block timed on its routed units, every cut with both sides as built | every slack positive: worst setup +45.3 ps (WC), worst hold +50.1 ps at WC and +22.9 ps at BC | no negative slack | `make block-timing` |
+| equivalence of each routed unit with its RTL | all seven units proved equal with the same job | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | the cell part on every unit (293 to 756 violations, each inside a library cell or a via definition); the routing part stopped at its limit on every unit; each rule listed with its reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,267 of 1,297), 99.1% of branches (418 of 422), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 81 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test of all three blocks (two control rows in the FIFO, which has no data line; no control line in the texture log2 block, no data line in the texture top) | 72 killed, 7 proved equivalent, 2 waived (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -187,34 +188,36 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 751.3 | 40.1 | 1,052.3 | 18.6 | 0 | 3,787 | 0 | 473 | 0 | equivalent |
-| car_coarse | 523.0 | 58.1 | 1,316.6 | 12.8 | 0 | cell part 655, routing part not finished | 0 | 17,776 | 0 | equivalent |
-| car_fine | 472.9 | 46.2 | 1,386.3 | 14.5 | 0 | cell part 585, routing part not finished | 0 | 13,941 | 0 | equivalent |
-| car_setup | 406.7 | 71.1 | 985.5 | 14.2 | 0 | cell part 704, routing part not finished | 0 | 37,727 | 0 | equivalent |
-| car_order_group | 894.9 | 38.5 | 1,145.6 | 11.0 | 0 | cell part 434, routing part not finished | 0 | 9,592 | 20 | equivalent |
-| car_bary | 462.5 | 11.0 | 1,199.9 | 11.3 | 0 | cell part 723, routing part not finished | 0 | 60,977 | 16 | equivalent |
-| car_lod | 706.8 | 36.9 | 1,349.1 | 7.8 | 0 | cell part 745, routing part not run | 0 | 44,477 | 17 | equivalent |
+| car_regs | 38.5 | 49.7 | 338.5 | 36.2 | 0 | cell part 293, routing part stopped | 0 | 640 | 0 | equivalent |
+| car_coarse | 94.3 | 68.9 | 335.1 | 20.6 | 0 | cell part 601, routing part stopped | 0 | 19,952 | 0 | equivalent |
+| car_fine | 96.3 | 66.6 | 339.8 | 21.7 | 0 | cell part 603, routing part stopped | 0 | 15,791 | 0 | equivalent |
+| car_setup | 93.0 | 85.0 | 320.7 | 32.8 | 0 | cell part 756, routing part stopped | 0 | 43,071 | 0 | equivalent |
+| car_order_group | 2.5 | 53.6 | 158.5 | 34.8 | 0 | cell part 400, routing part stopped | 0 | 10,754 | 20 | equivalent |
+| car_bary | 70.5 | 57.7 | 380.5 | 28.4 | 0 | cell part 728, routing part stopped | 0 | 68,558 | 16 | equivalent |
+| car_lod | 41.6 | 62.3 | 299.1 | 29.9 | 0 | cell part 723, routing part stopped | 0 | 50,000 | 17 | equivalent |
 
-`car_setup` was laid out again at this commit, after the unread and constant registers of the
-setup front end and edge unit were removed. `car_bary` was laid out earlier, after the depth
-change, and its RTL has not changed since. `car_regs` was laid out again after its error and
-counter blocks moved to the shared `car_event_regs`. The other four units were laid out from the
-RTL before these changes, and none of the files they contain has changed since.
+Every unit was laid out again at this commit with the port window of `syn/car_layout.sdc`: both
+sides of each cut keep a port signal from changing before 200 ps and have it settle by 650 ps
+after the ideal edge, or by a listed later arrival where logic forms it, at both corners
+(`doc/layout.rst`, section Constraints). The quad ready of `car_issue` comes from a flop, so the
+quad handshake is timed on both sides of its cut. `make block-timing` then times the whole block
+on the routed units with every clock tree as built: every slack is positive, worst setup
+45.3 ps, worst hold 50.1 ps at WC and 22.9 ps at BC.
 
-The binner's units are laid out the same way (`doc/layout.rst`, section Binner).
-`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. The KLayout DRC
-column gives the cell part, because the routing part stopped at its limit of 120 s of processor
-time on every binner unit.
+The binner's units are laid out the same way (`doc/layout.rst`, section Binner), all but the list
+again at this commit. `car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out
+together. In both tables the KLayout DRC column gives the cell part, because the routing part
+stopped at its limit of 120 s of processor time on every unit.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_bin_regs | 563.5 | 39.7 | 952.0 | 16.8 | 0 | cell part 487, routing part stopped | 0 | 1,610 | 0 | equivalent |
-| car_bin_front | 476.9 | 38.7 | 1,128.5 | 14.5 | 0 | cell part 617, routing part stopped | 0 | 7,038 | 6 | equivalent |
-| car_bin_walk | 579.2 | 48.0 | 1,442.7 | 15.5 | 0 | cell part 553, routing part stopped | 0 | 5,810 | 0 | equivalent |
-| car_bin_list | - | - | - | - | not routed, 9,997 left | not run | - | - | 128 | not run |
-| car_bin_wr_group | 953.0 | 68.5 | 1,130.8 | 14.7 | 0 | cell part 415, routing part stopped | 0 | 2,493 | 0 | equivalent |
-| car_bin_replay | 395.4 | 29.1 | 845.1 | 15.2 | 0 | cell part 570, routing part stopped | 0 | 6,709 | 14 | equivalent |
-| car_bin_axi_rd | 809.5 | 39.0 | 1,065.7 | 14.1 | 0 | cell part 380, routing part stopped | 0 | 3,142 | 11 | equivalent |
+| car_bin_regs | 54.5 | 78.9 | 336.7 | 30.6 | 0 | cell part 491, routing part stopped | 0 | 2,000 | 0 | equivalent |
+| car_bin_front | 47.5 | 69.3 | 131.0 | 20.6 | 0 | cell part 609, routing part stopped | 0 | 8,018 | 6 | equivalent |
+| car_bin_walk | 96.9 | 64.3 | 350.0 | 29.5 | 0 | cell part 528, routing part stopped | 0 | 6,675 | 0 | equivalent |
+| car_bin_list | - | - | - | - | not routed, 9,997 left in its last attempt, not laid out again | not run | - | - | 128 | not run |
+| car_bin_wr_group | 25.8 | 55.3 | 217.7 | 25.7 | 0 | cell part 404, routing part stopped | 0 | 3,365 | 0 | equivalent |
+| car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | cell part 605, routing part stopped | 0 | 7,466 | 14 | equivalent |
+| car_bin_axi_rd | 64.7 | 54.3 | 266.4 | 16.6 | 0 | cell part 416, routing part stopped | 0 | 3,347 | 11 | equivalent |
 
 ## Tile binner
 
@@ -264,9 +267,9 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +140.0 ps, 30,266.2 um2, 190,574 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +48.7 ps, 159 macros, 68,275.2 um2, 187,815 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
-| layout of every unit at 400 MHz, WC and BC | six of seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +395.4 ps, worst hold +14.1 ps); `car_bin_list` not routed, 9,997 violations left | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | six of seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps); `car_bin_list` not routed, 9,997 violations left in its last attempt | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | equivalence of each routed unit with its RTL | the six routed units proved equal | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on the six routed units (380 to 608 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on the six routed units (404 to 609 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | netlist with 159 register-file macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
@@ -351,20 +354,25 @@ models (`doc/tex_model.rst`).
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
-- The first equivalence check of `car_bary` ran out of its 1,800 s on a loaded machine, at this
-  commit as at the one before, and a second run proved it (`doc/layout.rst`).
 - The KLayout DRC of the platform's deck runs in two parts (`doc/layout.rst`), because the deck in
-  one run would take hours on every unit but `car_regs`. Both parts finished on `car_regs`. On the
-  other units the cell part finished but the routing part, which checks the router's wires and
-  vias, did not finish or was not run, so `make pnr` fails on their missing reports. Every
-  violation found lies inside a library cell (the tie cells and three flop types), inside a via
-  definition of the platform, or on M4 and M5 router wires under spacing rules that the router's
-  technology view does not carry, and none is fixed. Interactions between neighbouring cells are
-  judged only on `car_regs`. This was the second attempt at a DRC of every unit, so the miss is
-  listed and release 1.0 goes ahead with it. LVS is not run, because the platform has no LVS deck
-  or cell netlists and the macros exist only as LEF views.
-- The whole block is not laid out as one; each unit is laid out alone with its port constraints
-  standing in for its neighbours (`doc/layout.rst`).
+  one run would take hours on every unit. At this commit the cell part finished on every routed
+  unit and the routing part, which checks the router's wires and vias, stopped at its limit of
+  120 s of processor time on every unit, so `make pnr` fails on their missing reports. Every
+  violation found lies inside a library cell, inside a via definition of the platform, or on M4
+  and M5 router wires under spacing rules that the router's technology view does not carry, and
+  none is fixed. Interactions between neighbouring cells were judged in full only on an earlier
+  layout of `car_regs`. LVS is not run, because the platform has no LVS deck or cell netlists and
+  the macros exist only as LEF views.
+- The whole block is not laid out as one; each unit is laid out alone with the port window
+  standing in for its neighbours (`doc/layout.rst`). `make block-timing` joins the routed units
+  with an ideal clock edge at each unit's clock pin and ideal wires between them, so a top-level
+  clock tree and those wires are not timed.
+- The port window takes a neighbour's clock tree to be 150 ps deep. The trees of
+  `car_order_group` and `car_bary` came to about 400 ps and 460 ps, so four of their registered
+  outputs have later arrivals, each on both sides of its cut.
+- Binner: `car_bin_top` cannot be timed at the block level while `car_bin_list` has no routed
+  netlist, so the binner's cuts are met only as budgets, each side against the window in its own
+  layout.
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.

@@ -261,16 +261,15 @@ The setup weighting stage now stores none of these registers but one deliberate 
 fractions (Setup weighting stage, section Context store). The front end and edge unit store no
 constant bit, and no unread one but the 291 bits of gamma, cull mode and winding that the edge
 record carries to the weighting stage, which does not read them (Setup front end, section
-Sharing over three cycles). On the layout of this commit the reference of ``car_setup`` has
-45,782 register bits and the routed netlist 45,164, which leaves 618 without a partner: that copy
-(69 bits), those record bits (291), and merged copies in the front end and inside the shared FP32
-blocks. Before the front end was trimmed the reference had 46,005. The common job proved it in
-262 s.
+Sharing over three cycles). On the layout before the port window the reference of
+``car_setup`` had 45,782 register bits and the routed netlist 45,164, which left 618 without a
+partner: that copy (69 bits), those record bits (291), and merged copies in the front end and
+inside the shared FP32 blocks. The common job proves it, in 233 s at this commit.
 
 The reference of ``car_bin_front`` has 7,297 register bits and its routed netlist 6,898. Most of
 the 399 without a partner are bits of the shared edge unit that the binner does not read (264,
 gamma and the tile box, which the setup front end passes on) and constant bits of the bin-corner
-stage (98). The common job proved it in 14 s.
+stage (98). The common job proved it in 14 s then, and in 37 s at this commit.
 
 KLayout DRC
 -----------
@@ -702,7 +701,7 @@ from an empty folder with the steps of ``make layout-car_bin_list``:
    * - origins on the M4 grid and half an M5 pitch off it, so that no M5 track runs over the pins
      - 15 %, 30 um
      - about 18,900, not falling, when the run was stopped
-   * - in rows as for every other unit (this commit)
+   * - in rows as for every other unit (the last attempt, before the port window)
      - 25 %, 10 um
      - 9,997 after eleven passes, not falling, when the run was stopped
 

@@ -14,7 +14,7 @@
   (`make model`), its reference counts and pass order proved (`make formal`), and its tests,
   coverage block and mutation rows run in CI.
 - Layout, equivalence and KLayout DRC of the binner's units (`make pnr`), with the write port and
-  bank state laid out together (`syn/car_bin_wr_group.sv`). Six of the seven units are routed
+  bank state laid out together (`car_bin_wr_group`). Six of the seven units are routed
   with positive slack at both corners and proved equal to their RTL. `car_bin_list` does not
   route, so the binner is not released yet (`doc/layout.rst`).
 - `make netlist-sim-bin`: the binner's netlist with its register-file macros runs `smoke` and

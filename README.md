@@ -109,12 +109,12 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-`.ci/run` on a clean clone of the commit that brought the texture unit's last RTL change, with
-an empty `HOME`, on this 8-core machine with nothing else running, passed in 737 s (12.3
-minutes): lint, 202 tests under the simulator, elab, coverage of the three blocks, every proof
-and 81 mutation rows with their 7 equivalence proofs. A run of the same steps on a machine that
-other jobs loaded to 30 to 50 took 2,020 s, and there one cover task of `car_order`'s proof ran
-out of its 600 s limit.
+`.ci/run` on a clean clone of the commit with the last change of RTL and tests, with an empty
+`HOME`, on this 8-core machine, passed in 2,215 s (37 minutes): lint, 204 tests under the
+simulator, elab, coverage of the three blocks, every proof and 81 mutation rows with their 7
+equivalence proofs. Two layouts and a synthesis of the whole rasterizer ran beside it, and the
+texture data proof at depth 4 alone took 612 s of wall-clock time, against about 190 s when the
+machine is quiet. The last run with nothing else on the machine, at an earlier commit, took 737 s.
 
 ### Long tests
 
@@ -148,7 +148,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | the cell part on every unit (293 to 756 violations, each inside a library cell or a via definition); the routing part stopped at its limit on every unit; each rule listed with its reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,267 of 1,297), 99.1% of branches (418 of 422), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,272 of 1,302), 99.1% of branches (422 of 426), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 81 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test of all three blocks (two control rows in the FIFO, which has no data line; no control line in the texture log2 block, no data line in the texture top) | 72 killed, 7 proved equivalent, 2 waived (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
@@ -376,9 +376,9 @@ models (`doc/tex_model.rst`).
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
-- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. Run
-  on the texture lines of the list alone, the block reached 97.7% of lines (1,267 of 1,297),
-  99.1% of branches (418 of 422) and 41 of 41 cover points. The rows of the three generated
+- Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. It
+  reached 97.7% of lines (1,272 of 1,302), 99.1% of branches (422 of 426) and 41 of 41 cover
+  points. The rows of the three generated
   tables that are never asked for (the probe offsets with an index at or above the probe count,
   and the defaults of cases that list every index) are excluded with their reasons in
   `dv/coverage/exclusions.txt`.

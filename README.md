@@ -112,9 +112,9 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `.ci/run` on a clean clone of the commit with the last change of RTL and tests, with an empty
 `HOME`, on this 8-core machine, passed in 2,215 s (37 minutes): lint, 204 tests under the
 simulator, elab, coverage of the three blocks, every proof and 81 mutation rows with their 7
-equivalence proofs. Two layouts and a synthesis of the whole rasterizer ran beside it, and the
-texture data proof at depth 4 alone took 612 s of wall-clock time, against about 190 s when the
-machine is quiet. The last run with nothing else on the machine, at an earlier commit, took 737 s.
+equivalence proofs. The layout of `car_bary`, the block timing and the end of a synthesis of the
+whole rasterizer ran beside it, and the texture data proof at depth 4 alone took 612 s of
+wall-clock time, against 191 s in an earlier run on a less loaded machine. The last run with nothing else on the machine, at an earlier commit, took 737 s.
 
 ### Long tests
 

@@ -25,10 +25,12 @@ set_clock_uncertainty $uncertainty [get_clocks io_clk]
 # Latest arrival, in ps after the ideal edge, where a port is not driven straight from a register,
 # given alike for the sender's output and the receiver's input. Each such cut splits the period
 # between the logic in front of it and the logic behind it, in proportion to their depth in the
-# synthesis of each unit alone. A few registered outputs in front of long input paths are asked
-# for earlier than the default. The busy lines meet in an OR between the units, and the read data
-# and error of the APB port are formed in the access phase from the address, so they take the
-# 600 ps that the block's own constraints leave the host. The block's ports keep the same
+# synthesis of each unit alone. No port is asked for earlier than the default, because an output
+# that settles well before it at WC cannot also hold until port_early at BC. The token FIFO's
+# flags and the two valid lines of car_bary come from registers under clock trees of about 400
+# and 460 ps, so they are listed too. The busy lines meet in an OR between the units, and the read
+# data and error of the APB port are formed in the access phase from the address, so they take
+# the 600 ps that the block's own constraints leave the host. The block's ports keep the same
 # arrivals when the whole block is timed on its routed units.
 set late_arrival {
   car_top/prdata_o                    1850

@@ -97,6 +97,9 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
 - `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
   GDS in two parts and the layout table, for every unit of both blocks in turn (`UNIT=car_lod` or
   `UNIT=bin_list` for one). It runs outside CI (`doc/layout.rst`).
+- `make block-timing BLOCK=car_top`: the whole block timed at both corners on the routed netlists
+  and parasitics of its layout units from `make pnr`, through every cut between them, outside CI
+  (`doc/layout.rst`, section Block timing).
 
 Which tool runs each step is written in `tools/README.rst`.
 

@@ -238,7 +238,7 @@ BLOCK_DIR = $(BUILD)/block/$(BLOCK)
 
 block-timing:
 	mkdir -p $(BLOCK_DIR)
-	$(call block_top_cmd,$(BLOCK_DIR)/top.v,$(BLOCK),$(foreach pair,$(BLOCK_UNITS_$(BLOCK)),$(word 2,$(subst :, ,$(pair)))))
+	$(call block_top_cmd,$(BLOCK_DIR),$(BLOCK),$(foreach pair,$(BLOCK_UNITS_$(BLOCK)),$(word 2,$(subst :, ,$(pair)))))
 	BLOCK_TOP=$(BLOCK) DESIGN_NAME=$(BLOCK) BLOCK_NETLIST=$(BLOCK_DIR)/top.v \
 	  BLOCK_UNITS="$(BLOCK_UNITS_$(BLOCK))" BLOCK_SDC=syn/car_layout.sdc PNR_DIR=$(BUILD)/pnr \
 	  REPORT=$(BLOCK_DIR)/timing.txt \

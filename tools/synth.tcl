@@ -42,14 +42,22 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
+# SYNTH_BOXES names modules to keep as black boxes, such as the layout units under a block's top
+set boxes {}
+if {[info exists ::env(SYNTH_BOXES)]} {
+  foreach box $::env(SYNTH_BOXES) {
+    lappend boxes -blackbox $box
+  }
+}
+
 set_design_rules -same_polarity
 if {$rams eq "macros"} {
   # The RAM wrapper instantiates the register-file macros, which stay cells of the netlist.
-  read_rtl -top $top -include $root/rtl -define CAR_RAM_MACROS {*}$sources
+  read_rtl -top $top -include $root/rtl -define CAR_RAM_MACROS {*}$boxes {*}$sources
 } else {
   # RAMs above 4,096 bits become register-file macros in layout; here they are cut to one word.
   set_memory_limit -mock 4096
-  read_rtl -top $top -include $root/rtl {*}$sources
+  read_rtl -top $top -include $root/rtl {*}$boxes {*}$sources
 }
 link_design $top
 if {$top in {car_top car_bin_top car_tex_top}} {

@@ -76,12 +76,12 @@ pnr_cmd = rm -rf $(1) && mkdir -p $(call pnr_results,$(1),$(2)) $(1)/logs && \
 eq_cmd = tools/eqcheck.sh $(2) $(3) $(1)
 
 # BLOCK TIMING
-# The top of a block with its layout units as boxes. The boxes keep their parameters in the netlist,
-# which the timer does not take, and every one is the unit's default, as laid out, so they are
-# dropped. $(1) netlist, $(2) top, $(3) units
-block_top_cmd = gatesyn tools/block_top.tcl $(CURDIR) $(1).boxed $(2) $(3) > $(1).log 2>&1 || \
-  { tail -20 $(1).log; exit 1; } ; \
-  perl -pe 's/^(\s+\w+) \#\(.*\) (\w+) \($$/$$1 $$2 (/' $(1).boxed > $(1)
+# The top of a block with its layout units as boxes, by the synthesis script in the macro mode. The
+# boxes keep their parameters in the netlist, which the timer does not take, and every one is the
+# unit's default, as laid out, so they are dropped. $(1) output folder, $(2) top, $(3) units
+block_top_cmd = SYNTH_RAMS=macros SYNTH_BOXES="$(3)" gatesyn tools/synth.tcl $(CURDIR) $(1) $(SYNTH_THREADS) $(2) \
+  > $(1)/top.log 2>&1 || { tail -20 $(1)/top.log; exit 1; } ; \
+  perl -pe 's/^(\s+\w+) \#\(.*\) (\w+) \($$/$$1 $$2 (/' $(1)/$(2).v > $(1)/top.v
 
 # Timing of the block on its routed units, with the variables of syn/block_timing.tcl set. $(1) log
 block_timing_cmd = laypnr -no_init -exit syn/block_timing.tcl > $(1) 2>&1; rc=$$?; \

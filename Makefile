@@ -149,11 +149,16 @@ clean:
 tools-check:
 	@$(tools_check_cmd)
 
-# Synthesis and timing at the slow corner, whole design or one unit (SYNTH_TOP=car_bary)
+# Synthesis and timing at the slow corner of every block in turn, or of one top or unit
+# (SYNTH_TOP=car_bary). A block or unit fails on a negative setup slack.
 SYNTH_TOP ?= car_top
+SYNTH_BLOCKS := car_top car_bin_top car_tex_top
+SYNTH_LIST := $(if $(filter command line,$(origin SYNTH_TOP)),$(SYNTH_TOP),$(SYNTH_BLOCKS))
 
-synth:
-	$(call synth_cmd,$(BUILD)/synth_$(SYNTH_TOP),$(SYNTH_TOP))
+synth: $(addprefix synth-,$(SYNTH_LIST))
+
+synth-%:
+	$(call synth_cmd,$(BUILD)/synth_$*,$*)
 
 # The same with the RAMs above 4,096 bits on the register-file macros, timed with them
 .PHONY: synth-macros
@@ -184,20 +189,45 @@ netlist-sim-bin: $(BIN_NETLIST_DIR)/car_bin_top.v
 	$(call netlist_sim_cmd,$<,dv/bin/netlist.f,car_bin_tb,$(TEST),$(BIN_NETLIST_DIR)/sim_$(TEST).log)
 	$(call netlist_sim_cmd,$<,dv/sys/netlist.f,$(SYS_TOP),$(SYS_TEST),$(BIN_NETLIST_DIR)/sim_$(SYS_TEST).log)
 
-# Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs) or of every unit in
-# turn, then the layout table. Not run in CI.
+# Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs), or of every unit
+# of every block, a few at a time, with the netlist tests and the block timing of each block. Not
+# run in CI.
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod \
   car_bin_regs car_bin_front car_bin_walk car_bin_list car_bin_wr_group car_bin_replay car_bin_axi_rd
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
+PNR_WHOLE := $(if $(filter command line,$(origin UNIT)),,yes)
+
+# Layouts at a time. Each takes PNR_CORES cores and up to about 6 GB; the longest start first.
+PNR_JOBS ?= 3
+PNR_LONGEST := car_bary car_bin_list car_setup car_lod car_fine car_coarse
+PNR_ORDER := $(filter $(PNR_LIST),$(PNR_LONGEST)) $(filter-out $(PNR_LONGEST),$(PNR_LIST))
+
+# The netlist tests of every block, and the timing of every block on its routed units
+# (instance:unit pairs, for make block-timing too)
+PNR_NETLIST_TESTS := netlist-sim netlist-sim-bin
+BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fine:car_fine \
+  u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
+BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \
+  u_list:car_bin_list u_wr_group:car_bin_wr_group u_replay:car_bin_replay u_axi_rd:car_bin_axi_rd
+PNR_BLOCKS := $(foreach block,car_top car_bin_top car_tex_top,$(if $(BLOCK_UNITS_$(block)),$(block)))
+PNR_CHECKS := $(if $(PNR_WHOLE),$(PNR_NETLIST_TESTS) $(addprefix pnr-block-,$(PNR_BLOCKS)))
 
 # DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts
 DRC_MODE ?= parts
 drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
 
-.PHONY: pnr equiv drc layout-table
+.PHONY: pnr pnr-units equiv drc layout-table
 
-pnr: $(addprefix pnr-,$(PNR_LIST))
-	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
+# The table and the block timings are printed even when a unit fails, and then make pnr fails
+pnr:
+	+$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-units; rc=$$?; \
+	python3 syn/layout_table.py $(BUILD) $(PNR_LIST) || rc=1; \
+	for block in $(if $(PNR_WHOLE),$(PNR_BLOCKS)); do \
+	  echo "$$block: $$(cat $(BUILD)/block/$$block/result.txt 2>/dev/null || echo 'block timing not run')"; \
+	done; \
+	exit $$rc
+
+pnr-units: $(addprefix pnr-,$(PNR_ORDER)) $(PNR_CHECKS)
 
 .NOTINTERMEDIATE: layout-%
 
@@ -228,19 +258,28 @@ layout-table:
 # Timing of a whole block (BLOCK=car_top or car_bin_top) on the routed units of make pnr, across the
 # cuts between them. Not run in CI.
 BLOCK ?= car_top
-BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fine:car_fine \
-  u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
-BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \
-  u_list:car_bin_list u_wr_group:car_bin_wr_group u_replay:car_bin_replay u_axi_rd:car_bin_axi_rd
-BLOCK_DIR = $(BUILD)/block/$(BLOCK)
 
 .PHONY: block-timing
 
+# $(1) block. The result line records the outcome for the summary of make pnr.
+define block_timing_run
+	rm -rf $(BUILD)/block/$(1) && mkdir -p $(BUILD)/block/$(1)
+	$(call block_top_cmd,$(BUILD)/block/$(1),$(1),$(foreach pair,$(BLOCK_UNITS_$(1)),$(word 2,$(subst :, ,$(pair)))))
+	( export BLOCK_TOP=$(1) DESIGN_NAME=$(1) BLOCK_NETLIST=$(BUILD)/block/$(1)/top.v \
+	    BLOCK_UNITS="$(BLOCK_UNITS_$(1))" BLOCK_SDC=syn/car_layout.sdc PNR_DIR=$(BUILD)/pnr \
+	    REPORT=$(BUILD)/block/$(1)/timing.txt; \
+	  $(call block_timing_cmd,$(BUILD)/block/$(1)/timing.log) ); rc=$$?; \
+	  cat $(BUILD)/block/$(1)/timing.txt; \
+	  if [ $$rc -eq 0 ]; then echo "block timing passed" > $(BUILD)/block/$(1)/result.txt; \
+	  else echo "block timing failed, see $(BUILD)/block/$(1)/timing.txt" > $(BUILD)/block/$(1)/result.txt; fi; \
+	  exit $$rc
+endef
+
 block-timing:
-	mkdir -p $(BLOCK_DIR)
-	$(call block_top_cmd,$(BLOCK_DIR),$(BLOCK),$(foreach pair,$(BLOCK_UNITS_$(BLOCK)),$(word 2,$(subst :, ,$(pair)))))
-	BLOCK_TOP=$(BLOCK) DESIGN_NAME=$(BLOCK) BLOCK_NETLIST=$(BLOCK_DIR)/top.v \
-	  BLOCK_UNITS="$(BLOCK_UNITS_$(BLOCK))" BLOCK_SDC=syn/car_layout.sdc PNR_DIR=$(BUILD)/pnr \
-	  REPORT=$(BLOCK_DIR)/timing.txt \
-	  $(call block_timing_cmd,$(BLOCK_DIR)/timing.log)
-	cat $(BLOCK_DIR)/timing.txt
+	$(call block_timing_run,$(BLOCK))
+
+# Inside make pnr a block is timed once the layouts of its units are done
+$(foreach block,$(PNR_BLOCKS),$(eval pnr-block-$(block): $(foreach pair,$(BLOCK_UNITS_$(block)),layout-$(word 2,$(subst :, ,$(pair))))))
+
+pnr-block-%:
+	$(call block_timing_run,$*)

@@ -74,10 +74,13 @@ def klayout_drc(work, failures, unit):
     return ", ".join(parts)
 
 
-def equivalence(path):
+def equivalence(path, unit, failures):
+    # Only a proof counts
     result = path.read_text().strip()
     if not result:
         raise ValueError(f"{path} is empty")
+    if result != "equivalent":
+        failures.append(f"{unit}: equivalence {result}")
     return result
 
 
@@ -105,7 +108,7 @@ def unit_row(build, unit, failures):
         cells[4],
         None if area is None else f"{area:.0f}",
         None if macros is None else str(macros),
-        read(equivalence, build / "eq" / unit / "result.txt"),
+        read(equivalence, build / "eq" / unit / "result.txt", unit, failures),
     ]
     return [unit] + cells[:4] + ["missing" if value is None else value for value in values]
 

@@ -28,7 +28,16 @@ synth_cmd = mkdir -p $(1) && \
   { gatesyn tools/synth.tcl $(CURDIR) $(1) $(shell nproc) $(2) 2>&1; echo $$? >$(1)/synth.status; } | \
   tee $(1)/synth.log && [ "$$(cat $(1)/synth.status)" = 0 ] && \
   { [ $(2) != car_top ] && [ $(2) != car_bin_top ] && [ $(2) != car_tex_top ] || \
-    { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; }
+    { tools/synth_table.py $(1)/synth.log $(1)/$(2).v $(2) >$(1)/units.txt && cat $(1)/units.txt; }; } && \
+  $(call synth_setup_check,$(1)/synth.log,$(2))
+
+# The first wns line of the log is the setup figure (report_wns -max). Hold is left to layout,
+# because synthesis sees ideal clocks. $(1) log, $(2) top
+synth_setup_check = wns=$$(sed -n 's/^[[:space:]]*wns \(-\{0,1\}[0-9.]\{1,\}\)[[:space:]]*$$/\1/p' $(1) | head -n 1); \
+  if [ -z "$$wns" ]; then echo "synthesis of $(2): no setup wns line in $(1)"; exit 1; fi; \
+  if awk -v wns="$$wns" 'BEGIN { exit !(wns < 0) }'; then \
+    echo "synthesis of $(2): negative setup slack, wns $$wns ps"; exit 1; fi; \
+  echo "synthesis of $(2): setup wns $$wns ps"
 
 # Synthesis with the register-file macros kept as cells, timed with them. $(1) output folder,
 # $(2) top module. A top also gets its per-unit table, with the macros counted per unit.
@@ -55,8 +64,8 @@ coverage_long_cmd = COVERAGE_SCALE=100 COVERAGE_TIMEOUT=0 COVERAGE_REPORT=off to
 
 # LAYOUT
 # The stock flow's make on the router. $(1) work folder, $(2) module
-PNR_CORES ?= 4
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_CORES ?= 3
+pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(1) UNIT=$(2) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr)
 pnr_results = $(CURDIR)/$(1)/results/asap7/$(2)/base
 

@@ -164,7 +164,7 @@ synth-macros:
 # Whole-design netlist with the register-file macros, and one top-level test on it from X
 NETLIST_DIR := $(BUILD)/netlist
 
-.PHONY: netlist-sim netlist-sim-bin
+.PHONY: netlist-sim netlist-sim-bin netlist-sim-tex
 
 $(NETLIST_DIR)/car_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car.f tools/synth.tcl
 	$(call synth_macros_cmd,$(NETLIST_DIR),car_top)
@@ -183,6 +183,15 @@ $(BIN_NETLIST_DIR)/car_bin_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car_bin.f t
 netlist-sim-bin: $(BIN_NETLIST_DIR)/car_bin_top.v
 	$(call netlist_sim_cmd,$<,dv/bin/netlist.f,car_bin_tb,$(TEST),$(BIN_NETLIST_DIR)/sim_$(TEST).log)
 	$(call netlist_sim_cmd,$<,dv/sys/netlist.f,$(SYS_TOP),$(SYS_TEST),$(BIN_NETLIST_DIR)/sim_$(SYS_TEST).log)
+
+# The texture unit's netlist with its register-file macros, and one texture test (TEST) on it from X
+TEX_NETLIST_DIR := $(BUILD)/netlist_tex
+
+$(TEX_NETLIST_DIR)/car_tex_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car_tex.f tools/synth.tcl
+	$(call synth_macros_cmd,$(TEX_NETLIST_DIR),car_tex_top)
+
+netlist-sim-tex: $(TEX_NETLIST_DIR)/car_tex_top.v
+	$(call netlist_sim_cmd,$<,dv/tex/netlist.f,car_tex_tb,$(TEST),$(TEX_NETLIST_DIR)/sim_$(TEST).log)
 
 # Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs) or of every unit in
 # turn, then the layout table. Not run in CI.

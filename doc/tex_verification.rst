@@ -201,3 +201,44 @@ checks:
 
 A watchdog stops a test after 30,000 cycles without a handshake while work is pending, and at a
 cycle limit of 1,000,000 plus 20,000 per percent of scale.
+
+Netlist simulation
+------------------
+
+``make netlist-sim-tex`` synthesizes ``car_tex_top`` with its register-file macros kept as cells
+into ``build/netlist_tex`` and runs one test of this testbench on that netlist (``TEST``, smoke by
+default, file list ``dv/tex/netlist.f``), with the ASAP7 standard-cell models and our macro
+models. The run starts from X, with no random start state, and without timing.
+
+The file list binds ``dv/tex/car_tex_netlist_check.sv`` to the netlist's ``car_tex_top``. From the
+first clock edge after reset is released it checks, at every rising and falling edge, that
+``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axi_arvalid_o``,
+``m_axi_rready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are known. ``m_axis_tuser_o`` is
+checked while the response is valid, the read address fields while ``m_axi_arvalid_o`` is high,
+and ``prdata_o`` in the last cycle of an access. Any unknown bit fails the run with an error, even
+when the testbench itself ends with ``TEST PASSED``. The testbench's own checks of reset values
+and handshakes run as in every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - run
+     - result
+   * - synthesis of ``make netlist-sim-tex``
+     - 18 macros of 128x64, 43,146.3 um^2 with the macros, WNS 0
+   * - ``make netlist-sim-tex`` (smoke)
+     - passes: 3,472 cycles, 200 requests, every checked output known from the first falling edge
+       after reset
+   * - ``make netlist-sim-tex TEST=...`` with ``reset_mid``, ``random``, ``regs``,
+       ``read_errors`` and ``malformed``
+     - each passes
+   * - a copy of the netlist with ``irq_o`` driven from ``1'bx``
+     - fails: the check reports ``irq_o`` unknown at the first falling edge after reset, and the
+       testbench's handshake check fails as well
+   * - a copy with ``pslverr_o`` unknown outside the last cycle of an access
+     - fails on the check alone: the testbench prints ``TEST PASSED``, the check reports
+       ``pslverr_o`` from the first falling edge on, and the simulator exits with 1
+
+The two copies were made in the build folder for this probe and are not kept. Only
+these tests have been run on the texture unit's netlist.

@@ -213,6 +213,85 @@ The regression runs these with fixed seeds under the names ``binner_<test>``. It
 them with ``+AW_WAITS_W`` and one with long sink stalls), and ``overflow_mix`` with long sink
 stalls.
 
+Bank overlap
+------------
+
+Each bank has its own tail table, written by the flush walk of the bank's pass and read by its
+replay. These tests keep one bank flushing while the other replays, and make a bank flush again
+as soon as its own replay has ended, so that a table that a flush and a replay of one bank ever
+shared in one cycle would show in the output. Passes are short, the grid has many bins, the sink
+is slow and frames follow each other without a drain. Every replayed beat is compared with the
+reference model as in every other test. The tests are in ``dv/bin/car_bin_tests_bank.svh``.
+
+While the traffic runs, the test reads ``STATUS`` back to back (one sample every few cycles) and
+records the flushes seen while the other bank replays, and for each bank the edges from its last
+replaying sample to its next flushing one. From the ports it also records the passes that began
+writing their bank before the output of the bank's previous pass had left, which the
+specification allows for output beats still buffered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - test
+     - stimulus
+     - goal checked at the end
+   * - ``bank_overlap``
+     - 32 by 32 grid of 16-pixel bins (1,024 bins), one record and two tokens a bank, so that
+       every triangle is a pass of its own. A script of 24 passes (48 at full scale) alternates
+       passes with one triangle in the first bin, in the last bin, in a random bin or over every
+       bin, and empty frames, whose pass is flushed as soon as its bank is free. Consecutive
+       passes of one bank differ in their first and last bins. Sink ready 25% of cycles, fixed
+       memory timing, input back to back.
+     - the passes and listed bins of the script; as for both tests: three in four flushes seen
+       while the other bank replays, a bank flushing again after its own replay, overflow passes
+       in three frames or more
+   * - ``bank_overlap_random``
+     - 128 to 2,048 bins of random sizes, one to four records and two to four tokens a bank,
+       sometimes a pool of 2N to 2N + 8 chunks. Six to twelve frames (by scale) of up to ten
+       items: tokens, small triangles near the first and the last bins, triangles anywhere,
+       now and then one over the whole grid, some frames followed by one to three empty ones.
+       Sink ready 15 to 50% of cycles or bursty, memory timing random.
+     - as above
+
+The regression runs ``bank_overlap`` as ``binner_bank_overlap`` and ``bank_overlap_random`` as
+``binner_bank_overlap_random`` and, with bursty memory and sink, ``binner_bank_overlap_bursty``.
+
+The three lines passed under the simulator at their list seeds from a random start state, with
+every output beat matching the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - line
+     - passes
+     - flushes seen during the other bank's replay
+     - passes that began writing before the output of the bank's previous pass had left
+   * - ``binner_bank_overlap``
+     - 48
+     - 47
+     - 46 (761 beats)
+   * - ``binner_bank_overlap_random`` (1,020 bins, sink ready 23%)
+     - 51
+     - 50
+     - 49 (824 beats)
+   * - ``binner_bank_overlap_bursty`` (792 bins)
+     - 38
+     - 37
+     - 17 (168 beats)
+
+The one flush of each line not seen during a replay is the first pass's, which has no replay
+beside it. ``STATUS`` was sampled about once every 3 cycles, and in every line the soonest flush of a
+bank was seen 6 edges after the last sample that showed that bank replaying. The tests check the
+replayed output, not the tail tables themselves, so a one-port table is shown safe only by
+running them on the RTL that has it.
+
+Under Verilator (the coverage build at scale 30, without random start values) the three lines
+passed in 10, 7 and 5 s. Below full scale the grids are smaller (256 bins in ``bank_overlap``,
+up to 512 in ``bank_overlap_random``), and the lines made 24, 14 and 13 passes, all but the first
+flush of each seen during the other bank's replay. ``make vbin`` was not run on them.
+
 Results and known issues
 ------------------------
 

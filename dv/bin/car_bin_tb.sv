@@ -687,6 +687,7 @@ module car_bin_tb;
 
   `include "car_bin_tb_tests.svh"
   `include "car_bin_tests_err.svh"
+  `include "car_bin_tests_bank.svh"
 
   // TEST SELECTION
   initial begin

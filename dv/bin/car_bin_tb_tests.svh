@@ -740,6 +740,7 @@ function automatic void check_goal(string name);
     "commit_mid_frame": goal(model.all[0].frame == 0 && model.all[model.pass_count - 1].frame == 1 &&
                              model.all[0].cfg.rec_base[0] != model.all[model.pass_count - 1].cfg.rec_base[0],
                              "frames under two configurations");
+    "bank_overlap", "bank_overlap_random": bank_goal(name);
     default: ;
   endcase
 endfunction
@@ -776,6 +777,8 @@ task automatic run_test(string name);
     "read_faults":      test_read_faults();
     "corrupt":          test_corrupt();
     "regs":             test_regs();
+    "bank_overlap":     test_bank_overlap();
+    "bank_overlap_random": test_bank_overlap_random();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

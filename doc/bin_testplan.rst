@@ -291,6 +291,9 @@ Under Verilator (the coverage build at scale 30, without random start values) th
 passed in 10, 7 and 5 s. Below full scale the grids are smaller (256 bins in ``bank_overlap``,
 up to 512 in ``bank_overlap_random``), and the lines made 24, 14 and 13 passes, all but the first
 flush of each seen during the other bank's replay. ``make vbin`` was not run on them.
+``make netlist-sim-bin TEST=bank_overlap`` passed as well on the binner's netlist with its
+macros, from X (48 passes, 47 flushes during the other bank's replay), and so did ``sys_smoke``
+after it.
 
 Results and known issues
 ------------------------

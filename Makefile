@@ -169,7 +169,7 @@ synth-macros:
 # Whole-design netlist with the register-file macros, and one top-level test on it from X
 NETLIST_DIR := $(BUILD)/netlist
 
-.PHONY: netlist-sim netlist-sim-bin
+.PHONY: netlist-sim netlist-sim-bin netlist-sim-tex
 
 $(NETLIST_DIR)/car_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car.f tools/synth.tcl
 	$(call synth_macros_cmd,$(NETLIST_DIR),car_top)
@@ -189,6 +189,15 @@ netlist-sim-bin: $(BIN_NETLIST_DIR)/car_bin_top.v
 	$(call netlist_sim_cmd,$<,dv/bin/netlist.f,car_bin_tb,$(TEST),$(BIN_NETLIST_DIR)/sim_$(TEST).log)
 	$(call netlist_sim_cmd,$<,dv/sys/netlist.f,$(SYS_TOP),$(SYS_TEST),$(BIN_NETLIST_DIR)/sim_$(SYS_TEST).log)
 
+# The texture unit's netlist with its register-file macros, and one texture test (TEST) on it from X
+TEX_NETLIST_DIR := $(BUILD)/netlist_tex
+
+$(TEX_NETLIST_DIR)/car_tex_top.v: $(wildcard rtl/*.sv rtl/*.svh) rtl/car_tex.f tools/synth.tcl
+	$(call synth_macros_cmd,$(TEX_NETLIST_DIR),car_tex_top)
+
+netlist-sim-tex: $(TEX_NETLIST_DIR)/car_tex_top.v
+	$(call netlist_sim_cmd,$<,dv/tex/netlist.f,car_tex_tb,$(TEST),$(TEX_NETLIST_DIR)/sim_$(TEST).log)
+
 # Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs), or of every unit
 # of every block, a few at a time, with the netlist tests and the block timing of each block. Not
 # run in CI.
@@ -204,7 +213,7 @@ PNR_ORDER := $(filter $(PNR_LIST),$(PNR_LONGEST)) $(filter-out $(PNR_LONGEST),$(
 
 # The netlist tests of every block, and the timing of every block on its routed units
 # (instance:unit pairs, for make block-timing too)
-PNR_NETLIST_TESTS := netlist-sim netlist-sim-bin
+PNR_NETLIST_TESTS := netlist-sim netlist-sim-bin netlist-sim-tex
 BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fine:car_fine \
   u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
 BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \

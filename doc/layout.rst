@@ -20,24 +20,29 @@ The commands and the tools behind them are described in ``tools/README.rst``.
 Running
 -------
 
-- ``make pnr UNIT=car_regs`` (or ``UNIT=regs``): synthesis of the unit under the flow's variables,
-  the flow from floorplan to the final GDS, the equivalence check of the routed netlist against
-  the RTL, the KLayout DRC of the final GDS and the unit's row of the layout table.
-- ``make pnr``: every unit of both blocks in turn, then the whole table. ``make -k pnr`` goes on
-  past a unit that fails.
+- ``make pnr``: every unit of the three blocks, three at a time (``PNR_JOBS``) with the longest
+  first, then the netlist test of each block (``make netlist-sim``, ``netlist-sim-bin`` and
+  ``netlist-sim-tex``) and, once the units of a block are routed, its block timing (section Block
+  timing). It goes on past a unit that fails, prints the whole layout table and one line per
+  block, and fails if any unit, netlist test or block timing failed.
+- ``make pnr UNIT=car_regs`` (or ``UNIT=regs``): one unit alone. Synthesis of the unit under the
+  flow's variables, the flow from floorplan to the final GDS, the equivalence check of the routed
+  netlist against the RTL, the KLayout DRC of the final GDS and the unit's row of the layout
+  table.
 - ``make layout-car_regs``: the layout alone, without the equivalence check and the DRC.
 - ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
   existing layout.
 - ``make layout-table``: the table from the reports that exist. A missing report, or a report
   without the expected line, shows as ``missing`` and fails it, and so does a negative setup or
-  hold slack at either corner, an unrouted net or a router violation. Each ``pnr-<unit>`` target
-  prints its own row, so one unit fails in the same way.
-- ``make block-timing BLOCK=car_top`` (or ``car_bin_top``): the whole block timed at both corners
-  on the routed netlists and parasitics of its units (section Block timing).
+  hold slack at either corner, an unrouted net, a router violation, an incomplete KLayout DRC or
+  an equivalence result that is not a proof. Each ``pnr-<unit>`` target prints its own row, so
+  one unit fails in the same way.
+- ``make block-timing BLOCK=car_top`` (or ``car_bin_top``, ``car_tex_top``): the whole block timed
+  at both corners on the routed netlists and parasitics of its units (section Block timing).
 
-Each run starts from an empty ``build/pnr/<unit>`` and uses 4 cores (``PNR_CORES``). The
-equivalence check works in ``build/eq/<unit>`` and the DRC in ``build/drc/<unit>``. Layout is not
-run in CI.
+Each layout starts from an empty ``build/pnr/<unit>`` and uses 3 cores (``PNR_CORES``). The
+equivalence check works in ``build/eq/<unit>``, the DRC in ``build/drc/<unit>`` and the block
+timing in ``build/block/<block>``. Layout is not run in CI.
 
 Units
 -----

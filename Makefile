@@ -218,7 +218,9 @@ BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fi
   u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
 BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \
   u_list:car_bin_list u_wr_group:car_bin_wr_group u_replay:car_bin_replay u_axi_rd:car_bin_axi_rd
-PNR_BLOCKS := $(foreach block,car_top car_bin_top car_tex_top,$(if $(BLOCK_UNITS_$(block)),$(block)))
+block_units = $(foreach pair,$(BLOCK_UNITS_$(1)),$(word 2,$(subst :, ,$(pair))))
+PNR_BLOCKS := $(foreach block,car_top car_bin_top car_tex_top,$(if $(BLOCK_UNITS_$(block)),$(if \
+  $(filter-out $(PNR_LIST),$(call block_units,$(block))),,$(block))))
 PNR_CHECKS := $(if $(PNR_WHOLE),$(PNR_NETLIST_TESTS) $(addprefix pnr-block-,$(PNR_BLOCKS)))
 
 # DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts

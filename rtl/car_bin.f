@@ -3,6 +3,7 @@ car_pkg.sv
 car_bin_pkg.sv
 car_bin_replay_pkg.sv
 car_ram_1r1w.sv
+car_ram_1rw.sv
 car_fifo.sv
 car_skid.sv
 car_apb_access.sv

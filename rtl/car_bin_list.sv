@@ -410,20 +410,26 @@ module car_bin_list
   assign walk_bin = car_bin_idx_t'(walk_next_q);
 
   // TAIL TABLES
+  // A bank's table is written only by the flush walk of its own pass and read only while the bank
+  // replays, which never overlap, so one port serves both. The other bank's replay can run beside
+  // the walk.
   car_bin_tail_t [1:0] tail_rdata;
   logic                tail_rd_bank_q;
 
   for (genvar k = 0; k < 2; k++) begin : g_tail
-    car_ram_1r1w #(
+    logic tail_we;
+
+    assign tail_we = walk_step && (bank_q == 1'(k));
+
+    car_ram_1rw #(
       .Width (TailW),
       .Depth (CarBinMaxBins)
     ) u_tail_ram (
       .clk_i   (clk_i),
-      .we_i    (walk_step && (bank_q == 1'(k))),
-      .waddr_i (walk_out_bin_q),
-      .wdata_i (tail_word),
+      .we_i    (tail_we),
       .re_i    (tail_rd_en_i && (tail_rd_bank_i == 1'(k))),
-      .raddr_i (tail_rd_bin_i),
+      .addr_i  (tail_we ? walk_out_bin_q : tail_rd_bin_i),
+      .wdata_i (tail_word),
       .rdata_o (tail_rdata[k])
     );
   end
@@ -583,5 +589,6 @@ module car_bin_list
   `CAR_COVER(list_empty_bin_c, walk_step && !walk_stored_q)
   `CAR_COVER(list_ref_waits_flush_c, ref_valid_i && closing_q)
   `CAR_COVER(list_no_chunk_pass_c, flush_finish && next_chunk_q == chunk_count_t'(grid_count))
+  `CAR_COVER(list_flush_beside_replay_c, walk_step && tail_rd_en_i && tail_rd_bank_i != bank_q)
 
 endmodule

@@ -2,3 +2,4 @@ car_regfile_model.sv
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeregfile_128x64.sv
+fakeram7_2048x39.sv

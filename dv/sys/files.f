@@ -11,6 +11,7 @@
 ../../rtl/car_bin_walk_pkg.sv
 ../../rtl/car_bin_walk_prep.sv
 ../../rtl/car_bin_walk.sv
+../../rtl/car_ram_1rw.sv
 ../../rtl/car_bin_list_lines.sv
 ../../rtl/car_bin_list_out.sv
 ../../rtl/car_bin_list.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# The register-file macros stay black boxes on both sides, so they are compared at their pins.
+# The RAM macros stay black boxes on both sides, so they are compared at their pins.
 # Both designs start from reset, since synthesis may re-encode a state machine.
 set -u -o pipefail
 
@@ -9,7 +9,7 @@ layout=$(realpath "$2")
 work=$3
 root=$(pwd)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-macros="fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
+macros="fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_2048x39"
 
 libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
 $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz

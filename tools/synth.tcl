@@ -19,7 +19,7 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 # The macros' Liberty files come last: the first file read sets the time unit (ps), theirs is ns.
 if {$rams eq "macros"} {
   set macro_libs {}
-  foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
+  foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_2048x39} {
     lappend macro_libs $lib_dir/$macro.lib
   }
   read_liberty $macro_libs
@@ -52,7 +52,7 @@ if {[info exists ::env(SYNTH_BOXES)]} {
 
 set_design_rules -same_polarity
 if {$rams eq "macros"} {
-  # The RAM wrapper instantiates the register-file macros, which stay cells of the netlist.
+  # The RAM wrappers instantiate the register-file and SRAM macros, which stay cells of the netlist.
   read_rtl -top $top -include $root/rtl -define CAR_RAM_MACROS {*}$boxes {*}$sources
 } else {
   # RAMs above 4,096 bits become register-file macros in layout; here they are cut to one word.
@@ -81,7 +81,7 @@ report_checks -path_delay max -group_path_count 100 -format end
 report_checks -path_delay max -path_count 1
 if {$rams eq "macros"} {
   # Worst paths into the macros' pins (setup) and out of their read data
-  set macro_cells [get_cells -hierarchical -filter {ref_name =~ fakeregfile_*}]
+  set macro_cells [get_cells -hierarchical -filter {ref_name =~ fakeregfile_* || ref_name =~ fakeram7_*}]
   if {[llength $macro_cells] > 0} {
     puts "macro inputs:"
     report_checks -path_delay max -to $macro_cells -group_path_count 10 -format end

@@ -36,11 +36,11 @@ TEX_UNITS = {
     "u_filter": "car_tex_filter",
 }
 TOPS = {"car_top": CAR_UNITS, "car_bin_top": BIN_UNITS, "car_tex_top": TEX_UNITS}
-OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rdata_out"}
-CLOCK_PINS = {"CLK", "rclk", "wclk"}
-# Register-file macros of the macro mode count like registers
-MACRO = re.compile(r"fakeregfile_\w+$")
-INSTANCE = re.compile(r"^\s+(\w+_ASAP7_\w+|fakeregfile_\w+)\s+(\S+)\s*\($")
+OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rdata_out", "rd_out"}
+CLOCK_PINS = {"CLK", "rclk", "wclk", "clk"}
+# Register-file and SRAM macros of the macro mode count like registers
+MACRO = re.compile(r"(fakeregfile|fakeram7)_\w+$")
+INSTANCE = re.compile(r"^\s+(\w+_ASAP7_\w+|fakeregfile_\w+|fakeram7_\w+)\s+(\S+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 
 

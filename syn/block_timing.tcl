@@ -17,7 +17,7 @@ foreach {corner grade} {WC SS BC FF} {
   }
 }
 foreach corner {WC BC} {
-  foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
+  foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_2048x39} {
     read_liberty -corner $corner $lib_dir/$macro.lib
   }
 }

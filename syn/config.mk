@@ -13,12 +13,12 @@ export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file <
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
 
-# RAMs above 4,096 bits become register-file macros
+# RAMs above 4,096 bits become RAM macros
 export VERILOG_DEFINES += -DCAR_RAM_MACROS
 
 # CORNERS
-# The register-file macros are read at both corners; a unit without them leaves them unused.
-CAR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+# The RAM macros are read at both corners; a unit without them leaves them unused.
+CAR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(CAR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export CORNER       = WC

@@ -93,6 +93,13 @@ every bin, a word with the nonempty flag, the tail chunk and its fill into a tab
 There is one table per bank, because the next pass flushes while the previous one replays. The
 per-bin state RAM itself is free again as soon as the flush walk has passed a bin.
 
+A bank's table is written only by the flush walk of its own pass, while the bank is binning or
+flushing, and read only by the replay while the bank replays. A bank replays only after its flush is
+done, and it is free again, so that a new pass can open in it, only after its replay is done. One
+table is therefore never read and written in the same cycle, and each is a one-port RAM whose
+address is the walk's bin while it writes and the replay's otherwise. The replay of one bank and
+the flush of the other do run side by side, each on its own table.
+
 Memories
 --------
 
@@ -107,7 +114,7 @@ Memories
      - 4,096 x 107
    * - tail table, one per bank
      - ``car_bin_list``
-     - 4,096 x 28, twice
+     - 4,096 x 28, twice, one port
    * - chunk read buffer
      - ``car_bin_axi_rd``
      - 32 x 256 and status
@@ -115,5 +122,7 @@ Memories
      - ``car_bin_axi_rd``
      - 128 x 256 and status
 
-Every RAM sits behind ``car_ram_1r1w`` and maps to the register-file macros in layout and in the
-macro mode of synthesis.
+The tail tables sit behind the one-port ``car_ram_1rw``, which maps to the platform's one-port
+SRAM (two of 2,048 x 39 for each table), and every other RAM behind ``car_ram_1r1w``, which maps to
+the register-file macros. Both do so in layout and in the macro mode of synthesis
+(``doc/memories.rst``).

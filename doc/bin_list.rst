@@ -181,7 +181,7 @@ Memories
      - read at ref accept or by the walk, written by the state stage
    * - tail table, one per bank
      - 4,096 by 28 (``car_bin_tail_t``)
-     - written by the walk, read by the replay
+     - one port (``car_ram_1rw``): written by the walk, read by the replay
    * - valid bitmap
      - 4,096 flops
      -
@@ -191,6 +191,13 @@ Memories
    * - queues A and B
      - ``car_fifo`` of 4 lines of 543 bits each
      -
+
+A tail table is written only by the walk of its bank's pass and read only while that bank
+replays, which never happen at once (``doc/bin_architecture.rst``, section Tail tables), so each
+table has one port. Its address is the walk's bin in a cycle in which the walk writes it and the
+replay's bin otherwise, and the write takes the cycle. The RAM wrapper asserts that a read and a
+write never meet, and the cover point ``list_flush_beside_replay_c`` is a cycle in which the walk
+writes one bank's table while the replay reads the other's.
 
 Write port
 ----------
@@ -241,9 +248,9 @@ these figures; they become register-file macros in layout.
      - cells
      - flops
    * - ``car_bin_list``
-     - 0 (worst endpoint +148.6 ps)
-     - 12,056.9
-     - 73,824
+     - -60.8
+     - 12,041.1
+     - 73,646
      - 19,382
    * - ``car_bin_axi_wr``
      - 0 (193 ps to spare)
@@ -252,9 +259,13 @@ these figures; they become register-file macros in layout.
      - 2,526
 
 The figures of ``car_bin_list`` come from ``make synth SYNTH_TOP=car_bin_list`` with the
-complete ``rtl/car_bin.f``, with the held entry. The synthesis estimate of the layout leaves
-3 ps to spare, and its latest path runs from the bank register through the grid size to the
-flush walk. The same run on the RTL before the held entry gave 11,914.0 um2, 72,823 cells,
+complete ``rtl/car_bin.f``, with the tail tables on one port. That run misses the clock by
+60.8 ps on the path from the grid size of ``bank_pass_i`` through the walk's read select and the
+valid bitmap into ``walk_stored_q`` and ``s1_stored_q``, which the change of the tail tables does
+not touch, and its estimate of the layout leaves 42 ps to spare on the same path. The run on the
+RTL before that change gave 12,056.9 um2, 73,824 cells and a worst endpoint of +148.6 ps, so the
+balanced goal now sizes that path less, and the unit's layout (``doc/layout.rst``, section Binner)
+is where it is timed. The same run on the RTL before the held entry gave 11,914.0 um2, 72,823 cells,
 19,209 flops and a worst endpoint of +37.2 ps (61 ps to spare by the layout estimate). The held
 entry costs 143 um2 (about 1 %), mostly the wider line stage input and write-back register. The
 figures of ``car_bin_axi_wr`` were taken earlier with the same synthesis script, on a copy whose
@@ -297,7 +308,9 @@ responses delayed up to 400 cycles brings a bank to its 64 outstanding bursts. F
 passes and a 4,096-bin pass follow. It runs in a few seconds under both simulators. With the
 held entry it passed with ``+seed=1`` to ``+seed=5`` under the simulator, with and without
 ``+rate_tokens``, and the two runs together reach all 45 cover points of both units, those of the
-held entry included (counted with Verilator's ``--coverage-user``). The random passes and the
+held entry included (counted with Verilator's ``--coverage-user``). With the tail tables on one
+port, the unit's two lines of ``dv/regress.list`` under Verilator with coverage reach all 46,
+``list_flush_beside_replay_c`` included. The random passes and the
 rate run reach every case of a held entry: a state entry that ends a beat, a line or a chunk, a
 link followed by a lone triangle entry, a held entry taken with and without a state entry or
 through forwarding, and a held entry flushed with and without an open line.
@@ -336,10 +349,13 @@ Known issues
 ------------
 
 - The held entry more than doubles the state word, from 50 to 107 bits. The RAM's area is not in
-  the figures above. With the register-file macros (``make synth-macros SYNTH_TOP=car_bin_list``)
-  the state RAM takes 64 tiles of 128x64 instead of 32, and the unit grows from 96 to 128 macros
-  and from 38,552.6 to 47,575.5 um2, with its worst endpoint at +28.3 ps instead of +72.6 ps. The
-  macro table of ``doc/bin_synthesis.rst`` still shows the 50-bit word.
+  the figures above. With the RAM macros (``make synth-macros SYNTH_TOP=car_bin_list``) the state
+  RAM takes 64 tiles of 128x64 instead of 32, and each tail table two one-port SRAMs of
+  2,048 x 39. The unit then has 68 macros, 43,299.3 um2 and a worst endpoint of +134.5 ps. With
+  the tail tables on 128x64 (32 a table) it had 128 macros and 47,575.5 um2. The macro table of
+  ``doc/bin_synthesis.rst`` still shows the 50-bit word and the tail tables on 128x64.
+- ``make synth SYNTH_TOP=car_bin_list`` misses the clock by 60.8 ps at this RTL (section
+  Figures).
 - Holding covers the refs whose own entries would need two beats. A big triangle's ref of one
   entry still costs a beat of its own, so lists of one entry a ref are written one beat a ref.
 - The flush takes the walk's N cycles plus about 20 of latency, so a small grid takes more than

@@ -5,7 +5,11 @@ Every RAM of the block sits behind ``car_ram_1r1w``, one write port and one read
 cycle of read latency. An array of 4,096 bits or less stays in flops. A larger array maps to the
 ASAP7 platform's 1R1W register files (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
 ``fakeregfile_128x64``), tiled in width and depth, because the layout flow refuses memories above
-4,096 bits. The wrapper is the only place that knows about the macros.
+4,096 bits. The wrapper is the only place that knows about the register files.
+
+The binner's tail tables are read and written in different cycles, so they sit behind the
+one-port ``car_ram_1rw`` instead, which maps to the platform's one-port SRAM
+``fakeram7_2048x39`` (section `One-port RAM`_).
 
 Macro choice
 ------------
@@ -156,6 +160,74 @@ For the users:
 
 Contents are not reset, in flops or in macros.
 
+One-port RAM
+------------
+
+``car_ram_1rw`` has one address and does a read or a write each cycle, with the read side of
+``car_ram_1r1w``: read data appears one cycle after ``re_i`` and holds while no read is made. A
+write takes its cycle, so the flop version does not read while ``we_i`` is high either. An array of
+4,096 bits or less stays in flops. A larger one, under ``CAR_RAM_MACROS``, is tiled on
+``fakeram7_2048x39`` in rows of 2,048 words and columns of 39 bits, and its only user is the
+binner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - user
+     - words x bits
+     - rows x columns
+     - macros
+   * - ``car_bin_list``, tail table of each bank (``g_tail[k].u_tail_ram``)
+     - 4,096 x 28
+     - 2 x 1
+     - 2, 4 for both banks
+
+The macro is 20.33 x 166.6 um (3,387 um2 of footprint) with 94 pins on its left edge on M4,
+1.776 um apart. The instances are named ``g_macros.g_row[r].g_col[c].u_macro`` inside the
+wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pin
+     - direction
+     - wrapper connection
+   * - ``clk``
+     - in
+     - ``clk_i``
+   * - ``ce_in``
+     - in
+     - ``we_i`` or ``re_i``, and the row's address match
+   * - ``we_in``
+     - in
+     - ``we_i``
+   * - ``addr_in``
+     - in
+     - low 11 bits of ``addr_i``
+   * - ``wd_in``
+     - in
+     - the column's slice of ``wdata_i``, zero above ``Width``
+   * - ``rd_out``
+     - out
+     - the column's slice of the read word; bits above ``Width`` are left open
+
+In the Liberty, ``rd_out`` has a rising-edge arc from ``clk`` (218 ps) and ``ce_in``, ``we_in``,
+``addr_in`` and ``wd_in`` have setup and hold to it (50 ps). It has no write mask, so padding bits
+are written as zero. The Liberty describes the output only as the read of ``addr_in``, and the
+platform's own Verilog of the macro drives it to X while ``ce_in`` is low, so we do not rely on a
+hold. The wrapper registers that a read was made, passes the macro's output in the cycle after it
+and otherwise a copy of the last word read (``hold_q``, 28 flops for a tail table). With rows, the
+row of the last read is registered as well.
+
+A read and a write in one cycle are not allowed, and the wrapper asserts against them in
+simulation (``one_access_a``), beside its address range. For the tail tables the rule rests on the
+bank protocol: a bank's table is written only by the flush walk of its own pass, while the bank is
+binning or flushing, and read only while it replays (``tail_read_replaying_a`` in
+``car_bin_replay``). In the binner's bank model (``doc/bin_model.rst``) the table is likewise
+written only by the flush, which asserts that its bank is binning or flushing, and read only by the
+replay of the replaying bank. The list's cover point ``list_flush_beside_replay_c`` is a cycle in which one bank's table is written
+while the other's is read.
+
 Simulation models
 -----------------
 
@@ -167,6 +239,12 @@ word written on the same edge returns X. Nothing from the platform is copied. Th
 Verilog files for the 64x64 and 128x64 register files have the pins of a one-port RAM
 (``addr_in``, ``ce_in``, ``clk``), which do not match their LEF and Liberty, so they could not be
 used in any case.
+
+``fakeram7_2048x39.sv`` models the one-port SRAM from its own LEF and Liberty. With ``ce_in`` high
+it writes ``wd_in`` when ``we_in`` is high and reads otherwise. The output is X after a write and
+after a cycle with ``ce_in`` low, because the Liberty gives it no value there, so a wrapper that
+relied on a hold would fail its tests on the model. An unknown enable or address of a possible
+write makes every word X, and an unknown read makes the output X.
 
 The define ``CAR_RAM_MACROS`` selects the macro path. Without it every array stays in flops, and
 that remains the default for lint, ``make synth`` and every test except these, which select the
@@ -196,6 +274,14 @@ run says so.
 The ``macro`` tests of ``dv/regress.list`` run the smoke, random and back-to-back token top-level
 tests with every RAM of the block on the macro models, from a random start state like the other
 top-level tests.
+
+``car_ram_1rw`` has no testbench of its own and no regression test on its macro path. Its flop
+version runs in every binner and system test. Its macro path runs on the model in ``make
+netlist-sim-bin``, and it was run by hand at the RTL with ``CAR_RAM_MACROS`` and the models of
+``dv/models``: the binner tests ``smoke``, ``random``, ``perf_overlap``, ``frames``,
+``reset_mid``, ``passes_wrap`` and ``max_grid``, the list's unit testbench and ``sys_smoke``
+passed. On a copy of the wrapper without the read hold, ``smoke`` failed on the model with two
+chunk reads of the wrong length, because the replay holds a tail word across cycles.
 
 Netlist simulation
 ------------------

@@ -81,7 +81,7 @@ Units
    * - ``car_bin_list``
      - bin lists with the line buffer (``car_bin_list_lines``) and write queues
        (``car_bin_list_out``)
-     - 128 x ``fakeregfile_128x64``
+     - 64 x ``fakeregfile_128x64``, 4 x ``fakeram7_2048x39``
    * - ``car_bin_wr_group``
      - ``car_bin_axi_wr`` and ``car_bin_bank``
      - none
@@ -95,9 +95,10 @@ Units
 Flow settings
 -------------
 
-RAMs above 4,096 bits become register-file macros through ``car_ram_1r1w``, which instantiates
-them when ``CAR_RAM_MACROS`` is defined. The layout config defines it. The three macro shapes are
-listed for every unit, so a unit without RAMs reads them and leaves them unused.
+RAMs above 4,096 bits become register-file macros through ``car_ram_1r1w``, and the binner's
+tail tables one-port SRAMs through ``car_ram_1rw``, when ``CAR_RAM_MACROS`` is defined. The layout
+config defines it. The four macro shapes are listed for every unit, so a unit without RAMs reads
+them and leaves them unused.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +113,7 @@ listed for every unit, so a unit without RAMs reads them and leaves them unused.
      - the platform's NLDM files and ``ADDITIONAL_LIBS``
      - the macros are timed at both corners
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeregfile_32x46``, ``_64x64``, ``_128x64``
+     - ``fakeregfile_32x46``, ``_64x64``, ``_128x64``, ``fakeram7_2048x39``
      - the RAM macros
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
@@ -124,7 +125,7 @@ listed for every unit, so a unit without RAMs reads them and leaves them unused.
      - ``fake.*``
      - the macros have no layout of their own
    * - ``CORE_UTILIZATION``
-     - 45; 15 for ``car_order_group``, 12 for ``car_bin_axi_rd``, 18 for ``car_bin_replay``, 25 for
+     - 45; 15 for ``car_order_group``, 12 for ``car_bin_axi_rd``, 18 for ``car_bin_replay``, 35 for
        ``car_bin_list`` and 40 for ``car_bin_front``
      - room for the hold buffers, and for the rows of macros with their channels inside the
        30 um margin
@@ -149,7 +150,13 @@ The macros have every pin on their left edge, on M4. The flow's automatic macro 
 the 16 macros of ``car_bary`` in a column 4 um from the die edge with 0.3 um between them, and the
 router ended with 49 violations there, where the macros' pins meet the ports. The project's
 placement script instead puts them in rows, 30 um inside the core and 10 um apart, so every
-macro's pins face a channel of standard cells.
+macro's pins face a channel of standard cells. Macros taller than 100 um (the one-port SRAMs,
+166.6 um) take a row of their own along the bottom, and the other macros fill rows beside it
+before the rows above it. In ``car_bin_list`` alone every macro's left edge is also put on the
+track grid, 0.030 um right of an M5 track and 0.021 um right of an M3 track (section `Binner`_).
+A unit without SRAMs keeps exactly the placement that it had before these two rules. That was
+checked on the list's floorplan with its SRAMs taken out, placed by the old and the new script
+under another unit's name, which gave the same positions.
 
 Constraints
 -----------
@@ -617,8 +624,9 @@ from 50 ps after the ideal edge) and failed hold at three input ports, by up to 
 ``pwdata_i``, because the units had been laid out for inputs that change no earlier than 200 ps.
 The block's ports now keep the units' window.
 
-``car_bin_top`` cannot be timed this way, because ``car_bin_list`` has no routed netlist. Its cuts
-are met only as budgets, each side against the window in its own layout.
+``car_bin_top`` has not been timed this way. ``car_bin_list`` now has a routed netlist, but it
+misses setup (section `Binner`_), and ``make block-timing BLOCK=car_bin_top`` was not run with it.
+The binner's cuts are met only as budgets, each side against the window in its own layout.
 
 Run times and peak memory, with 3 cores for each layout and up to six layouts at a time on this
 8-core machine, so the times are only a guide.
@@ -662,22 +670,28 @@ Run times and peak memory, with 3 cores for each layout and up to six layouts at
 Binner
 ------
 
-The binner's units are laid out with the steps, config and constraints above. Every unit but the
-list was laid out again at this commit, with the port window and the later arrivals of the
-binner's cuts.
+The binner's units are laid out with the steps, config and constraints above, with the port
+window and the later arrivals of the binner's cuts. The list was laid out at this commit and the
+other six at the commit before its tail tables moved to one port. That change gives the other
+units a wrapper in ``rtl/car_bin.f`` that they do not instantiate, one more macro in the config's
+list and placement rules that leave their macros where they were, and they were not laid out
+again with it.
 
 One setting depends on the unit: the core utilization is lowered for a unit with many macros so
 that its rows of macros, with their channels, fit inside the 30 um margin. ``car_bin_list`` holds
-128 macros of 128x64, 64 for the state RAM of 4,096 x 107 bits and 32 for each bank's tail table
-of 4,096 x 28 bits.
+68 macros: 64 register files of 128x64 for the state RAM of 4,096 x 107 bits, and two one-port
+SRAMs of 2,048 x 39 for each bank's tail table of 4,096 x 28 bits. Until the tail tables moved to
+one port (``doc/bin_architecture.rst``, section Tail tables) they took 32 register files each,
+128 macros in all.
 
-``car_bin_list`` does not route. In every attempt detailed routing stopped with violations left
-at the macros' pins. The pins are 0.024 um squares on M4 at each macro's left edge, 0.144 um apart,
-with the macro's own M4 supply straps starting 0.024 um to their right. Most violations lie between
-a wire or via at a pin and those straps, or between the wires and vias of neighbouring pins on M4
-and M5. They involve the read data, the write data and the tie cells of the write masks and of
-the unused data bits alike (the tail tables use 28 of each macro's 64 bits). The attempts, each
-from an empty folder with the steps of ``make layout-car_bin_list``:
+With 128 register files the list did not route. In every attempt detailed routing stopped with
+violations left at the macros' pins. The pins are 0.024 um squares on M4 at each macro's left
+edge, 0.144 um apart, with the macro's own M4 supply straps starting 0.024 um to their right. Most
+violations lay between a wire or via at a pin and those straps, or between the wires and vias of
+neighbouring pins on M4 and M5. They involved the read data, the write data and the tie cells of
+the write masks and of the unused data bits alike (the tail tables used 28 of each macro's 64
+bits). The attempts, each from an empty folder with the steps of ``make layout-car_bin_list``, the
+first six with 128 register files and the rest with 64 and the four SRAMs:
 
 .. list-table::
    :header-rows: 1
@@ -704,14 +718,52 @@ from an empty folder with the steps of ``make layout-car_bin_list``:
    * - in rows as for every other unit (the last attempt, before the port window)
      - 25 %, 10 um
      - 9,997 after eleven passes, not falling, when the run was stopped
+   * - tail tables on SRAMs in a row of their own, register files in rows above it as for every
+       other unit
+     - 25 %, 10 um
+     - 5,317 after six passes, not falling (4,784 at the fewest), when the run was stopped
+   * - the same, every macro's left edge 0.030 um right of an M5 track
+     - 25 %, 10 um
+     - 2,784 when the router stopped because the count no longer fell (807 at the fewest)
+   * - the same, and 0.021 um right of an M3 track
+     - 25 %, 10 um
+     - none; WC setup -186.68 ps
+   * - the same, register files also in the rows beside the SRAMs
+     - 35 %, 10 um
+     - none; WC setup -50.27 ps
+   * - the same
+     - 38 %, 10 um
+     - none; WC setup -50.31 ps
 
-The grid placements were also tried on ``car_order_group``, which routed with no violation in rows
-as above. With M4 and M5 tracks through the pins it kept 1,452 violations, and with the origins
-half an M5 pitch off it routed with none. Neither placement routed the list, so the placement script
-is unchanged. The list has 128 macros against at most 20 in any other unit, most of them with
-every pin connected, and a remedy has to take pins away, for example by packing two tail entries
-in each 64-bit word of the tail tables (16 macros a bank instead of 32) or by a macro shape with
-fewer unused bits. That is a change of the list's RTL.
+With the SRAMs every violation lay at register-file pins, and which macros kept them depended on
+where a macro's left edge fell against the M3 and M5 tracks (pitches 0.036 and 0.048 um). In the
+first of these runs the 32 register files with an M5 track 0.006 um left of the edge kept about 125
+violations each and the 32 with one 0.030 um left of it one or two. Once every edge sat 0.030 um
+right of an M5 track, most of the 22 register files with an M3 track 0.003 um right of the edge
+kept about 130 each and the others none or a few. With both tracks placed, 0.030 um and 0.021 um
+left of every edge (0.138 um modulo 0.144 um from the die origin), the list routed with no
+violation. The SRAMs, with pins 1.776 um apart, had none at any position. The placement script puts
+the list's macros on that grid, and only the list's.
+
+The routed list misses WC setup. Clock tree synthesis builds a tree of 15 levels for its 19,255
+sinks, with its deepest flops at 460 to 580 ps in these runs and the macros' clock pins at 170 to
+265 ps. The port window takes a neighbour's tree to be 150 ps deep. A registered output must settle
+by 650 ps, which a flop under a tree of 460 ps or more misses on the write beat (``wr_o``,
+``wr_valid_o``) and the event outputs. An input that may change at 200 ps takes about 300 ps of
+hold buffers in front of such flops, and the late tail read inputs (2,000 ps) then lack that time
+for setup at the two tail tables' row registers, which besides carry about 480 ps of hold buffers
+that their final hold slack (above 230 ps) does not need. At 25 % the tree was 575 ps deep and WC
+setup -186.68 ps. At 35 % it was 461 ps, and six endpoints missed: four bits of ``wr_o`` by up to
+29.5 ps and the two row registers by 50.27 ps and 42.42 ps. At 38 % it was 501 ps, and the
+registered write beat, events and credit outputs missed by up to 50.31 ps. A copy of the wrapper
+whose row register loads in every cycle without a write, which drops the read enable from that
+path, ended at 35 % at -109.18 ps under a tree of 496 ps, and was not kept. The list is left
+at 35 %.
+
+Nothing of the window, the clock tree settings or the margins is changed for the list, so it
+fails its row of the layout table. Closing it needs a shallower tree than the floorplan gives, or
+later arrivals for the list's registered outputs and for the tail read inputs in
+``syn/car_layout.sdc``, as ``car_order_group`` and ``car_bary`` have, on both sides of each cut.
 
 
 .. list-table::
@@ -762,16 +814,16 @@ fewer unused bits. That is a change of the list's RTL.
      - 0
      - equivalent
    * - ``car_bin_list``
-     - -
-     - -
-     - -
-     - -
-     - not laid out again
-     - not run
-     - -
-     - -
-     - 128
-     - not run
+     - -50.27
+     - 68.56
+     - 251.07
+     - 30.93
+     - 0
+     - cell part 764, routing part stopped
+     - 0
+     - 51,369
+     - 68
+     - equivalent
    * - ``car_bin_wr_group``
      - 25.8
      - 55.3
@@ -830,9 +882,9 @@ binner are checked by the router's own count alone.
      - stopped at 120 s of processor time
      - 43 s
    * - ``car_bin_list``
-     - not run
-     - not run
-     - -
+     - 764 (711)
+     - stopped at 120 s of processor time
+     - 26 s
    * - ``car_bin_wr_group``
      - 404 (357)
      - stopped at 120 s of processor time
@@ -872,9 +924,9 @@ machine, so the times are only a guide.
      - 255 s, 0.7 GB
      - 56 s, 1.0 GB
    * - ``car_bin_list``
-     - -
-     - not laid out again
-     - -
+     - 27 s, 0.6 GB
+     - 373 s, 3.3 GB
+     - 81 s, 2.0 GB
    * - ``car_bin_wr_group``
      - 4 s, 0.2 GB
      - 182 s, 0.5 GB
@@ -891,8 +943,9 @@ machine, so the times are only a guide.
 Known issues
 ------------
 
-- ``car_bin_list`` does not route (section `Binner`_), so it has no equivalence or DRC result and
-  the binner is not released.
+- ``car_bin_list`` routes with no violation and is proved equal to its RTL, but misses WC setup
+  by 50.27 ps at six endpoints under its clock tree of 461 ps (section `Binner`_), so the binner
+  is not released.
 - The routing part of the KLayout DRC stopped at its limit on every unit at this commit, so the
   wires and vias are checked by the router's own count alone, and ``make pnr`` fails on the
   missing routing reports. Interactions between neighbouring cells were judged in full only on an
@@ -906,6 +959,6 @@ Known issues
   ``car_order_group`` and ``car_bary`` came to about 400 ps and 460 ps, so four of their
   registered outputs have later arrivals. The block timing, with every tree as built, has every
   slack positive.
-- ``car_bin_top`` is not timed at the block level, because ``car_bin_list`` has no routed netlist.
+- ``car_bin_top`` is not timed at the block level (section Block timing).
 - The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
   built, so short register-to-register paths take many hold buffers.

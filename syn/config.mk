@@ -30,7 +30,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # A unit with many macros needs a larger core than its cells give, because the macros sit in rows
 # 30 um inside the core edge with a 10 um channel beside each
-CAR_MACRO_UNITS = car_order_group:15 car_bin_list:25 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
+CAR_MACRO_UNITS = car_order_group:15 car_bin_list:35 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
 CAR_UTILIZATION = $(or $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_MACRO_UNITS)))),45)
 export CORE_UTILIZATION ?= $(CAR_UTILIZATION)
 export PLACE_DENSITY_LB_ADDON ?= 0.10

@@ -10,9 +10,10 @@ viewport, scissor, sample pattern, error flags and counters.
 
 This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its features and known
 issues, and the figures below were measured at this commit or at the RTL named beside them. The
-tile binner in the same repository (`car_bin_top`, below) is not released yet. Six of its seven
-layout units are routed with positive slack at both corners and proved equal to their RTL, and
-its netlist passes from X, but its list unit, `car_bin_list`, does not route. The texture
+tile binner in the same repository (`car_bin_top`, below) is not released yet. Its seven layout
+units route with no router violation and are proved equal to their RTL, six of them with positive
+slack at both corners, and its netlist passes from X, but its list unit, `car_bin_list`, misses
+setup at the slow corner by 50.27 ps. The texture
 filtering unit (`car_tex_top`, below) is new in this repository and not released.
 
 ```
@@ -88,7 +89,7 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
 - `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
   per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
 - `make synth-macros SYNTH_TOP=car_bin_top`: synthesis of the binner's top with the RAMs above
-  4,096 bits on the register-file macros, timed with them, and its per-unit table
+  4,096 bits on the RAM macros, timed with them, and its per-unit table
   (`doc/bin_synthesis.rst`).
 - `make netlist-sim`: synthesis of the whole design with the register-file macros, then the smoke
   test (or `TEST=name`) on that netlist from X, with the project's macro models.
@@ -207,17 +208,18 @@ quad handshake is timed on both sides of its cut. `make block-timing` then times
 on the routed units with every clock tree as built: every slack is positive, worst setup
 45.3 ps, worst hold 50.1 ps at WC and 22.9 ps at BC.
 
-The binner's units are laid out the same way (`doc/layout.rst`, section Binner), all but the list
-again at this commit. `car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out
-together. In both tables the KLayout DRC column gives the cell part, because the routing part
-stopped at its limit of 120 s of processor time on every unit.
+The binner's units are laid out the same way (`doc/layout.rst`, section Binner), the list at this
+commit and the other six at the commit before its tail tables moved to one port.
+`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. In both tables the
+KLayout DRC column gives the cell part, because the routing part stopped at its limit of 120 s of
+processor time on every unit.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | car_bin_regs | 54.5 | 78.9 | 336.7 | 30.6 | 0 | cell part 491, routing part stopped | 0 | 2,000 | 0 | equivalent |
 | car_bin_front | 47.5 | 69.3 | 131.0 | 20.6 | 0 | cell part 609, routing part stopped | 0 | 8,018 | 6 | equivalent |
 | car_bin_walk | 96.9 | 64.3 | 350.0 | 29.5 | 0 | cell part 528, routing part stopped | 0 | 6,675 | 0 | equivalent |
-| car_bin_list | - | - | - | - | not routed, 9,997 left in its last attempt, not laid out again | not run | - | - | 128 | not run |
+| car_bin_list | -50.27 | 68.56 | 251.07 | 30.93 | 0 | cell part 764, routing part stopped | 0 | 51,369 | 68 | equivalent |
 | car_bin_wr_group | 25.8 | 55.3 | 217.7 | 25.7 | 0 | cell part 404, routing part stopped | 0 | 3,365 | 0 | equivalent |
 | car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | cell part 605, routing part stopped | 0 | 7,466 | 14 | equivalent |
 | car_bin_axi_rd | 64.7 | 54.3 | 266.4 | 16.6 | 0 | cell part 416, routing part stopped | 0 | 3,347 | 11 | equivalent |
@@ -268,12 +270,12 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | replay of a mesh pass, 100-cycle read latency, memory never stalling | 0.977 output beats a cycle | at least 0.9 | `make bin TEST=perf_replay` |
 | flush of a full 4,096-bin grid | 4,096 cycles (1.000 a bin) under the simulator and under Verilator | at most 1 | `make bin TEST=perf_flush`, `make coverage` |
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +140.0 ps, 30,266.2 um2, 190,574 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +48.7 ps, 159 macros, 68,275.2 um2, 187,815 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
-| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | six of seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps); `car_bin_list` not routed, 9,997 violations left in its last attempt | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| equivalence of each routed unit with its RTL | the six routed units proved equal | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on the six routed units (404 to 609 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
-| netlist with 159 register-file macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +228.3 ps, 30,269.5 um2, 189,662 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
+| the same with the RAMs on macros | WNS 0, worst endpoint +85.5 ps, 99 macros (95 register files and 4 one-port SRAMs), 63,963.2 um2, 188,669 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
+| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all seven units routed with no router violation; six with positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps); `car_bin_list` at WC setup -50.27 ps, its hold and BC slacks positive | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| equivalence of each routed unit with its RTL | all seven units proved equal | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on every unit (404 to 764 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| netlist with 99 RAM macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
 
@@ -373,9 +375,9 @@ models (`doc/tex_model.rst`).
 - The port window takes a neighbour's clock tree to be 150 ps deep. The trees of
   `car_order_group` and `car_bary` came to about 400 ps and 460 ps, so four of their registered
   outputs have later arrivals, each on both sides of its cut.
-- Binner: `car_bin_top` cannot be timed at the block level while `car_bin_list` has no routed
-  netlist, so the binner's cuts are met only as budgets, each side against the window in its own
-  layout.
+- Binner: `car_bin_top` has not been timed at the block level. `car_bin_list` has a routed
+  netlist now, but it misses setup and the block timing was not run with it, so the binner's cuts
+  are met only as budgets, each side against the window in its own layout.
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
@@ -392,11 +394,14 @@ models (`doc/tex_model.rst`).
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists.
-- Binner: `car_bin_list` does not route. In six attempts with different macro placements, core
-  sizes and channels, detailed routing stopped with about 10,000 or more violations at the pins
-  of its 128 register-file macros (`doc/layout.rst`). A fix has to take macros or pins away in the
-  list's RTL, for example by packing two tail entries in each 64-bit word of the tail tables. The
-  binner is not released until the list routes, and the list has no equivalence or DRC result.
+- Binner: `car_bin_list` misses setup at the slow corner by 50.27 ps. Its tail tables are on
+  one-port SRAMs (4 macros in place of 64 register files), and with its macros placed on the M3
+  and M5 track grid it routes with no violation and is proved equal to its RTL, but its clock tree
+  is 461 ps deep against the 150 ps that the port window takes for a neighbour. Four bits of the
+  registered write beat settle up to 29.5 ps after the window, and the two tail tables' row
+  registers, behind the late tail read inputs and their hold buffers, miss by 50.27 ps and
+  42.42 ps (`doc/layout.rst`, section Binner). The binner is not released until the list meets
+  timing.
 - Binner: the KLayout DRC's routing part stopped at its limit of 120 s of processor time on every
   binner unit, so the binner's wires and vias are checked by the router's count alone. The cell
   part found only the library-cell rules listed in `doc/layout.rst`.

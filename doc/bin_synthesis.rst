@@ -25,9 +25,10 @@ macros, which it otherwise leaves to layout. ``tools/README.rst`` names the tool
 Results
 -------
 
-Both runs are of the RTL of this commit, on a machine loaded with other jobs. The per-unit tables
-further down are from the same targets on the RTL before the list's held triangle entry and the
-walk's single next-set select, so their list and walk rows are slightly off.
+Both runs are of the RTL of this commit, on a machine loaded with other jobs. The per-unit table
+of the first mode further down is from the RTL before the list's held triangle entry, the walk's
+single next-set select and the one-port tail tables, so its list and walk rows are slightly off.
+The table of the macro mode is of this commit.
 
 .. list-table::
    :header-rows: 1
@@ -41,21 +42,21 @@ walk's single next-set select, so their list and walk rows are slightly off.
    * - ``make synth SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 190.6
-     - 30,293.9
-     - 190,454
+     - 228.3
+     - 30,269.5
+     - 189,662
    * - ``make synth-macros SYNTH_TOP=car_bin_top``
      - 0
      - 0
-     - 53.7
-     - 68,294.1
-     - 188,852
+     - 85.5
+     - 63,963.2
+     - 188,669
 
-In this commit the worst endpoint of the first run is the front's pass control
-(``u_front.u_pass.pend_old_q``), and in the macro mode the count of the read port's chunk buffer
-(``u_axi_rd.u_chunk_buf.ram_count_q``, from the replay's decode slot). The list's state RAM is
-4,096 x 107 since the held triangle entry, 64 macros of 128x64 in place of 32, which brings the
-binner to 159 macros.
+In the macro mode the worst endpoint at this commit is the job queue of the front's pass
+control (``u_front.u_pass.u_jobs.out_q``, from ``u_front.u_pass.beat_valid_q``). The list's state
+RAM is 4,096 x 107 since the held triangle entry, 64 macros of 128x64, and each bank's tail table
+is on two one-port SRAMs (``car_ram_1rw``, ``fakeram7_2048x39``), which brings the binner to 99
+macros.
 
 In the runs before those changes the worst endpoints had +123.0 ps and +64.5 ps of slack. The
 worst endpoint of the first run was the front's stage-8 edge value (``u_front.s8_e_q``),
@@ -98,23 +99,24 @@ whole design    28,865.9    183,739  6,553               41,301
 ==============  ==========  =======  ==================  ===============  ======
 unit            area (um2)  cells    flops, async reset  flops, no reset  macros
 ==============  ==========  =======  ==================  ===============  ======
-car_bin_regs    1,265.7     7,404    1,355               566              0
-car_bin_bank    273.2       1,533    8                   608              0
-car_bin_front   5,373.2     32,803   653                 6,236            6
-car_bin_walk    4,508.0     29,331   115                 6,902            0
-car_bin_list    38,628.9    76,369   4,203               16,115           96
-car_bin_axi_wr  1,357.8     7,830    67                  2,445            0
-car_bin_replay  4,564.7     21,815   120                 6,219            14
-car_bin_axi_rd  2,467.0     3,739    61                  1,043            11
-between units   321.2       3,771    0                   0                0
-whole design    58,759.9    184,595  6,582               40,134           127
+car_bin_regs    1,266.9     7,401    1,355               566              0
+car_bin_bank    270.1       1,513    8                   608              0
+car_bin_front   5,350.2     32,468   648                 6,236            6
+car_bin_walk    4,513.0     29,327   115                 6,902            0
+car_bin_list    43,962.8    81,452   4,219               16,266           68
+car_bin_axi_wr  1,360.8     7,729    67                  2,445            0
+car_bin_replay  4,538.4     21,849   120                 6,219            14
+car_bin_axi_rd  2,466.5     3,753    61                  1,043            11
+between units   234.3       3,177    0                   0                0
+whole design    63,963.2    188,669  6,593               40,285           99
 ==============  ==========  =======  ==================  ===============  ======
 
 RAMs and macros
 ---------------
 
-Nine RAMs are above 4,096 bits. ``car_ram_1r1w`` tiles each with the macro of least footprint,
-and a RAM of several tile rows registers the row of a read to select its data.
+Nine RAMs are above 4,096 bits. ``car_ram_1r1w`` tiles each with the register-file macro of
+least footprint, and a RAM of several tile rows registers the row of a read to select its data.
+The two tail tables are one-port RAMs (``car_ram_1rw``) on the platform's 2048x39 SRAM.
 
 .. list-table::
    :header-rows: 1
@@ -136,14 +138,14 @@ and a RAM of several tile rows registers the row of a read to select its data.
      - 32 (64 in this commit)
    * - ``u_list.g_tail[0].u_tail_ram``
      - ``car_bin_list``
-     - 4,096 x 28
-     - 128x64
-     - 32
+     - 4,096 x 28, one port
+     - ``fakeram7_2048x39``
+     - 2
    * - ``u_list.g_tail[1].u_tail_ram``
      - ``car_bin_list``
-     - 4,096 x 28
-     - 128x64
-     - 32
+     - 4,096 x 28, one port
+     - ``fakeram7_2048x39``
+     - 2
    * - ``u_axi_rd.u_chunk_buf.u_ram``
      - ``car_bin_axi_rd``
      - 32 x 258

@@ -32,10 +32,11 @@ fi
 cp "$netlist" "$work/in/net.v"
 
 # REFERENCE
-# The binner's units come from its own file list
+# The binner's and the texture unit's units come from their own file lists
 file_list=car.f
 case $top in
   car_bin_*) file_list=car_bin.f ;;
+  car_tex_*) file_list=car_tex.f ;;
 esac
 lib_args=$(for lib in $libs; do printf -- '--lib %s ' "$lib"; done)
 box_args=$(for macro in $macros; do printf -- '--blackbox %s ' "$macro"; done)

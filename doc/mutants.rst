@@ -216,7 +216,7 @@ exercises that file. The table lists the live rows of each file group.
      - tex_data
      - M102
      - M103
-   * - ``car_tex_top``
+   * - ``car_tex_top``, ``car_tex_regs_group``
      - ``unit:tex_reset``
      - tex_top
      - M96
@@ -1125,7 +1125,8 @@ come from the interface specification, not from the RTL.
   on, and reads ``STATUS`` once in cycles 2 to 12, with the access phase in cycle 1 (one wait
   state), in cycle 2 or later. ``STATUS`` must read zero, because no request has been accepted and
   no sequence written since the reset. It then reads the reset value of every register. M96 left
-  the drain flag low in cycle 1, so ``STATUS.busy`` read one in cycle 2.
+  the drain flag low in cycle 1, so ``STATUS.busy`` read one in cycle 2. The flag has since moved
+  from ``car_tex_top`` into ``car_tex_regs_group``, and the row with it, on its reset line.
 
 No new test was needed for M31 to M63. Each of them was killed by its own unit test, or by
 ``top:regs`` for ``car_regs``, or was proved or waived. Of M83 to M103 only M96 needed one.

@@ -127,9 +127,10 @@ Maintenance and drain
 ---------------------
 
 ``car_tex_regs`` raises ``hold_o`` for a commit or invalidate. ``car_tex_in`` then stops
-accepting at the next packet boundary. The top loads ``empty_i`` of the registers each cycle
-from the AND of every unit's idle state: ``busy_o`` low on every unit, and ``empty_o`` of
-``car_tex_tag``, which covers lines whose fills are outstanding. The registers copy the staged
+accepting at the next packet boundary. The top forms the AND of every unit's idle state:
+``busy_o`` low on every unit, and ``empty_o`` of ``car_tex_tag``, which covers lines whose fills
+are outstanding. ``car_tex_regs_group``, which holds the registers, loads it into the flop that
+drives ``empty_i`` of the registers each cycle. The registers copy the staged
 descriptors, build the level table, and pulse ``invalidate_o``, which clears every line in
 ``car_tex_tag``. The descriptors and the level table therefore never change while an item is
 in flight, and each unit reads ``desc_i[slot]`` directly.

@@ -23,4 +23,5 @@ car_tex_data.sv
 car_tex_srgb_table.sv
 car_tex_filter.sv
 car_tex_regs.sv
+car_tex_regs_group.sv
 car_tex_top.sv

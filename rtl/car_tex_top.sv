@@ -50,10 +50,10 @@ module car_tex_top
   car_tex_level_entry_t [CarTexSlots-1:0][CarTexLevels-1:0] levels;
   logic                                                     hold;
   logic                                                     invalidate;
-  logic                                                     empty_q;
+  logic                                                     idle;
   car_tex_events_t                                          events;
 
-  car_tex_regs u_regs (
+  car_tex_regs_group u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .psel_i      (psel_i),
@@ -71,7 +71,7 @@ module car_tex_top
       .levels_o    (levels),
       .hold_o      (hold),
       .invalidate_o(invalidate),
-      .empty_i     (empty_q),
+      .idle_i      (idle),
       .events_i    (events)
   );
 
@@ -286,16 +286,8 @@ module car_tex_top
   );
 
   // DRAIN AND EVENTS
-  // Empty is registered once; the registers wait long enough after raising the hold for a beat
-  // accepted in that cycle to show here.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      empty_q <= 1'b1;
-    end else begin
-      empty_q <= tag_empty && !(in_busy || lod_busy || probe_busy || addr_busy || fill_busy ||
-                                data_busy || filter_busy);
-    end
-  end
+  assign idle = tag_empty && !(in_busy || lod_busy || probe_busy || addr_busy || fill_busy ||
+                               data_busy || filter_busy);
 
   assign events = '{
           mem_error: ev_mem_error,
@@ -313,7 +305,7 @@ module car_tex_top
   `CAR_ASSERT(response_order_holds_a, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)
   `CAR_ASSERT(read_address_holds_a,
               m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(m_axi_araddr_o))
-  `CAR_ASSERT(drained_when_invalidated_a, invalidate |-> empty_q && !s_axis_tready_o)
+  `CAR_ASSERT(closed_when_invalidated_a, invalidate |-> !s_axis_tready_o)
   `CAR_ASSERT_KNOWN(irq_known_a, irq_o)
   `CAR_ASSERT_KNOWN(tready_known_a, s_axis_tready_o)
 

@@ -75,6 +75,11 @@ pnr_cmd = rm -rf $(1) && mkdir -p $(call pnr_results,$(1),$(2)) $(1)/logs && \
 # Equivalence of a routed unit with its RTL. $(1) work folder, $(2) module, $(3) layout work folder
 eq_cmd = tools/eqcheck.sh $(2) $(3) $(1)
 
+# Logic depth at every port of a unit's netlist after synthesis, in the router's timer, for the
+# cut arrivals of syn/car_layout.sdc. $(1) module, $(2) netlist, $(3) report
+port_depth_cmd = UNIT=$(1) NETLIST=$(2) REPORT=$(3) laypnr -no_init -exit syn/port_depth.tcl \
+  > $(3).log 2>&1 || { tail -5 $(3).log; exit 1; }
+
 # BLOCK TIMING
 # The top of a block with its layout units as boxes, by the synthesis script in the macro mode. The
 # boxes keep their parameters in the netlist, which the timer does not take, and every one is the

@@ -187,7 +187,9 @@ netlist-sim-bin: $(BIN_NETLIST_DIR)/car_bin_top.v
 # Layout, equivalence and KLayout DRC of one unit (UNIT=car_regs or UNIT=regs) or of every unit in
 # turn, then the layout table. Not run in CI.
 PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car_lod \
-  car_bin_regs car_bin_front car_bin_walk car_bin_list car_bin_wr_group car_bin_replay car_bin_axi_rd
+  car_bin_regs car_bin_front car_bin_walk car_bin_list car_bin_wr_group car_bin_replay car_bin_axi_rd \
+  car_tex_regs_group car_tex_in car_tex_lod car_tex_probe car_tex_addr car_tex_tag car_tex_fill \
+  car_tex_data car_tex_filter
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
 # DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts
@@ -225,13 +227,21 @@ drc-%:
 layout-table:
 	python3 syn/layout_table.py $(BUILD) $(PNR_LIST)
 
-# Timing of a whole block (BLOCK=car_top or car_bin_top) on the routed units of make pnr, across the
-# cuts between them. Not run in CI.
+# Logic depth at each port of a unit, from the synthesis of its layout (syn/port_depth.tcl)
+port-depth-%:
+	$(call port_depth_cmd,$*,$(call pnr_results,$(BUILD)/pnr/$*,$*)/1_2_yosys.v,$(BUILD)/pnr/$*/port_depth.txt)
+	cat $(BUILD)/pnr/$*/port_depth.txt
+
+# Timing of a whole block (BLOCK=car_top, car_bin_top or car_tex_top) on the routed units of make
+# pnr, across the cuts between them. Not run in CI.
 BLOCK ?= car_top
 BLOCK_UNITS_car_top = u_regs:car_regs u_setup:car_setup u_coarse:car_coarse u_fine:car_fine \
   u_order_group:car_order_group u_bary:car_bary u_lod:car_lod
 BLOCK_UNITS_car_bin_top = u_regs:car_bin_regs u_front:car_bin_front u_walk:car_bin_walk \
   u_list:car_bin_list u_wr_group:car_bin_wr_group u_replay:car_bin_replay u_axi_rd:car_bin_axi_rd
+BLOCK_UNITS_car_tex_top = u_regs:car_tex_regs_group u_in:car_tex_in u_lod:car_tex_lod \
+  u_probe:car_tex_probe u_addr:car_tex_addr u_tag:car_tex_tag u_fill:car_tex_fill u_data:car_tex_data \
+  u_filter:car_tex_filter
 BLOCK_DIR = $(BUILD)/block/$(BLOCK)
 
 .PHONY: block-timing

@@ -30,8 +30,9 @@ set_clock_uncertainty $uncertainty [get_clocks io_clk]
 # flags and the two valid lines of car_bary come from registers under clock trees of about 400
 # and 460 ps, so they are listed too. The busy lines meet in an OR between the units, and the read
 # data and error of the APB port are formed in the access phase from the address, so they take
-# the 600 ps that the block's own constraints leave the host. The block's ports keep the same
-# arrivals when the whole block is timed on its routed units.
+# the 600 ps that the block's own constraints leave the host. The texture unit's counter events
+# are registered as they enter its register group and take 1200, as the binner's memory events do.
+# The block's ports keep the same arrivals when the whole block is timed on its routed units.
 set late_arrival {
   car_top/prdata_o                    1850
   car_top/pslverr_o                   1850
@@ -109,6 +110,59 @@ set late_arrival {
   car_bin_axi_rd/chunk_req_ready_o    1150
   car_bin_axi_rd/data_beat_ready_i    1300
   car_bin_axi_rd/data_req_ready_o     1150
+  car_tex_top/prdata_o                1850
+  car_tex_top/pslverr_o               1850
+  car_tex_regs_group/desc_o           1050
+  car_tex_regs_group/events_i         1200
+  car_tex_regs_group/hold_o           1850
+  car_tex_regs_group/idle_i           1100
+  car_tex_regs_group/invalidate_o      900
+  car_tex_regs_group/prdata_o         1850
+  car_tex_regs_group/pslverr_o        1850
+  car_tex_in/busy_o                   1000
+  car_tex_in/desc_i                   1050
+  car_tex_in/hold_i                   1850
+  car_tex_in/out_ready_i               750
+  car_tex_lod/busy_o                  1000
+  car_tex_lod/desc_i                  1050
+  car_tex_lod/in_ready_o               750
+  car_tex_lod/out_ready_i             1050
+  car_tex_probe/busy_o                1000
+  car_tex_probe/in_ready_o            1050
+  car_tex_addr/busy_o                 1000
+  car_tex_addr/desc_i                 1050
+  car_tex_tag/empty_o                 1000
+  car_tex_tag/fifo_full_i              800
+  car_tex_tag/hold_i                  1850
+  car_tex_tag/invalidate_i             900
+  car_tex_tag/lookup_o                1200
+  car_tex_tag/miss_o                  1050
+  car_tex_tag/miss_ready_i            1100
+  car_tex_tag/miss_valid_o             950
+  car_tex_tag/pass_o                  2000
+  car_tex_tag/probe_o                 1200
+  car_tex_tag/push_o                  1350
+  car_tex_tag/release_line_i          1050
+  car_tex_tag/release_valid_i         1400
+  car_tex_tag/stall_set_o             1200
+  car_tex_fill/busy_o                 1000
+  car_tex_fill/desc_i                 1050
+  car_tex_fill/fill_beat_o            1200
+  car_tex_fill/miss_i                 1050
+  car_tex_fill/miss_o                 1200
+  car_tex_fill/miss_ready_o           1100
+  car_tex_fill/miss_valid_i            950
+  car_tex_fill/write_data_o           2050
+  car_tex_data/busy_o                 1000
+  car_tex_data/desc_i                 1050
+  car_tex_data/full_o                  800
+  car_tex_data/pass_i                 2000
+  car_tex_data/push_i                 1350
+  car_tex_data/release_line_o         1050
+  car_tex_data/release_valid_o        1400
+  car_tex_data/write_data_i           2050
+  car_tex_filter/busy_o               1000
+  car_tex_filter/sent_o               1200
 }
 
 proc port_late_arrival {port} {

@@ -7,8 +7,8 @@ export DESIGN_NAME = $(UNIT)
 # SOURCES
 CAR_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CAR_RTL_DIR := $(abspath $(CAR_SYN_DIR)/../rtl)
-# The binner's units come from its own file list
-CAR_FILE_LIST := $(if $(filter car_bin_%,$(UNIT)),car_bin.f,car.f)
+# The binner's and the texture unit's units come from their own file lists
+CAR_FILE_LIST := $(if $(filter car_bin_%,$(UNIT)),car_bin.f,$(if $(filter car_tex_%,$(UNIT)),car_tex.f,car.f))
 export VERILOG_FILES        = $(addprefix $(CAR_RTL_DIR)/,$(filter %.sv,$(file < $(CAR_RTL_DIR)/$(CAR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(CAR_RTL_DIR)
 export SDC_FILE             = $(CAR_SYN_DIR)/car_layout.sdc
@@ -31,8 +31,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # A unit with many macros needs a larger core than its cells give, because the macros sit in rows
 # 30 um inside the core edge with a 10 um channel beside each
 CAR_MACRO_UNITS = car_order_group:15 car_bin_list:25 car_bin_replay:18 car_bin_axi_rd:12 car_bin_front:40
+CAR_MACRO_UNITS += car_tex_data:18
 CAR_UTILIZATION = $(or $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_MACRO_UNITS)))),45)
 export CORE_UTILIZATION ?= $(CAR_UTILIZATION)
+
+# A unit with more ports than the pin positions around a core sized by its cells gets a square
+# die of the side given here, in um, with the core 1 um inside it
+CAR_PIN_UNITS = car_tex_regs_group:170 car_tex_fill:190
+CAR_DIE_SIDE = $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_PIN_UNITS))))
+ifneq ($(CAR_DIE_SIDE),)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 $(CAR_DIE_SIDE) $(CAR_DIE_SIDE)
+export CORE_AREA = 1 1 $(shell expr $(CAR_DIE_SIDE) - 1) $(shell expr $(CAR_DIE_SIDE) - 1)
+endif
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl

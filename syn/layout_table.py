@@ -5,7 +5,9 @@ from pathlib import Path
 
 UNITS = ["car_regs", "car_coarse", "car_fine", "car_setup", "car_order_group", "car_bary",
          "car_lod", "car_bin_regs", "car_bin_front", "car_bin_walk", "car_bin_list", "car_bin_wr_group",
-         "car_bin_replay", "car_bin_axi_rd"]
+         "car_bin_replay", "car_bin_axi_rd", "car_tex_regs_group", "car_tex_in", "car_tex_lod",
+         "car_tex_probe", "car_tex_addr", "car_tex_tag", "car_tex_fill", "car_tex_data",
+         "car_tex_filter"]
 COLUMNS = ["unit", "WC setup", "WC hold", "BC setup", "BC hold", "router DRC", "KLayout DRC",
            "unrouted", "area um2", "macros", "equivalence"]
 CORNER_LINES = ["WC setup", "WC hold", "BC setup", "BC hold", "unrouted"]

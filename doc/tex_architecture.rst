@@ -33,13 +33,13 @@ Units
    * - ``car_tex_in``
      - packet parsing with four packet buffers, malformed and invalid-slot requests, quad
        differences; one item per active pixel, or one marker per request without one
-     - 10-entry FIFO, credits
+     - FIFO of 10 credits (a RAM of 16 entries)
    * - ``car_tex_lod``
      - scaled gradients, squared lengths, exact log2, probe count, LOD, level choice and filter
-     - 25-entry FIFO in two halves, credits
+     - FIFO of 25 credits in two halves (RAMs of 32 entries)
    * - ``car_tex_probe``
      - one item per probe on each level, probe positions along the major axis
-     - 15-entry FIFO, credits
+     - FIFO of 15 credits (a RAM of 16 entries)
    * - ``car_tex_addr``
      - fixed point, wrap modes, texel indices, blocks, border flags, repeat-edge conflicts
      - 8-entry FIFO, credits
@@ -52,12 +52,13 @@ Units
      - 32-entry FIFO of reads in flight
    * - ``car_tex_data``
      - latency FIFO, the wait for filled lines, data bank reads, border colors, releases
-     - 5-entry output queue, counted over its read stage
+     - output queue of 5 places, counted over its read stage (a RAM of 8 entries)
    * - ``car_tex_filter``
      - channel expansion, bilinear, level and probe sums, 1/N, FP16, response assembly
      - the response register; the whole unit advances together behind it
    * - ``car_tex_regs``
-     - descriptors, commit and invalidate, descriptor check, level table, errors, counters
+     - descriptors, commit and invalidate, descriptor check, level table, errors, counters (in
+       ``car_tex_regs_group`` with the drain flag)
      -
 
 Latencies
@@ -107,7 +108,7 @@ Memories
      - 4 banks of 256 words of 128 bits
      - ``car_ram_1r1w``, register-file macros
    * - front-end output FIFOs
-     - 10, 25, 15 and 8 entries
+     - 10, 25, 15 and 8 credits, RAMs of 16, 32, 16 and 8 entries
      - ``car_fifo``, flops (each at most 4,096 bits; that of ``car_tex_lod`` is two FIFOs of half
        the item's width)
    * - tags, valid, filled and error bits, reference counts (``car_tex_tag``)

@@ -187,11 +187,13 @@ cycle it reads each data bank at the line of the texel with that bank's parity, 
 a tag bank, and takes the error bit as the OR of its lines' error bits. Texels of one parity
 share a line and a word in a pass, so a nearest probe, whose four texels are one texel, reads one
 word. In the next cycle each texel is taken from its bank's word, a border texel is replaced by
-the slot's border color and an absent texel is zero, and the pass goes into a five-entry output
-queue. Room in that queue is counted over the read stage too, so the head never reads a pass
+the slot's border color and an absent texel is zero, and the pass goes into an output queue of
+five places. Room in that queue is counted over the read stage too, so the head never reads a pass
 without a place for it. A pass holds its room for two cycles, and for two more once a held cycle
 of the filter has sent the queue's pushes through its RAM. Five entries read one pass a cycle on
 that way, so a cycle in which ``car_tex_filter`` holds its ready costs no more than that cycle.
+The queue's RAM has eight entries, of which the room count uses five, so that no read address
+passes the end of the RAM (texture front end note, on the output FIFOs).
 
 .. list-table:: Ports of car_tex_data
    :header-rows: 1

@@ -21,6 +21,12 @@ ready costs no more than that cycle. The unit behind holds it for a cycle when i
 run out, ``car_tex_probe`` until it sends a pixel's last probe, and ``car_tex_tag`` for each
 pass of a split probe after the first (one cycle for two passes, three for four).
 
+The depth below is the count of credits. Each FIFO's RAM has the next power of two of entries
+(16, 32, 16 and 8), because the reference of the layout's equivalence check reads x past the end
+of a RAM whose depth is not a power of two, and the check then has to prove the pointers in range
+(see the layout note, section Texture unit). The entries above the credits are written and read in
+turn as the pointers wrap, but never hold more items than the credits allow.
+
 .. list-table::
    :header-rows: 1
 
@@ -38,7 +44,8 @@ pass of a split probe after the first (one cycle for two passes, three for four)
      - ``car_tex_pixel_t``
      - ``car_tex_foot_t``
      - 22
-     - 25, as two FIFOs of half the item's width, so that each stays in flops (at most 4,096 bits)
+     - 25, as two FIFOs of half the item's width, so that each stays in flops (at most 4,096 bits,
+       2,816 in each RAM of 32 entries)
    * - ``car_tex_probe``
      - ``car_tex_foot_t``
      - ``car_tex_probe_t``

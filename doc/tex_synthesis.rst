@@ -27,7 +27,8 @@ top time the unit as it is built.
 Results
 -------
 
-Both runs are of the RTL of this commit, on a machine loaded with other jobs.
+Both runs are of the RTL before the layout work (layout note, section Texture unit), on a
+machine loaded with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +118,10 @@ RAMs and macros
 Two RAMs are above 4,096 bits, both in ``car_tex_data``. ``car_ram_1r1w`` tiles each with the
 macro of least footprint. Every other RAM and FIFO of the unit, the front end's output FIFOs
 among them, stays in flops. The 25 entries of 176 bits of ``car_tex_lod``'s output FIFO are kept
-in two FIFOs of 88 bits, 2,200 bits each.
+in two FIFOs of 88 bits, 2,200 bits each. Since the layout work their RAMs have 32 entries each
+(2,816 bits), and the other front-end FIFOs and the output queue of ``car_tex_data`` a power of two
+of entries as well (texture front end note). The figures of this note are from the RTL before that
+change.
 
 .. list-table::
    :header-rows: 1

@@ -34,6 +34,11 @@ module car_tex_data
   // car_tex_filter holds its ready costs no more than itself.
   localparam int unsigned OutDepth = 5;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  // The queue's RAM takes the next power of two of entries, of which the room count uses
+  // OutDepth, so that no read address passes its end. Past the end the reference of the layout's
+  // equivalence check reads x, and the check then has to prove the pointers in range, which took
+  // it up to its whole budget.
+  localparam int unsigned OutRamDepth = 1 << $clog2(OutDepth);
 
   typedef logic [1:0] parity_t;
   typedef logic [1:0] slot_t;
@@ -235,7 +240,7 @@ module car_tex_data
 
   car_fifo #(
       .Width($bits(car_tex_texels_t)),
-      .Depth(OutDepth)
+      .Depth(OutRamDepth)
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -39,6 +39,11 @@ module car_tex_in
   // in which car_tex_lod holds its ready costs no more than itself.
   localparam int unsigned OutDepth = CarFaddLat + 5;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  // The FIFO's RAM takes the next power of two of entries, of which the credits use OutDepth, so
+  // that no read address passes its end. Past the end the reference of the layout's equivalence
+  // check reads x, and the check then has to prove the pointers in range, which took it up to
+  // its whole budget.
+  localparam int unsigned RamDepth = 1 << $clog2(OutDepth);
 
   localparam logic [CountW-1:0] CountMax = 3'd4;
   localparam car_fp_t FpNegZero = 32'h8000_0000;
@@ -383,7 +388,7 @@ module car_tex_in
 
   car_fifo #(
       .Width($bits(car_tex_pixel_t)),
-      .Depth(OutDepth)
+      .Depth(RamDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -31,6 +31,11 @@ module car_tex_lod
   // cycle on that way, so a cycle in which car_tex_probe holds its ready costs no more than itself.
   localparam int unsigned OutDepth = FpLat + 10;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  // The FIFOs' RAMs take the next power of two of entries, of which the credits use OutDepth, so
+  // that no read address passes their end. Past the end the reference of the layout's equivalence
+  // check reads x, and the check then has to prove the pointers in range, which took it up to
+  // its whole budget.
+  localparam int unsigned RamDepth = 1 << $clog2(OutDepth);
 
   localparam logic [ExpW-1:0] ExpBias = 8'd127;
 
@@ -529,7 +534,7 @@ module car_tex_lod
 
   car_fifo #(
       .Width(LowW),
-      .Depth(OutDepth)
+      .Depth(RamDepth)
   ) u_out_fifo_low (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -543,7 +548,7 @@ module car_tex_lod
 
   car_fifo #(
       .Width(FootW - LowW),
-      .Depth(OutDepth)
+      .Depth(RamDepth)
   ) u_out_fifo_high (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -23,6 +23,11 @@ module car_tex_probe
   // that way, so a cycle in which car_tex_addr holds its ready costs no more than itself.
   localparam int unsigned OutDepth = CarFmulLat + CarFaddLat + 5;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  // The FIFO's RAM takes the next power of two of entries, of which the credits use OutDepth, so
+  // that no read address passes its end. Past the end the reference of the layout's equivalence
+  // check reads x, and the check then has to prove the pointers in range, which took it up to
+  // its whole budget.
+  localparam int unsigned RamDepth = 1 << $clog2(OutDepth);
 
   localparam car_fp_t FpNegZero = 32'h8000_0000;
   localparam logic [CarTexLevelWtW-1:0] WeightFull = 9'd256;
@@ -234,7 +239,7 @@ module car_tex_probe
 
   car_fifo #(
       .Width($bits(car_tex_probe_t)),
-      .Depth(OutDepth)
+      .Depth(RamDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -59,3 +59,11 @@ export TNS_END_PERCENT = 100
 # slacks by up to about 20 ps and nothing repairs timing after it
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 40
+
+# The block timing starts each unit's clock tree from an ideal edge at its clock pin, which at BC
+# takes about 20 ps of hold from the outputs that meet the block's own ports. A unit whose such
+# outputs kept less than that in its own layout is repaired to the margin given here, in ps.
+CAR_HOLD_UNITS = car_tex_fill:70
+ifneq ($(filter $(UNIT):%,$(CAR_HOLD_UNITS)),)
+export HOLD_SLACK_MARGIN = $(word 2,$(subst :, ,$(filter $(UNIT):%,$(CAR_HOLD_UNITS))))
+endif

@@ -15,6 +15,12 @@ same config and constraints, unit by unit. Its write port and bank state are one
 ``car_bin_wr_group``, which ``car_bin_top`` instantiates. The binner's units are in the section
 `Binner`_ below.
 
+The texture unit, ``car_tex_top``, comes to 258,621 cells after synthesis
+(``make synth SYNTH_TOP=car_tex_top``) and is laid out in the same way. Its units
+(``car_tex_*``) read ``rtl/car_tex.f``. The register file and the drain flag that it reads are
+one layout unit, ``car_tex_regs_group``, which ``car_tex_top`` instantiates. The texture unit's
+layout is in the section `Texture unit`_ below.
+
 The commands and the tools behind them are described in ``tools/README.rst``.
 
 Running
@@ -23,7 +29,7 @@ Running
 - ``make pnr UNIT=car_regs`` (or ``UNIT=regs``): synthesis of the unit under the flow's variables,
   the flow from floorplan to the final GDS, the equivalence check of the routed netlist against
   the RTL, the KLayout DRC of the final GDS and the unit's row of the layout table.
-- ``make pnr``: every unit of both blocks in turn, then the whole table. ``make -k pnr`` goes on
+- ``make pnr``: every unit of the three blocks in turn, then the whole table. ``make -k pnr`` goes on
   past a unit that fails.
 - ``make layout-car_regs``: the layout alone, without the equivalence check and the DRC.
 - ``make equiv UNIT=...``, ``make drc UNIT=...``: the equivalence check or the DRC again on an
@@ -32,8 +38,10 @@ Running
   without the expected line, shows as ``missing`` and fails it, and so does a negative setup or
   hold slack at either corner, an unrouted net or a router violation. Each ``pnr-<unit>`` target
   prints its own row, so one unit fails in the same way.
-- ``make block-timing BLOCK=car_top`` (or ``car_bin_top``): the whole block timed at both corners
-  on the routed netlists and parasitics of its units (section Block timing).
+- ``make block-timing BLOCK=car_top`` (or ``car_bin_top``, ``car_tex_top``): the whole block timed
+  at both corners on the routed netlists and parasitics of its units (section Block timing).
+- ``make port-depth-car_tex_tag``: the depth of the logic on either side of every port of a unit,
+  from the netlist of its layout's synthesis (section Constraints).
 
 Each run starts from an empty ``build/pnr/<unit>`` and uses 4 cores (``PNR_CORES``). The
 equivalence check works in ``build/eq/<unit>`` and the DRC in ``build/drc/<unit>``. Layout is not
@@ -125,9 +133,13 @@ listed for every unit, so a unit without RAMs reads them and leaves them unused.
      - the macros have no layout of their own
    * - ``CORE_UTILIZATION``
      - 45; 15 for ``car_order_group``, 12 for ``car_bin_axi_rd``, 18 for ``car_bin_replay``, 25 for
-       ``car_bin_list`` and 40 for ``car_bin_front``
+       ``car_bin_list``, 40 for ``car_bin_front`` and 18 for ``car_tex_data``
      - room for the hold buffers, and for the rows of macros with their channels inside the
        30 um margin
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - a square die of 170 um for ``car_tex_regs_group`` and 190 um for ``car_tex_fill``, with the
+       core 1 um inside it, in place of ``CORE_UTILIZATION``
+     - room for their ports: the descriptors and the level table are ports of both
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 20 ps, 40 ps
      - detailed routing took up to 20 ps from the slacks that repair left at global routing, and
@@ -198,7 +210,7 @@ is asked for earlier than 650 ps, because an output that settles well before tha
 also hold until 200 ps at BC. The listed ports are:
 
 - the busy lines of every unit (1,000), which meet in an OR between the units before the register
-  file (1,100);
+  file (1,100; in ``car_tex_top`` an AND of the idle states before the register group);
 - in ``car_top``: the token push (1,350) and pop (1,150), the token FIFO's full and empty flags
   (700, decoded under the order group's tree of about 400 ps), the quad queue write (800) and its
   data (1,550), the barycentric valid (800, under the 460 ps tree of ``car_bary``) and item
@@ -208,6 +220,11 @@ also hold until 200 ps at BC. The listed ports are:
   lines (700), the pass open and pass lines (1,400, 1,900), the replay start and bank (1,650,
   1,700), the record and line readies (1,200, 1,100), the list ready (950) and the input ready
   (900);
+- in ``car_tex_top``: the descriptors (1,050), the hold (1,850) and the invalidate (900) of the
+  register group, the counter events (1,200), the readies of ``car_tex_lod`` and
+  ``car_tex_probe`` (750, 1,050), the latency FIFO's full flag, push and pass (800, 1,350, 2,000),
+  the releases (1,400 valid, 1,050 line), the miss valid, miss and miss ready (950, 1,050, 1,100)
+  and the line write data (2,050), found as the section `Texture unit`_ describes;
 - the APB read data and error (1,850), which the register files form in the access phase from
   the address, so they take the 600 ps that the block's own constraints leave the host.
 
@@ -888,6 +905,428 @@ machine, so the times are only a guide.
      - 136 s, 0.5 GB
      - 5 s, 0.2 GB
 
+Texture unit
+------------
+
+The texture unit's units are laid out with the steps, config and constraints above, at the RTL
+and constraints of this commit. ``car_tex_top`` instantiates the nine layout units below, and the
+top itself keeps only the AND of the idle states that feeds the register group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - contains
+     - register-file macros
+   * - ``car_tex_regs_group``
+     - ``car_tex_regs`` (APB registers, commit and invalidate, level table) and the drain flag
+     - none
+   * - ``car_tex_in``
+     - request parsing with the packet buffers and quad differences
+     - none
+   * - ``car_tex_lod``
+     - footprint: scaled gradients, lengths, log2, probe count, LOD and levels
+     - none
+   * - ``car_tex_probe``
+     - probe expansion along the major axis
+     - none
+   * - ``car_tex_addr``
+     - texel positions, wrap modes and blocks
+     - none
+   * - ``car_tex_tag``
+     - pass split, tag lookup, victims, reference counts and miss queue
+     - none
+   * - ``car_tex_fill``
+     - block reads over the AXI4 read port and line writes
+     - none
+   * - ``car_tex_data``
+     - latency FIFO, data banks and output queue
+     - 18 x ``fakeregfile_128x64``
+   * - ``car_tex_filter``
+     - filter and response
+     - none
+
+Changes for layout
+~~~~~~~~~~~~~~~~~~
+
+The first layouts of the nine units, at the commit before this work with only the file list
+added to the config, stopped or missed as follows:
+
+- ``car_tex_regs`` and ``car_tex_fill`` stopped at pin placement. The committed descriptors and
+  the level table are ports of both (6,143 and 6,934 pins), more than the 4,472 and 2,224 pin
+  positions around a core sized by their cells. Both now have a square die of their own
+  (``DIE_AREA`` and ``CORE_AREA``): 170 um for the register group and 190 um for ``car_tex_fill``,
+  about a tenth more perimeter than their pins take.
+- ``car_tex_lod`` and ``car_tex_probe`` stopped in synthesis. The flow counts each case statement
+  as a table of constants and refuses one above 4,096 bits, and the log2 and probe offset tables
+  held 7,680 bits each. Their generators now write the log2 candidates as one table of 512 x 8
+  bits and its offsets as two of 256 x 15 bits (by the top index bit), and the probe offsets as two
+  tables of 128 x 32 bits (N up to 8 and above 8). Every entry and the ports are unchanged.
+- ``car_tex_data`` stopped in macro placement, because its 18 macros did not fit in rows inside
+  the 30 um margin of a core at 45 %. It now has a core utilization of 18 %, as ``car_bin_replay``
+  with its 14 macros.
+- ``car_tex_tag`` missed WC setup by 257.2 ps at its pass into the latency FIFO (``pass_o``),
+  ``car_tex_filter`` by 117.7 ps at its response event (``sent_o``, from the response port's
+  ready), and the other two units that routed, ``car_tex_in`` and ``car_tex_addr``, had every slack
+  positive. Every failing path ended at a port, which the cut arrivals below address.
+
+The top's only register was the drain flag that ``car_tex_regs`` reads as ``empty_i``. Timed on
+the routed units, it would launch from the ideal edge with no tree into the register file's tree,
+against the earliest change of 200 ps that the file's layout assumes for its inputs. The flag and
+the register file are now one module, ``car_tex_regs_group``, under the top's instance name
+``u_regs``, so that the group is laid out as one unit and ``car_tex_regs`` and its unit testbench
+are unchanged.
+
+Cut arrivals
+~~~~~~~~~~~~
+
+We took the logic depth on either side of every port from each unit's netlist after the layout
+flow's synthesis under the default window, before any texture entry was in the table, with
+``syn/port_depth.tcl`` (``make port-depth-<unit>``). It times the netlist at the slow corner with an
+ideal clock, ports without delay and wires without load, and gives for an output the latest
+arrival behind a register and behind an input, and for an input the latest arrival at a register
+(setup included) or at an output. A port whose depth is more than a flop and two gates (150 ps),
+or that an input reaches, gets a later arrival. The arrival splits the 2,400 ps between the
+sender's tree and uncertainty (200 ps) and the receiver's capture edge (2,600 ps) in proportion to
+the two depths, each with 100 ps added for its port buffer and wire, and is rounded to 50 ps and
+never earlier than 650 ps. For a feed-through the split starts at its input's arrival plus the
+uncertainty instead of 200 ps, and the later of the two splits counts. Where several units read
+one port, the deepest reader counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cut
+     - sender depth (ps)
+     - receiver depth (ps)
+     - arrival
+   * - descriptors, register group to ``car_tex_in``, ``lod``, ``addr``, ``fill``, ``data``
+     - 574 (the field decrements after the committed words)
+     - 1,107 (``car_tex_lod``)
+     - 1,050
+   * - hold, register group to ``car_tex_in``
+     - 249 behind a register, 228 behind the APB inputs (a ``CTRL`` write)
+     - 103
+     - 1,850
+   * - invalidate, register group to ``car_tex_tag``
+     - 228
+     - 700
+     - 900
+   * - ready of ``car_tex_lod`` to ``car_tex_in``
+     - 173
+     - 794
+     - 750
+   * - ready of ``car_tex_probe`` to ``car_tex_lod``
+     - 354 behind a register, 118 behind its item input
+     - 880
+     - 1,050
+   * - latency FIFO full, ``car_tex_data`` to ``car_tex_tag``
+     - 190
+     - 756
+     - 800
+   * - push into the latency FIFO, ``car_tex_tag`` to ``car_tex_data``
+     - 587 behind a register, 11 behind the full flag
+     - 617
+     - 1,350
+   * - pass into the latency FIFO
+     - 639
+     - 152
+     - 2,000
+   * - release valid, ``car_tex_data`` to ``car_tex_tag``
+     - 638 behind a register, 274 behind the filled bits
+     - 609
+     - 1,400
+   * - release line
+     - 388
+     - 796
+     - 1,050
+   * - miss valid, ``car_tex_tag`` to ``car_tex_fill``
+     - 200
+     - 587
+     - 950
+   * - miss
+     - 526
+     - 1,092
+     - 1,050
+   * - miss ready, ``car_tex_fill`` to ``car_tex_tag``
+     - 224 behind a register, 33 behind the read port's ready
+     - 462
+     - 1,100
+   * - line write data, ``car_tex_fill`` to ``car_tex_data``
+     - 426
+     - 50
+     - 2,050
+
+The busy lines keep 1,000 ps and the idle input of the register group 1,100 ps, as in the other
+blocks. The counter events (``probe_o``, ``lookup_o`` and ``stall_set_o`` of ``car_tex_tag``, up to
+604 ps deep, the miss and fill beat events of ``car_tex_fill`` and ``sent_o`` of
+``car_tex_filter``) are registered on entry to the register group and take 1,200 ps, as the
+binner's memory events do. The APB read data and error take 1,850 ps at the group and at the
+block's ports. Every other port of the block keeps the window.
+
+The equivalence check at first ended without an answer on ``car_tex_in`` and ``car_tex_lod``
+(1,800 s, twice for ``car_tex_lod``) and took 1,471 s and 1,570 s on ``car_tex_data``. Its report
+named the read data of the output FIFOs of ``car_tex_lod``, and for ``car_tex_in`` a difference that
+rests on an x of the reference. Their RAMs had 10, 25 and 5 entries, the reference reads x past
+the end of such a RAM, and the check has to prove the pointers in range before it can use
+anything behind them. The same jobs with every x of the reference free to match any value, run by
+hand as a diagnosis and not as a result, proved the three units in 9 to 51 s. The RAMs of the output
+FIFOs of ``car_tex_in``, ``car_tex_lod`` and ``car_tex_probe`` and of the output queue of
+``car_tex_data`` now have 16, 32, 16 and 8 entries, and the credits and room count still use 10,
+25, 15 and 5 of them, so nothing changes at the ports. The placed cells of ``car_tex_in`` and
+``car_tex_lod`` grew by about 1,270 and 1,110 um2 (16 % and 9 %), and the three units then proved
+in 22 s, 50 s and 8 s.
+
+The first block timing of the routed units failed hold at BC by 4.4 ps at ``m_axi_araddr_o[21]``.
+The block timing starts a unit's tree from an ideal edge at its clock pin, and the first clock
+buffer of ``car_tex_fill``, which saw no input slew there, was 21.6 ps faster than in the unit's
+own layout, where the read port had kept 18.0 ps. ``car_tex_fill`` is now repaired to 70 ps of hold
+(``CAR_HOLD_UNITS`` in ``syn/config.mk``), which left 44.9 ps at BC in its own layout.
+
+Results
+~~~~~~~
+
+Every unit was laid out at this commit with ``make pnr UNIT=...`` or its steps (``car_tex_fill``
+with ``make layout-car_tex_fill`` and then ``make equiv`` and ``make drc``), 3 cores each and two
+layouts at a time, and its routed netlist proved equal to its RTL with the common job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - router DRC
+     - KLayout DRC
+     - unrouted
+     - area (um2)
+     - macros
+     - equivalence
+   * - ``car_tex_regs_group``
+     - 63.1
+     - 63.0
+     - 320.7
+     - 12.7
+     - 0
+     - cell part 589, routing part stopped
+     - 0
+     - 8,038
+     - 0
+     - equivalent
+   * - ``car_tex_in``
+     - 97.9
+     - 63.7
+     - 349.8
+     - 28.4
+     - 0
+     - cell part 524, routing part stopped
+     - 0
+     - 9,123
+     - 0
+     - equivalent
+   * - ``car_tex_lod``
+     - 113.9
+     - 80.9
+     - 351.9
+     - 16.0
+     - 0
+     - cell part 606, routing part stopped
+     - 0
+     - 13,070
+     - 0
+     - equivalent
+   * - ``car_tex_probe``
+     - 53.3
+     - 66.7
+     - 205.9
+     - 32.9
+     - 0
+     - cell part 481, routing part stopped
+     - 0
+     - 4,216
+     - 0
+     - equivalent
+   * - ``car_tex_addr``
+     - 66.3
+     - 58.4
+     - 344.0
+     - 35.5
+     - 0
+     - cell part 449, routing part stopped
+     - 0
+     - 2,243
+     - 0
+     - equivalent
+   * - ``car_tex_tag``
+     - 109.3
+     - 63.0
+     - 265.8
+     - 17.2
+     - 0
+     - cell part 643, routing part stopped
+     - 0
+     - 11,968
+     - 0
+     - equivalent
+   * - ``car_tex_fill``
+     - 33.6
+     - 96.8
+     - 123.6
+     - 44.9
+     - 0
+     - cell part 526, routing part stopped
+     - 0
+     - 2,704
+     - 0
+     - equivalent
+   * - ``car_tex_data``
+     - 71.1
+     - 50.8
+     - 309.5
+     - 19.4
+     - 0
+     - cell part 539, routing part stopped
+     - 0
+     - 8,118
+     - 18
+     - equivalent
+   * - ``car_tex_filter``
+     - 93.1
+     - 66.0
+     - 351.0
+     - 27.6
+     - 0
+     - cell part 510, routing part stopped
+     - 0
+     - 6,546
+     - 0
+     - equivalent
+
+The worst WC setup slack is 33.6 ps (``car_tex_fill``) and the worst hold slack 12.7 ps
+(``car_tex_regs_group``, BC). As for the other blocks, the routing part of the KLayout DRC stopped at
+its limit of 120 s of processor time on every unit, so ``make pnr`` fails on it, and the cell part
+found only the library-cell rules listed above.
+
+Run times and peak memory, with 3 cores for each layout and two layouts at a time beside other
+jobs on this 8-core machine, so the times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesis
+     - layout
+     - equivalence
+   * - ``car_tex_regs_group``
+     - 7 s, 0.2 GB
+     - 193 s, 1.2 GB
+     - 25 s, 0.8 GB
+   * - ``car_tex_in``
+     - 8 s, 0.3 GB
+     - 144 s, 0.9 GB
+     - 22 s, 0.8 GB
+   * - ``car_tex_lod``
+     - 12 s, 0.5 GB
+     - 188 s, 1.3 GB
+     - 50 s, 1.3 GB
+   * - ``car_tex_probe``
+     - 6 s, 0.2 GB
+     - 98 s, 0.6 GB
+     - 13 s, 0.5 GB
+   * - ``car_tex_addr``
+     - 5 s, 0.2 GB
+     - 90 s, 0.5 GB
+     - 11 s, 0.4 GB
+   * - ``car_tex_tag``
+     - 43 s, 0.4 GB
+     - 513 s, 1.2 GB
+     - 127 s, 1.3 GB
+   * - ``car_tex_fill``
+     - 6 s, 0.2 GB
+     - 170 s, 0.8 GB
+     - 17 s, 0.7 GB
+   * - ``car_tex_data``
+     - 4 s, 0.2 GB
+     - 132 s, 0.8 GB
+     - 8 s, 0.4 GB
+   * - ``car_tex_filter``
+     - 18 s, 0.3 GB
+     - 154 s, 0.8 GB
+     - 39 s, 1.2 GB
+
+``make block-timing BLOCK=car_tex_top`` times the whole texture unit on these routed units in the
+way the section Block timing describes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - through the ports of
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``car_tex_regs_group``
+     - 173.8
+     - 73.9
+     - 376.6
+     - 8.8
+   * - ``car_tex_in``
+     - 124.6
+     - 70.3
+     - 364.9
+     - 22.5
+   * - ``car_tex_lod``
+     - 499.4
+     - 291.0
+     - 1,529.0
+     - 111.4
+   * - ``car_tex_probe``
+     - 693.1
+     - 291.0
+     - 1,599.1
+     - 111.4
+   * - ``car_tex_addr``
+     - 693.1
+     - 281.8
+     - 1,599.1
+     - 116.6
+   * - ``car_tex_tag``
+     - 551.2
+     - 333.4
+     - 1,407.0
+     - 111.4
+   * - ``car_tex_fill``
+     - 81.0
+     - 122.6
+     - 343.3
+     - 23.1
+   * - ``car_tex_data``
+     - 591.2
+     - 293.1
+     - 1,574.0
+     - 111.4
+   * - ``car_tex_filter``
+     - 99.9
+     - 108.8
+     - 357.5
+     - 21.7
+   * - whole block
+     - 81.0
+     - 50.8
+     - 343.3
+     - 8.8
+
+Every slack is positive. The worst setup path, +81.0 ps at WC, leaves ``car_tex_fill`` at
+``m_axi_araddr_o``, and the worst hold path, +8.8 ps at BC, leaves the register group at
+``irq_o``, both at ports of the block. Between units the worst setup path runs from the output FIFO of
+``car_tex_in`` through the slot's descriptor into the operand register of ``car_tex_lod``
+(+499.4 ps at WC), and the worst hold paths run from ``car_tex_lod`` into ``car_tex_probe`` and
+from the pass register of ``car_tex_tag`` into the latency FIFO's macros in ``car_tex_data``
+(+111.4 ps at BC).
+The run took 41 s.
+
 Known issues
 ------------
 
@@ -907,5 +1346,11 @@ Known issues
   registered outputs have later arrivals. The block timing, with every tree as built, has every
   slack positive.
 - ``car_bin_top`` is not timed at the block level, because ``car_bin_list`` has no routed netlist.
+- The texture unit's output FIFOs and the data unit's output queue hold RAMs of 16, 32, 16 and 8
+  entries for 10, 25, 15 and 5 credits, so that the equivalence check of their layouts has no read
+  past the end of a RAM to rule out. The unused entries cost about 2,600 um2 of placed cells.
+- The texture unit's cut arrivals were set once from the depths of a synthesis under the default
+  window and not revisited from layout results. Its worst hold slack in the block timing is 8.8 ps
+  at BC, at the block's ``irq_o``.
 - The 50 ps clock uncertainty of the synthesis constraints is kept for hold after the clock tree is
   built, so short register-to-register paths take many hold buffers.

@@ -95,8 +95,8 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
 - `make netlist-sim-bin`: the same for the binner, with one binner test (`TEST`, smoke by default)
   and the system test `sys_smoke` (`SYS_TEST`) on its netlist, the rasterizers from the RTL.
 - `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
-  GDS in two parts and the layout table, for every unit of both blocks in turn (`UNIT=car_lod` or
-  `UNIT=bin_list` for one). It runs outside CI (`doc/layout.rst`).
+  GDS in two parts and the layout table, for every unit of the three blocks in turn (`UNIT=car_lod`,
+  `UNIT=bin_list` or `UNIT=tex_tag` for one). It runs outside CI (`doc/layout.rst`).
 - `make block-timing BLOCK=car_top`: the whole block timed at both corners on the routed netlists
   and parasitics of its layout units from `make pnr`, through every cut between them, outside CI
   (`doc/layout.rst`, section Block timing).
@@ -329,6 +329,27 @@ models (`doc/tex_model.rst`).
 | the same with the RAMs on register-file macros | WNS 0, worst endpoint +103.3 ps, 43,146.3 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
 | proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
+| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 9 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +33.6 ps, worst hold +12.7 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`, section Texture unit) |
+| equivalence of each routed unit with its RTL | all nine units proved equal with the common job | every unit proved | `make pnr` (its steps) |
+| the whole unit timed on its routed units, every cut with both sides as built | every slack positive: worst setup +81.0 ps (WC), worst hold +50.8 ps at WC and +8.8 ps at BC | no negative slack | `make block-timing BLOCK=car_tex_top` |
+
+The texture unit's units are laid out from the same config and constraints (`doc/layout.rst`,
+section Texture unit). `car_tex_regs_group` is `car_tex_regs` and the drain flag that it reads,
+laid out together. The synthesis rows above are of the RTL before the layout work, which split
+two constant tables, moved the drain flag into the group and gave the front end's output FIFOs
+and the data unit's output queue RAMs of a power of two of entries.
+
+| unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| car_tex_regs_group | 63.1 | 63.0 | 320.7 | 12.7 | 0 | cell part 589, routing part stopped | 0 | 8,038 | 0 | equivalent |
+| car_tex_in | 97.9 | 63.7 | 349.8 | 28.4 | 0 | cell part 524, routing part stopped | 0 | 9,123 | 0 | equivalent |
+| car_tex_lod | 113.9 | 80.9 | 351.9 | 16.0 | 0 | cell part 606, routing part stopped | 0 | 13,070 | 0 | equivalent |
+| car_tex_probe | 53.3 | 66.7 | 205.9 | 32.9 | 0 | cell part 481, routing part stopped | 0 | 4,216 | 0 | equivalent |
+| car_tex_addr | 66.3 | 58.4 | 344.0 | 35.5 | 0 | cell part 449, routing part stopped | 0 | 2,243 | 0 | equivalent |
+| car_tex_tag | 109.3 | 63.0 | 265.8 | 17.2 | 0 | cell part 643, routing part stopped | 0 | 11,968 | 0 | equivalent |
+| car_tex_fill | 33.6 | 96.8 | 123.6 | 44.9 | 0 | cell part 526, routing part stopped | 0 | 2,704 | 0 | equivalent |
+| car_tex_data | 71.1 | 50.8 | 309.5 | 19.4 | 0 | cell part 539, routing part stopped | 0 | 8,118 | 18 | equivalent |
+| car_tex_filter | 93.1 | 66.0 | 351.0 | 27.6 | 0 | cell part 510, routing part stopped | 0 | 6,546 | 0 | equivalent |
 
 ## Known issues
 
@@ -420,7 +441,11 @@ models (`doc/tex_model.rst`).
 - Texture unit: the rate of the perspective floor with trilinear filtering, anisotropy 16 and a
   100-cycle read latency depends on the stimulus: 1.000 probes a cycle at the list's seed and
   0.800 at another seed, where the 32-line miss queue filled. The plan sets no target for it.
-  The texture unit is synthesized, not laid out.
+- Texture unit: the routing part of the KLayout DRC stopped at its limit on every unit, as on the
+  other blocks, so `make pnr` fails on the missing routing reports; the cell part found only the
+  library-cell rules of `doc/layout.rst`. The block timing's worst hold slack is 8.8 ps at BC, at
+  the block's `irq_o`, and the cut arrivals were set from the depths of a synthesis under the
+  default window and not revisited from layout results.
 - Texture unit: Verilator merges the copies of a cover point inside a generate loop, so the
   coverage report shows "every victim way" and "a full set in each bank" for some way and bank;
   the cache testbench counts each way and bank itself and fails if one stays at zero.

@@ -1325,7 +1325,7 @@ Every slack is positive. The worst setup path, +81.0 ps at WC, leaves ``car_tex_
 (+499.4 ps at WC), and the worst hold paths run from ``car_tex_lod`` into ``car_tex_probe`` and
 from the pass register of ``car_tex_tag`` into the latency FIFO's macros in ``car_tex_data``
 (+111.4 ps at BC).
-The run took 41 s.
+Two runs took 41 s and 77 s, with a peak of 2.3 GB.
 
 Known issues
 ------------

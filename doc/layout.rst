@@ -15,7 +15,7 @@ same config and constraints, unit by unit. Its write port and bank state are one
 ``car_bin_wr_group``, which ``car_bin_top`` instantiates. The binner's units are in the section
 `Binner`_ below.
 
-The texture unit, ``car_tex_top``, comes to 258,621 cells after synthesis
+The texture unit, ``car_tex_top``, comes to 269,858 cells after synthesis
 (``make synth SYNTH_TOP=car_tex_top``) and is laid out in the same way. Its units
 (``car_tex_*``) read ``rtl/car_tex.f``. The register file and the drain flag that it reads are
 one layout unit, ``car_tex_regs_group``, which ``car_tex_top`` instantiates. The texture unit's

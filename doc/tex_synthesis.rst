@@ -27,8 +27,8 @@ top time the unit as it is built.
 Results
 -------
 
-Both runs are of the RTL before the layout work (layout note, section Texture unit), on a
-machine loaded with other jobs.
+Both runs are of the RTL of this commit, after the layout work (layout note, section Texture
+unit), on a machine loaded with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -42,26 +42,24 @@ machine loaded with other jobs.
    * - ``make synth SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 110.3
-     - 38,658.7
-     - 258,621
+     - 114.9
+     - 40,437.8
+     - 269,858
    * - ``make synth-macros SYNTH_TOP=car_tex_top``
      - 0
      - 0
-     - 103.3
-     - 43,146.3
-     - 257,020
+     - 99.0
+     - 44,938.6
+     - 268,906
 
-The worst endpoint of the first run is the level table's block count in ``car_tex_regs``
-(``u_regs.p2_units_q``, from the multiplier's operand, 110.3 ps), and the next are the miss queue
-entries of ``car_tex_tag`` (``u_tag.miss_q``, 113.2 ps). In the macro mode the worst endpoint is
-the same block count (103.3 ps). Of the hundred worst endpoints, 92 are in ``car_tex_tag`` in the
-first run and 89 in the macro mode.
+The worst endpoint of both runs is the level table's block count in ``car_tex_regs``
+(``u_regs.u_regs.p2_units_q``, from the multiplier's operand), at 114.9 ps in the first run and
+99.0 ps in the macro mode.
 
 The paths into the macros and out of their read data are reported apart in the macro mode. The
-worst path into a macro pin has 745.8 ps of slack (the read enable of the latency FIFO's RAM,
-from the FIFO's output register), and the worst from read data 1,774.6 ps (a data bank into the
-output queue of ``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
+worst path into a macro pin has 734.7 ps of slack (the write data of the latency FIFO's RAM,
+from the tag unit's stage register), and the worst from read data 1,764.9 ps (a data bank into
+the output queue of ``car_tex_data``). The area of the macro mode includes 4,953.4 um^2 of macros.
 
 Per-unit figures
 ----------------
@@ -74,18 +72,17 @@ the unit of its instance path, and every other cell to the unit whose flops or m
 ==============  ==========  =======  ==================  ===============
 unit            area (um2)  cells    flops, async reset  flops, no reset
 ==============  ==========  =======  ==================  ===============
-car_tex_regs    4,946.3     28,384   8,229               197
-car_tex_in      4,987.3     33,043   83                  8,901
-car_tex_lod     7,736.0     50,130   108                 13,072
-car_tex_probe   2,715.2     18,758   51                  4,354
-car_tex_addr    1,515.6     10,433   21                  2,101
-car_tex_tag     7,865.3     53,262   2,976               9,833
-car_tex_fill    1,296.4     8,833    23                  1,481
-car_tex_data    1,875.1     10,952   42                  3,042
-car_tex_filter  5,356.2     40,748   19                  3,696
-car_tex_top     2.2         18       1                   0
-between units   363.1       4,060    0                   0
-whole design    38,658.7    258,621  11,553              46,677
+car_tex_regs    4,936.1     28,382   8,230               197
+car_tex_in      5,772.5     37,875   84                  10,431
+car_tex_lod     8,364.3     54,507   110                 14,304
+car_tex_probe   2,779.0     19,124   52                  4,468
+car_tex_addr    1,510.5     10,087   21                  2,101
+car_tex_tag     7,880.1     53,322   2,976               9,833
+car_tex_fill    1,292.6     8,699    23                  1,481
+car_tex_data    2,170.3     12,685   43                  3,606
+car_tex_filter  5,353.3     40,731   19                  3,696
+between units   379.1       4,446    0                   0
+whole design    40,437.8    269,858  11,558              50,117
 ==============  ==========  =======  ==================  ===============
 WNS 0.0 ps, TNS 0.0 ps
 
@@ -94,19 +91,23 @@ WNS 0.0 ps, TNS 0.0 ps
 ==============  ==========  =======  ==================  ===============  ======
 unit            area (um2)  cells    flops, async reset  flops, no reset  macros
 ==============  ==========  =======  ==================  ===============  ======
-car_tex_regs    4,928.9     28,014   8,229               197              0
-car_tex_in      4,999.9     33,113   83                  8,901            0
-car_tex_lod     7,736.6     50,176   108                 13,072           0
-car_tex_probe   2,710.4     18,638   51                  4,354            0
-car_tex_addr    1,517.0     10,438   21                  2,101            0
-car_tex_tag     7,875.2     53,442   2,976               9,833            0
-car_tex_fill    1,289.4     8,705    23                  1,481            0
-car_tex_data    6,357.7     9,422    49                  1,804            18
-car_tex_filter  5,349.3     40,588   19                  3,696            0
-car_tex_top     2.4         20       1                   0                0
-between units   379.5       4,464    0                   0                0
-whole design    43,146.3    257,020  11,560              45,439           18
+car_tex_regs    4,935.2     28,313   8,230               197              0
+car_tex_in      5,784.6     37,845   84                  10,431           0
+car_tex_lod     8,362.5     54,504   110                 14,304           0
+car_tex_probe   2,780.4     19,084   52                  4,468            0
+car_tex_addr    1,508.2     9,958    21                  2,101            0
+car_tex_tag     7,866.2     53,314   2,976               9,833            0
+car_tex_fill    1,293.5     8,763    23                  1,481            0
+car_tex_data    6,667.6     11,901   50                  2,368            18
+car_tex_filter  5,355.9     40,696   19                  3,696            0
+between units   384.4       4,528    0                   0                0
+whole design    44,938.6    268,906  11,565              48,879           18
 ==============  ==========  =======  ==================  ===============  ======
+
+The register file and the drain flag are one unit, ``car_tex_regs_group``, so the flag, which
+used to sit in the top, now counts in the ``car_tex_regs`` row. The output FIFOs of ``car_tex_in``,
+``car_tex_lod`` and ``car_tex_probe`` and the output queue of ``car_tex_data`` hold RAMs of a power
+of two of entries (layout note, section Texture unit), which adds to those rows.
 
 The flops with an asynchronous reset in ``car_tex_regs`` are the staged and committed
 descriptors and the level table, and in ``car_tex_tag`` the line states and reference counts.

@@ -327,8 +327,8 @@ models (`doc/tex_model.rst`).
 | filtered color against the reference model | bit-exact in every texture and system test | bit-exact | `make test` |
 | against double precision: LOD, probe positions, color | every checked pixel within the bounds; worst LOD 0.0056, probe position 0.0020 texel, color 0.0023 of full scale | 1/64, 1/256 texel, 2^-8 | `make tex TEST=accuracy_floor`, `accuracy_random`, `accuracy_cases` |
 | discrete choices equal to double precision's | floor 99.65% of 1,433 pixels (four N misses and one level miss printed), random 100% of 2,141, cases 100% of 1,938 | at least 99% | the same tests |
-| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +110.3 ps, 38,658.7 um2, 258,621 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
-| the same with the RAMs on register-file macros | WNS 0, worst endpoint +103.3 ps, 43,146.3 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
+| worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +114.9 ps, 40,437.8 um2, 269,858 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_tex_top` |
+| the same with the RAMs on register-file macros | WNS 0, worst endpoint +99.0 ps, 44,938.6 um2 with 18 macros | 2,500 ps clock | `make synth-macros SYNTH_TOP=car_tex_top` |
 | protocol models | miss protocol 567,488 states, lookup pipeline 337,500 states, no error or deadlock | none | `make model` |
 | proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
 | layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 9 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +33.6 ps, worst hold +12.7 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`, section Texture unit) |

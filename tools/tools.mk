@@ -66,7 +66,14 @@ coverage_long_cmd = COVERAGE_SCALE=100 COVERAGE_TIMEOUT=0 COVERAGE_REPORT=off to
 # The stock flow's make on the router. $(1) work folder, $(2) module
 PNR_CORES ?= 3
 pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(1) UNIT=$(2) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr)
+  WORK_HOME=$(CURDIR)/$(1) UNIT=$(2) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v laypnr) \
+  $(pnr_unit_vars_$(2))
+
+# Flow variables of one unit that hold laypnr's own options. The tree builder of car_bin_list
+# otherwise leaves the RAM macros' clock pins about 290 ps ahead of the registers, which costs the
+# tail read inputs their setup time in hold buffers; -max_skew keeps the tree balanced.
+pnr_unit_vars_car_bin_list = CTS_ARGS='-max_skew 60'
+
 pnr_results = $(CURDIR)/$(1)/results/asap7/$(2)/base
 
 # Synthesis under the flow's own variables (stages kept for the equivalence check), then every

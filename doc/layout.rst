@@ -150,6 +150,13 @@ them and leaves them unused.
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/corner_report.tcl``
      - worst slack per corner and unrouted nets, for the table
+   * - ``PRE_GLOBAL_PLACE_TCL``, ``car_bin_list`` only
+     - ``syn/place_latency.tcl``
+     - global placement times the ports with a clock latency of 500 ps (section `Binner`_)
+   * - ``CTS_ARGS``, ``car_bin_list`` only
+     - a bound of 60 ps on the skew of the clock tree, an option of the router's own, so it is
+       set in ``tools/tools.mk``
+     - keeps the RAM macros' clock pins level with the registers (section `Binner`_)
 
 The macros have every pin on their left edge, on M4. The flow's automatic macro placer stacked
 the 16 macros of ``car_bary`` in a column 4 um from the die edge with 0.3 um between them, and the
@@ -682,12 +689,13 @@ units a wrapper in ``rtl/car_bin.f`` that they do not instantiate, one more macr
 list and placement rules that leave their macros where they were, and they were not laid out
 again with it.
 
-One setting depends on the unit: the core utilization is lowered for a unit with many macros so
-that its rows of macros, with their channels, fit inside the 30 um margin. ``car_bin_list`` holds
-68 macros: 64 register files of 128x64 for the state RAM of 4,096 x 107 bits, and two one-port
-SRAMs of 2,048 x 39 for each bank's tail table of 4,096 x 28 bits. Until the tail tables moved to
-one port (``doc/bin_architecture.rst``, section Tail tables) they took 32 register files each,
-128 macros in all.
+The core utilization is lowered for a unit with many macros so that its rows of macros, with their
+channels, fit inside the 30 um margin. ``car_bin_list`` also has a clock latency for its global
+placement and a bound on the skew of its clock tree, which no other unit has (below).
+``car_bin_list`` holds 68 macros: 64 register files of 128x64 for the state RAM of 4,096 x 107
+bits, and two one-port SRAMs of 2,048 x 39 for each bank's tail table of 4,096 x 28 bits. Until the
+tail tables moved to one port (``doc/bin_architecture.rst``, section Tail tables) they took 32
+register files each, 128 macros in all.
 
 With 128 register files the list did not route. In every attempt detailed routing stopped with
 violations left at the macros' pins. The pins are 0.024 um squares on M4 at each macro's left
@@ -750,26 +758,97 @@ left of every edge (0.138 um modulo 0.144 um from the die origin), the list rout
 violation. The SRAMs, with pins 1.776 um apart, had none at any position. The placement script puts
 the list's macros on that grid, and only the list's.
 
-The routed list misses WC setup. Clock tree synthesis builds a tree of 15 levels for its 19,255
-sinks, with its deepest flops at 460 to 580 ps in these runs and the macros' clock pins at 170 to
-265 ps. The port window takes a neighbour's tree to be 150 ps deep. A registered output must settle
-by 650 ps, which a flop under a tree of 460 ps or more misses on the write beat (``wr_o``,
-``wr_valid_o``) and the event outputs. An input that may change at 200 ps takes about 300 ps of
-hold buffers in front of such flops, and the late tail read inputs (2,000 ps) then lack that time
-for setup at the two tail tables' row registers, which besides carry about 480 ps of hold buffers
-that their final hold slack (above 230 ps) does not need. At 25 % the tree was 575 ps deep and WC
-setup -186.68 ps. At 35 % it was 461 ps, and six endpoints missed: four bits of ``wr_o`` by up to
-29.5 ps and the two row registers by 50.27 ps and 42.42 ps. At 38 % it was 501 ps, and the
-registered write beat, events and credit outputs missed by up to 50.31 ps. A copy of the wrapper
-whose row register loads in every cycle without a write, which drops the read enable from that
-path, ended at 35 % at -109.18 ps under a tree of 496 ps, and was not kept. The list is left
-at 35 %.
+Once it routed, the list missed WC setup at its ports. Its 19,255 sinks and 68 macros on a die of
+356 um take a clock tree of 420 to 500 ps at the slow corner, against the 150 ps that the port
+window takes for a neighbour. Two things made that cost slack, and both are mended.
 
-Nothing of the window, the clock tree settings or the margins is changed for the list, so it
-fails its row of the layout table. Closing it needs a shallower tree than the floorplan gives, or
-later arrivals for the list's registered outputs and for the tail read inputs in
-``syn/car_layout.sdc``, as ``car_order_group`` and ``car_bary`` have, on both sides of each cut.
+- Global placement times the ports against the ideal clock, which reaches every register at
+  once. It saw the registered outputs (``wr_o``, ``wr_valid_o``, the events) with some 450 ps of
+  slack that the tree later takes, and left their registers as far as 120 um from their pins.
+  Behind the tree they missed by up to 70 ps, and no repair after the tree moves a register that
+  far. ``syn/place_latency.tcl`` now gives the clock a latency of 500 ps for global placement
+  alone: the tree's 420 to 460 ps and 50 ps for the global routes, which came out slower than the
+  placer's estimate. At 450 ps the outputs were 21 ps short after global routing and met after
+  detailed routing. The clock tree step reads the constraints again, so the latency goes no
+  further.
+- Unbounded, the tree builder put the macros' clock pins from 110 ps on and the registers up to
+  480 ps, a skew of about 290 ps. The row registers of the tail tables, which take the late tail
+  read inputs (2,000 ps, changing from 200 ps), then carried about 780 ps of hold buffers and
+  missed setup. With the skew bounded at 60 ps the tree is level (15 to 27 ps of skew) and the
+  row registers meet. The SRAMs' inputs from the same ports are harder (below).
 
+Options that aim at a shallower tree were tried on one placement, each through clock tree
+synthesis alone: the tree stayed between 427 and 499 ps at WC with a balanced tree, with a slew
+aim of 75 ps (7 levels), with BUFx24 as root and tree buffer, and with no timing (487 to 499 ps).
+At the slow corner each level costs 45 to 80 ps. A share of skew spent on purpose on the data
+paths (up to 150 ps) left the outputs 88 ps short, because their registers stayed far from the
+pins.
+
+The hold repair after global routing still pads the tail read inputs well beyond need. In the
+attempt with 450 ps it added 11 buffers to ``tail_rd_bin_i[0]`` in front of the SRAMs, whose BC
+hold slack then ended at 229 ps, and the setup of ``tail_rd_bin_i`` into the SRAMs missed by 38.29
+ps. Its estimate of the tree is about 50 ps later at BC than the routed tree, and a port's data,
+unlike a register's, does not come later with it. With 500 ps the placement differs, and the worst
+of these paths (``tail_rd_bin_i[11]`` to an SRAM's enable) ends with 98.72 ps in hand. The worst
+end is then a registered event output, with 48.36 ps.
+
+The timing attempts, each from an empty folder with the steps of ``make layout-car_bin_list`` and
+the macros placed as above. Those marked CTS went only through clock tree synthesis and its
+repair, on the placement of the first row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - placement of the macros
+     - utilization
+     - what changed
+     - WC setup (ps)
+   * - SRAM row and register files beside and above it, on the tracks
+     - 35 %
+     - none (tree 193 to 483 ps)
+     - -50.27, at the row registers and ``wr_o``
+   * - the same
+     - 38 %
+     - none (tree 501 ps)
+     - -50.31, at the registered outputs
+   * - the same
+     - 35 %
+     - row register of ``car_ram_1rw`` loaded in every cycle without a write (tree 496 ps)
+     - -109.18
+   * - the same
+     - 35 %
+     - skew bound 60 ps (tree 444 to 471 ps), CTS
+     - -69.83, at ``wr_o``
+   * - the same
+     - 35 %
+     - skew bound 200 ps with 150 ps spent on purpose (tree 321 to 484 ps), CTS
+     - -88.19, at ``wr_o``
+   * - the same
+     - 35 %
+     - skew bound 60 ps and the placer's own option to time the ports against the tree to come
+     - gave the same placement as without it, stopped
+   * - the same
+     - 38 %
+     - skew bound 60 ps (tree 424 to 444 ps)
+     - -33.17, at an SRAM's enable from ``tail_rd_bin_i``
+   * - the same
+     - 35 %
+     - skew bound 60 ps, placement latency 450 ps (tree 424 to 438 ps)
+     - -38.29, at an SRAM's address from ``tail_rd_bin_i``; outputs met
+   * - the same
+     - 35 %
+     - placement latency 500 ps without the skew bound (tree 239 to 527 ps)
+     - -23.97, at ``wr_o``
+   * - the same
+     - 35 %
+     - skew bound 60 ps, placement latency 500 ps (tree 436 to 456 ps)
+     - +48.36, kept
+
+Two more were stopped before a result: the placement latency of 450 ps without the skew bound, and
+the same with the row register of ``car_ram_1rw`` loaded in every cycle. The routed attempts ended
+with no router violation and no unrouted net, but for the one with the row register loaded in every
+cycle, whose router count was not kept. The table below gives the kept layout as
+``make pnr UNIT=bin_list`` ran it.
 
 .. list-table::
    :header-rows: 1
@@ -819,14 +898,14 @@ later arrivals for the list's registered outputs and for the tail read inputs in
      - 0
      - equivalent
    * - ``car_bin_list``
-     - -50.27
-     - 68.56
-     - 251.07
-     - 30.93
+     - 48.36
+     - 116.92
+     - 293.72
+     - 30.88
      - 0
-     - cell part 764, routing part stopped
+     - not run, the cell part's preparation stopped
      - 0
-     - 51,369
+     - 51,376
      - 68
      - equivalent
    * - ``car_bin_wr_group``
@@ -865,7 +944,10 @@ later arrivals for the list's registered outputs and for the tail read inputs in
 
 The KLayout DRC column gives the cell part's count. On every binner unit the routing part stopped
 at its limit of 120 s of processor time (``DRC_ROUTING_CPU_S``), so the wires and vias of the
-binner are checked by the router's own count alone.
+binner are checked by the router's own count alone. On the kept layout of ``car_bin_list`` the DRC
+stopped earlier, when ``syn/drc_cells.py`` ended without a message before either part ran, so
+that layout has no KLayout count at all. Its counts in the next table are those of the layout
+with the tail tables on SRAMs before the timing mends.
 
 .. list-table::
    :header-rows: 1
@@ -929,9 +1011,9 @@ machine, so the times are only a guide.
      - 255 s, 0.7 GB
      - 56 s, 1.0 GB
    * - ``car_bin_list``
-     - 27 s, 0.6 GB
-     - 373 s, 3.3 GB
-     - 81 s, 2.0 GB
+     - 23 s, 0.6 GB
+     - 706 s, 3.3 GB (two layouts at a time)
+     - 64 s, 2.0 GB
    * - ``car_bin_wr_group``
      - 4 s, 0.2 GB
      - 182 s, 0.5 GB
@@ -948,9 +1030,12 @@ machine, so the times are only a guide.
 Known issues
 ------------
 
-- ``car_bin_list`` routes with no violation and is proved equal to its RTL, but misses WC setup
-  by 50.27 ps at six endpoints under its clock tree of 461 ps (section `Binner`_), so the binner
-  is not released.
+- ``car_bin_list`` meets setup and hold at both corners only through two settings of its own
+  (section `Binner`_): a clock latency of 500 ps for its global placement, a figure taken from
+  these layouts that must be set again if its clock tree changes depth, and a skew bound of 60 ps
+  on its tree. The hold repair after global routing pads its tail read inputs by some 150 ps at
+  BC beyond need, which in one attempt cost 38.29 ps of setup. Its kept layout has no KLayout DRC
+  count, because the DRC stopped before either of its parts ran.
 - The routing part of the KLayout DRC stopped at its limit on every unit at this commit, so the
   wires and vias are checked by the router's own count alone, and ``make pnr`` fails on the
   missing routing reports. Interactions between neighbouring cells were judged in full only on an

@@ -37,6 +37,13 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(CAR_SYN_DIR)/macro_place.tcl
 
+# The clock tree of car_bin_list is far deeper than the ideal clock of placement, so its global
+# placement times the ports with the tree's latency. Its tree is bounded in skew by the router's
+# own option (tools/tools.mk).
+ifeq ($(UNIT),car_bin_list)
+export PRE_GLOBAL_PLACE_TCL = $(CAR_SYN_DIR)/place_latency.tcl
+endif
+
 # Recovery and removal of the reset are timed from clock tree synthesis on, when its buffer tree exists.
 export PRE_CTS_TCL = $(CAR_SYN_DIR)/reset_timing.tcl
 export POST_CTS_TCL = $(CAR_SYN_DIR)/cts_hold.tcl

@@ -190,9 +190,11 @@ PNR_UNITS ?= car_regs car_coarse car_fine car_setup car_order_group car_bary car
   car_bin_regs car_bin_front car_bin_walk car_bin_list car_bin_wr_group car_bin_replay car_bin_axi_rd
 PNR_LIST  := $(if $(filter command line,$(origin UNIT)),car_$(UNIT:car_%=%),$(PNR_UNITS))
 
-# DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts
+# DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts.
+# DRC_JOBS jobs of the DRC run at a time, each on one core.
 DRC_MODE ?= parts
-drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
+DRC_JOBS ?= 3
+drc_cmd = DRC_JOBS=$(DRC_JOBS) syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
 
 .PHONY: pnr equiv drc layout-table
 

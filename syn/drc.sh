@@ -23,10 +23,16 @@ fi
 # not read, so they are copied onto the drawing datatype first.
 python3 "$root/syn/drc_pins.py" "$gds" "$work/pins.gds" > "$work/pins.log" 2>&1 || { cat "$work/pins.log"; exit 1; }
 
-# The routing part stops after DRC_ROUTING_CPU_S seconds of processor time. The default is the
-# time that car_regs took, 106 s, with a margin. Processor time, unlike the wall clock, does not
-# grow with the load of a shared machine.
-routing_cpu_s=${DRC_ROUTING_CPU_S:-120}
+# Every job stops after DRC_JOB_CPU_S seconds of processor time, which no job of the largest unit
+# comes near. A job runs on one core, so this is also about its wall-clock time on a free core.
+job_cpu_s=${DRC_JOB_CPU_S:-3600}
+# Jobs run DRC_JOBS at a time
+jobs_max=${DRC_JOBS:-3}
+# The routing part runs in horizontal bands of at most DRC_BAND_UM, each on the shapes within
+# halo_um of it. The farthest reach of a routing rule is 2 um (M8.W.5 and M9.W.5).
+band_um=${DRC_BAND_UM:-60}
+halo_um=4
+reach_um=2
 
 # Runs deck $1 on layout $2 into report $3, with at most $4 seconds of processor time if given
 run_deck() {
@@ -37,39 +43,106 @@ run_deck() {
   )
   local status=$?
   if [ $status -ne 0 ] || [ ! -s "$3.lyrdb" ]; then
-    tail -20 "$3.log"
     if [ -n "${4:-}" ] && grep -q "signal 24" "$3.time" 2>/dev/null; then
       echo "stopped at its limit of $4 s of processor time" > "$3.status"
     else
       echo "did not finish (exit $status)" > "$3.status"
     fi
     echo "DRC $(cat "$3.status"): $3" >&2
+    tail -20 "$3.log" >&2
     return 1
   fi
-  python3 "$root/syn/drc_count.py" "$3.lyrdb" > "$3.txt" || { echo "no count" > "$3.status"; return 1; }
   echo "finished" > "$3.status"
 }
 
 if [ "$mode" = full ]; then
   run_deck "$deck" "$work/pins.gds" "$work/full" || exit 1
-  cp "$work/full.txt" "$work/drc.txt"
+  python3 "$root/syn/drc_count.py" "$work/full.lyrdb" > "$work/drc.txt" || exit 1
   tail -1 "$work/drc.txt"
   exit 0
 fi
 
-# The deck's two parts are copies made at run time outside the repository
+# The deck's parts are copies made at run time outside the repository
 parts=$(mktemp -d)
 trap 'rm -rf "$parts"' EXIT
-python3 "$root/syn/drc_deck.py" "$deck" routing "$parts/routing.lydrc" || exit 1
 python3 "$root/syn/drc_deck.py" "$deck" cells "$parts/cells.lydrc" || exit 1
-python3 "$root/syn/drc_cells.py" "$work/pins.gds" "$work/cells.gds" > "$work/placement.log" 2>&1 || { cat "$work/placement.log"; exit 1; }
+python3 "$root/syn/drc_deck.py" "$deck" groups "$parts/groups" || exit 1
 
-run_deck "$parts/routing.lydrc" "$work/pins.gds" "$work/routing" "$routing_cpu_s" &
-routing=$!
-run_deck "$parts/cells.lydrc" "$work/cells.gds" "$work/cells"
-cells=$?
-wait $routing || exit 1
-[ $cells -eq 0 ] || exit 1
+# The cell part runs while the routing part's layouts are written
+(
+  python3 "$root/syn/drc_cells.py" "$work/pins.gds" "$work/cells.gds" > "$work/placement.log" 2>&1 \
+    || { cat "$work/placement.log" >&2; echo "no placement of the cells" > "$work/cells.status"; exit 1; }
+  run_deck "$parts/cells.lydrc" "$work/cells.gds" "$work/cells" "$job_cpu_s"
+) &
+
+# The routing part's layouts are written band by band, and the jobs of a band start once its
+# layouts are written
+python3 "$root/syn/drc_layers.py" "$work/pins.gds" "$parts/groups/groups.txt" "$work/groups" "$band_um" "$halo_um" "$reach_um" \
+  > "$work/layers.log" 2>&1 &
+layers=$!
+ready() {
+  while [ ! -e "$1" ]; do
+    if ! kill -0 "$layers" 2>/dev/null && [ ! -e "$1" ]; then
+      cat "$work/layers.log" >&2
+      return 1
+    fi
+    sleep 2
+  done
+}
+
+# JOBS
+mkdir -p "$work/routing"
+reports=()
+launch() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  run_deck "$@" &
+}
+status=0
+if ready "$work/groups/bands.txt"; then
+  # Bands of the routing part, one a line: the band's number and its own rows for drc_count.py
+  mapfile -t bands < "$work/groups/bands.txt"
+  for ((k = 0; k < ${#bands[@]}; k++)); do
+    read -r number rows <<< "${bands[$k]}"
+    ready "$work/groups/$number.done" || { status=1; break; }
+    while read -r group _; do
+      job=$work/routing/${group}_$number
+      launch "$parts/groups/$group.lydrc" "$work/groups/${group}_$number.gds" "$job" "$job_cpu_s"
+      reports+=("$job.lyrdb@$rows")
+    done < "$parts/groups/groups.txt"
+  done
+else
+  status=1
+fi
+wait
+
+# COUNT
+stopped=$(grep -L '^finished$' "$work"/routing/*.status | head -1)
+if [ $status -ne 0 ]; then
+  echo "its layouts were not written" > "$work/routing.status"
+elif [ "$(ls "$work"/routing/*.status | wc -l)" -ne "${#reports[@]}" ]; then
+  echo "a job left no status" > "$work/routing.status"
+  status=1
+elif [ -n "$stopped" ]; then
+  name=$(basename "$stopped" .status)
+  echo "$(cat "$stopped") (${name%_*}, band ${name##*_} of ${#bands[@]})" > "$work/routing.status"
+  status=1
+elif python3 "$root/syn/drc_count.py" "${reports[@]}" > "$work/routing.txt"; then
+  echo finished > "$work/routing.status"
+else
+  rm -f "$work/routing.txt"
+  echo "no count" > "$work/routing.status"
+  status=1
+fi
+if [ "$(cat "$work/cells.status")" != finished ]; then
+  status=1
+elif ! python3 "$root/syn/drc_count.py" "$work/cells.lyrdb" > "$work/cells.txt"; then
+  rm -f "$work/cells.txt"
+  echo "no count" > "$work/cells.status"
+  status=1
+fi
+[ $status -eq 0 ] || exit 1
 
 {
   sed -n 's/^rule /rule routing /p' "$work/routing.txt"

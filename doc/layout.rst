@@ -281,39 +281,177 @@ datatype 251 of each metal layer, which the deck does not read, so ``syn/drc_pin
 copies them onto the drawing datatype.
 
 The deck as shipped runs hierarchically in one process. On ``car_regs`` it takes 19 to 27 minutes,
-most of it in the latch-up rule and the V1 enclosure rules. Its time grows faster than the size
-of the unit: over the first 140 lines of the deck ``car_order_group``, 26 times larger in flat
-polygons, took 19 times as long as ``car_regs`` on a machine shared with other jobs, which puts a whole run at about six hours for that
-unit and longer for the four larger ones (up to 127 times larger). ``syn/drc.sh`` therefore runs the deck in two parts. ``syn/drc_deck.py`` copies each part
-from the platform's deck at run time, outside the repository, with the rule text unchanged:
+most of it in the latch-up rule and the V1 enclosure rules, and its time grows faster than the
+size of the unit. ``syn/drc.sh`` therefore runs the deck in two parts. ``syn/drc_deck.py`` copies
+each part from the platform's deck at run time, outside the repository, with the rule text
+unchanged:
 
-- The routing part holds every rule from the deck's M2 section to its end (M2 to M9 and V1 to
-  V9). It runs on the final GDS, flat, in tiles of 25 um with the deck's own 1 um tile border,
-  which is wider than any of these rules reaches.
 - The cell part holds the rules above the M2 section (well, fin, gate, active, select, SDT, LIG,
   LISD, V0 and M1). These layers are drawn only inside the library cells and the via definitions,
   because the router draws from M2 up. ``syn/drc_cells.py`` places one copy of every cell and
   orientation that the unit's top places, 40 um apart, and the part runs on that layout,
   hierarchically as the deck sets. The register-file macros have no layout in the GDS, only their
   abstracts, and are left out.
+- The routing part holds every rule from the deck's M2 section to its end (M2 to M9, V1 to V9,
+  and the grid rules, which the deck switches off). It runs flat, in the six groups below.
 
-The routing part stops after 120 s of processor time (``DRC_ROUTING_CPU_S``). That is the time
-that the part took on ``car_regs``, 106 s of processor time and 592 s of wall-clock time at a load
-of about 50, with a margin. We limit processor time rather than wall-clock time because the
-wall-clock time of a run grows with the load of the shared machine, which changed from run to run.
-A part that stops at the limit is named in the layout table, and the unit fails ``make pnr``.
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - rules
+     - layers read
+   * - ``m2``
+     - M2
+     - M2
+   * - ``m3``
+     - M3
+     - M3
+   * - ``v1_via``
+     - V1.W.1, V1.M1.EN.1, V1.M2.EN.2, V1.AUX.1, V1.M2.AUX.2
+     - M1, M2, V1 without the lone rail cuts
+   * - ``v1_space``
+     - V1.S.1 to V1.S.4
+     - M2, V1 without the lone rail cuts
+   * - ``v2_v3``
+     - V2 and V3
+     - M2, V2, M3, V3, M4
+   * - ``upper``
+     - M4 to M9, V4 to V9 and the grid rules
+     - M4 to M9, V4 to V9, pad
+
+Each group runs once for each horizontal band of the die, at most 60 um high (``DRC_BAND_UM``),
+and each run is a job of its own. ``syn/drc_layers.py`` writes the input of every job, a flat GDS
+with the whole shapes of the group's layers that touch the band widened by 4 um. The farthest reach
+of a routing rule is 2 um (M8.W.5 and M9.W.5 size by 1 um twice), so a result that lies within 2 um
+of its band is the one the whole layout gives. ``syn/drc_count.py`` counts each result in the band
+that holds its centre, so a result that two bands report counts once, and it fails the run if a
+counted result reaches more than 2 um past its band. Three jobs run at a time (``DRC_JOBS``), the
+cell part among them, and the jobs of a band start as soon as its inputs are written.
+
+The inputs are flat because KLayout reports a result that is a whole input layer, unchanged, once
+in each cell that holds its shapes, and every other result once for each placed shape. On the
+hierarchical GDS of ``car_regs``, V5.M6.AUX.2 came out as 3 results in via definitions, where every
+one of its 247 V5 cuts breaks the rule.
+
+Where the time went
+~~~~~~~~~~~~~~~~~~~
+
+The earlier routing part ran on the whole GDS in tiles of 25 um, with ``threads(8)``, and stopped
+at its limit of 120 s of processor time on every unit. Without the limit it took 145 s, and 297 s
+of processor time, on ``car_regs`` on 3 cores, 210 s of it in the V1 section.
+
+- The power rails on M1 and M2 are one rectangle each per row, and each holds a row of V1 cuts at
+  a pitch of 36 nm (786 cuts on ``car_regs``, 9,043 on ``car_bary``). KLayout's shielded enclosure
+  check grows with the square of the cuts inside one polygon: on one rail, 100 cuts took 0.016 s,
+  400 cuts 0.19 s, 1,600 cuts 3.2 s and 6,400 cuts 31 s. V1.M1.EN.1 and V1.M2.AUX.2 check exactly
+  that. A tile receives the whole rail and the cuts of its own 27 um, so every tile pays for its
+  share, and a flat run without tiles pays for the whole rail at once: on a 50 um by 50 um clip of
+  ``car_bary``, the ``v1_via`` rules took 1,103 s of processor time, 797 s of it in the four M1
+  enclosure checks of V1.M1.EN.1 and 208 s in the M2 enclosure check of V1.M2.AUX.2.
+- 10.6 million of the 13.2 million V1 cuts of ``car_bary`` are rail cuts, so the V1 rules spend
+  most of their time on cuts that all sit in the same pattern (below).
+- The other rules cost about the same flat as in tiles. On ``car_bary``, M2.S.1 took 223 s of
+  processor time in the earlier part's tiles and 202 s flat in bands. KLayout's space check on a
+  layer as read measures its unmerged shapes as well as the merged ones (on ``car_regs``,
+  m2.space(31.nm) gives 62,158 edge pairs on the layer as read and 18,521 on the merged layer), so
+  the M2 and M3 rules pay for every raw shape, 5.7 and 3.3 million on ``car_bary``.
+
+Lone rail cuts
+~~~~~~~~~~~~~~
+
+A cut of a rail row that has nothing but its own rail and row near it gives no result in any V1
+rule, because every such cut sits in the same pattern. The rules of the ``v1_via`` group look no
+further than 5.5 nm from a cut (its M1 and M2 enclosure, and the end-cap mask sized from it), and
+the spacing rules of ``v1_space`` no further than 30 nm for a pair and about 50 nm through the
+masks they subtract. ``syn/drc_layers.py`` finds the rows (a cell with one M1 and one M2 rectangle
+and equal cuts across their full height) and leaves a cut out of a group's input when no other M1,
+M2 or V1 shape and no end of the rail lies within the group's reach, with a margin:
+
+- ``v1_via``: 12 nm. The cuts of a row are 18 nm apart, so leaving a cut out changes nothing that
+  another cut sees.
+- ``v1_space``: 60 nm for other V1 and for the rail's ends, 12 nm for M2. A cut within 60 nm of a
+  cut that does see something stays too, because the two can form a pair.
+
+On ``car_bary`` this leaves 4,876 of the 10.6 million rail cuts for ``v1_via`` and 3.7 million
+for ``v1_space``. We ran both V1 groups on all cuts and on the thinned inputs, on the same layouts,
+and the results were identical item by item:
+
+.. list-table::
+   :header-rows: 1
+
+   * - layout
+     - results of both
+     - processor time, all cuts
+     - processor time, thinned
+   * - ``car_regs``
+     - V1.S.4 1,136
+     - 255 s and 32 s
+     - 16 s and 19 s
+   * - ``car_bary``, 50 um clip
+     - V1.M1.EN.1 32, V1.M2.EN.2 52, V1.W.1 187, V1.S.3 1, V1.S.4 1,599
+     - 1,103 s and 102 s
+     - 32 s and 43 s
+
+The times are of ``v1_via`` and ``v1_space`` in that order. Most results of the clip lie where the
+clip cut shapes, so it tests the thinning near the ends of rails and next to cut shapes.
+
+Limits and counts
+~~~~~~~~~~~~~~~~~
+
+Every job stops after 3,600 s of processor time (``DRC_JOB_CPU_S``). A job runs on one core, so
+the limit is about its wall-clock time on a free core, and the band bounds what one job holds. The
+largest job of ``car_bary`` took 505 s. A job that stops, crashes or leaves a report that does not
+parse fails the unit, and the layout table names its group and band.
 
 ``make drc UNIT=... DRC_MODE=full`` runs the deck unchanged in one run, into ``build/drc_full``.
 ``syn/drc_count.py`` counts the violations per rule, and the layout table takes the total of the
 two parts.
 
-On ``car_regs`` both ways were run on the same GDS, its layout before the move of the APB access
-decode. The deck in one run reported 126 violations in nine rules (``DRC_MODE=full``, 1,239 s of
-its own time and 97 minutes of wall-clock time on the shared machine). The two parts reported the same nine rules and no other rule, apart from the rules of
-a lone cell below, with the same counts for the wire rules (M4.S.5 80, M5.S.5 4). The counts of
-the other rules differ only in how they are counted: the hierarchical run counts a violation inside
-a cell or a via definition once for each placed variant of that cell, the routing part (flat)
-once for each placed instance, and the cell part once for each variant.
+On ``car_regs`` the earlier routing part (without its limit) and the groups were run on the same
+GDS, the baseline layout of this commit. They agree rule by rule, item by item, except for results
+that the earlier part split or repeated at a tile boundary:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - earlier part (tiles)
+     - groups (flat)
+     - difference
+   * - M4.S.3, M4.S.4, M4.S.5
+     - 13, 3, 44
+     - 13, 3, 44
+     -
+   * - V1.S.4
+     - 1,137
+     - 1,136
+     - one edge pair at x = 15.16 um, reported by both tiles beside it
+   * - V2.M3.AUX.2
+     - 636
+     - 630
+     - six V2 cuts across the tile boundary at y = 15.12 um, each reported as two halves
+   * - V4.M5.AUX.2
+     - 1,260
+     - 1,260
+     -
+   * - V5.M6.AUX.2
+     - 249
+     - 247
+     - two V5 cuts across the tile boundary at y = 14.5925 um, each reported as two halves
+
+Each operation of the earlier part set its tiles around its own input, so the boundaries differ
+from rule to rule.
+
+With the earlier routing part, the deck in one run and the two parts were compared on
+``car_regs``, on its layout before the move of the APB access decode. The deck in one run reported
+126 violations in nine rules (``DRC_MODE=full``, 1,239 s of its own time and 97 minutes of
+wall-clock time on the shared machine). The two parts reported the same nine rules and no other
+rule, apart from the rules of a lone cell below, with the same counts for the wire rules (M4.S.5
+80, M5.S.5 4). The counts of the other rules differ only in how they are counted: the hierarchical
+run counts a violation inside a cell or a via definition once for each placed variant of that
+cell, the routing part (flat) once for each placed instance, and the cell part once for each
+variant.
 
 A lone cell cannot show what its neighbours decide, so the cell part reports some rules that a
 placed row does not break, and it cannot judge them:
@@ -327,51 +465,56 @@ placed row does not break, and it cannot judge them:
 The deck in one run found none of these on ``car_regs``. Interactions between neighbouring cells
 are judged only by that run on ``car_regs``, where there are none.
 
+We ran the routing part as above on the baseline layouts of this commit, with 3 jobs at a time on
+the shared machine. The times are of the whole of ``syn/drc.sh``, the copy of the pins and the
+writing of the inputs included, and the memory is the largest sum over the jobs that ran at once.
+
 .. list-table::
    :header-rows: 1
 
    * - unit
      - routing part
      - cell part (of them lone-cell rules)
-     - run time (cells)
+     - wall-clock time
+     - processor time
+     - peak memory
    * - ``car_regs``
-     - stopped at 120 s of processor time
+     - 3,333
      - 293 (265)
-     - 30 s
-   * - ``car_coarse``
-     - stopped at 120 s of processor time
-     - 601 (561)
-     - 33 s
-   * - ``car_fine``
-     - stopped at 120 s of processor time
-     - 603 (565)
-     - 61 s
-   * - ``car_setup``
-     - stopped at 120 s of processor time
-     - 756 (709)
-     - 30 s
-   * - ``car_order_group``
-     - stopped at 120 s of processor time
-     - 400 (357)
-     - 19 s
+     - 70 s
+     - 105 s
+     - 1.4 GB
    * - ``car_bary``
-     - stopped at 120 s of processor time
+     - 335,046
      - 728 (673)
-     - 22 s
-   * - ``car_lod``
-     - stopped at 120 s of processor time
-     - 723 (663)
-     - 19 s
+     - 64 min
+     - 10,787 s
+     - 5.8 GB
+   * - ``car_tex_tag``
+     - 61,623
+     - 730 (693)
+     - 14 min
+     - 1,842 s
+     - 2.7 GB
 
-The counts above are of the layouts in the results table below. The routing part stopped at its
-limit of 120 s of processor time on every unit at this commit, ``car_regs`` included, whose
-earlier and smaller layout (before the port window added its output hold buffers) it checked in
-full: 3,498 violations of the rules below, in 328 s. The larger units had stopped in earlier runs
-too, still in the V1 enclosure rules after 85 to 120 minutes without a limit, and on ``car_bary``
-the part grew to 11.0 GB and was ended by the machine's out-of-memory handler. On a layout of
-``car_bin_front`` from an earlier RTL it finished without a limit in 1,908 s with 38,920
-violations in M4.S.3, M4.S.4, M4.S.5, M5.S.5, V1.S.4, V2.M3.AUX.2, V4.M5.AUX.2 and V5.M6.AUX.2,
-the rules listed below. ``make pnr`` fails on the missing routing reports.
+``car_bary`` holds 16 register-file macros, which have no layout in the GDS, and its die is
+327.6 um square. No texture unit with macros had a final GDS at this commit (the layouts of
+``car_tex_data`` and ``car_tex_fill`` stop in floorplan and placement), so ``car_tex_tag`` (136.6
+um square, no macros) is the texture unit we ran. The other units were not run with this routing
+part at this commit.
+
+On ``car_bary`` the groups took 2,573 s (``m2``), 1,985 s (``m3``), 1,638 s (``v1_via``), 2,208 s
+(``v1_space``), 1,565 s (``v2_v3``) and 312 s (``upper``) of processor time in 36 jobs, the largest
+505 s. The largest job held 3.1 GB (``v1_space``). ``syn/drc_layers.py`` takes 304 s and 2.6 GB on
+``car_bary``, beside at most two jobs. The rules with violations on ``car_bary`` are
+the ones in the table below: M4.S.3 323, M4.S.4 127, M4.S.5 7,110, M5.S.5 854, V1.S.4 64,326,
+V2.M3.AUX.2 71,449, V4.M5.AUX.2 143,640 and V5.M6.AUX.2 47,217.
+
+The earlier routing part ran on the same GDS of ``car_bary`` for 9 minutes on 3 cores before we
+stopped it: in 1,344 s of processor time and 2.9 GB it had checked M2.W.1 (51 s), M2.S.1 (223 s)
+and M2.S.2 (477 s) and was in M2.S.3, where the groups took 38 s, 202 s and 455 s for the first
+three. In earlier runs without a limit it was still in the V1 enclosure rules after 85 to 120
+minutes and was ended at 11 GB by the machine's out-of-memory handler.
 
 The violations found, with where they lie and why they stay:
 
@@ -387,8 +530,10 @@ The violations found, with where they lie and why they stay:
        so the router's own count is zero; fixing them needs those rules in the router's view of
        the process
    * - V1.S.4
-     - inside ``DFFASRHQNx1_ASAP7_75t_R``, two for each placed flop
-     - a library cell; it is the library's only flop with an asynchronous reset
+     - inside ``DFFASRHQNx1_ASAP7_75t_R``, two for each placed flop; on ``car_bary`` inside
+       ``DFFHQNx1_ASAP7_75t_R`` (20 of 20 results we looked at)
+     - library cells; ``DFFASRHQNx1_ASAP7_75t_R`` is the library's only flop with an asynchronous
+       reset
    * - V2.M3.AUX.2, V4.M5.AUX.2, V5.M6.AUX.2
      - inside the via definitions that the flow writes from the technology LEF
        (``VIA_VIA23_1_3_36_36``, ``VIA_VIA45_1_2_58_58``, ``VIA_VIA56`` and the power-grid vias)

@@ -228,9 +228,11 @@ PNR_BLOCKS := $(foreach block,car_top car_bin_top car_tex_top,$(if $(BLOCK_UNITS
   $(filter-out $(PNR_LIST),$(call block_units,$(block))),,$(block))))
 PNR_CHECKS := $(if $(PNR_WHOLE),$(PNR_NETLIST_TESTS) $(addprefix pnr-block-,$(PNR_BLOCKS)))
 
-# DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts
+# DRC_MODE=full runs the platform's deck unchanged in one hierarchical run instead of its two parts.
+# DRC_JOBS jobs of the DRC run at a time, each on one core.
 DRC_MODE ?= parts
-drc_cmd = syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
+DRC_JOBS ?= 3
+drc_cmd = DRC_JOBS=$(DRC_JOBS) syn/drc.sh $(1) $(BUILD)/pnr/$(1) $(BUILD)/drc$(if $(filter full,$(DRC_MODE)),_full)/$(1) $(DRC_MODE)
 
 .PHONY: pnr pnr-units equiv drc layout-table
 

@@ -697,8 +697,13 @@ standard cells and macros, without fill.
      - 17
      - equivalent
 
-Every unit was laid out again at this commit with the port window and margins above, and every
-routed netlist is proved equal to its RTL with the same job. The worst WC setup slack is 2.5 ps
+The figures are those of one plain ``make pnr`` on a clean checkout of the commit that brought the
+binner list's timing settings, which laid out every unit of the three blocks, ran their netlist
+tests and timed each block in 57 minutes of wall-clock time on this 8-core machine (the KLayout
+DRC there was the earlier two-part run, whose routing part stopped at its limit). Later commits
+change the DRC scripts and the documents only. Every figure of the seven rasterizer units equals
+that of their layouts at the commit before, so the layouts are repeatable. Every routed netlist
+is proved equal to its RTL with the same job. The worst WC setup slack is 2.5 ps
 (``car_order_group``, at the output events from the quad stream's ready) and the worst hold slack
 20.6 ps (``car_coarse``, BC). Setup slack is lower than in the layouts before the window, because
 an output must now settle by 650 ps, or by its later arrival, instead of 1,950 ps.
@@ -798,9 +803,63 @@ from 50 ps after the ideal edge) and failed hold at three input ports, by up to 
 ``pwdata_i``, because the units had been laid out for inputs that change no earlier than 200 ps.
 The block's ports now keep the units' window.
 
-``car_bin_top`` has not been timed this way. ``car_bin_list`` now has a routed netlist, but it
-misses setup (section `Binner`_), and ``make block-timing BLOCK=car_bin_top`` was not run with it.
-The binner's cuts are met only as budgets, each side against the window in its own layout.
+``make pnr`` times ``car_bin_top`` in the same way, on the layouts of its seven units from the
+same run (``make block-timing BLOCK=car_bin_top``). Every slack is positive:
+
+.. list-table::
+   :header-rows: 1
+
+   * - through the ports of
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``car_bin_regs``
+     - 62.6
+     - 85.3
+     - 343.3
+     - 29.9
+   * - ``car_bin_front``
+     - 203.6
+     - 79.4
+     - 536.4
+     - 19.7
+   * - ``car_bin_walk``
+     - 509.1
+     - 324.0
+     - 1,517.0
+     - 131.8
+   * - ``car_bin_list``
+     - 395.8
+     - 341.7
+     - 1,292.9
+     - 146.4
+   * - ``car_bin_wr_group``
+     - 61.4
+     - 89.9
+     - 342.1
+     - 21.9
+   * - ``car_bin_replay``
+     - 96.6
+     - 80.5
+     - 348.9
+     - 6.9
+   * - ``car_bin_axi_rd``
+     - 138.2
+     - 71.8
+     - 367.1
+     - 7.5
+   * - whole block
+     - 61.4
+     - 56.7
+     - 342.1
+     - 6.9
+
+The worst setup path, +61.4 ps at WC, leaves ``car_bin_wr_group`` at the block's write data
+port, and the worst hold path, +6.9 ps at BC, leaves ``car_bin_replay`` at the block's output
+data port. Between units the worst setup path runs from the bank state of ``car_bin_wr_group``
+into the list (+395.8 ps at WC), and the worst hold path from the replay's bin register into an
+address pin of the list's tail SRAMs (+146.4 ps at BC).
 
 Run times and peak memory, with 3 cores for each layout and up to six layouts at a time on this
 8-core machine, so the times are only a guide.
@@ -1618,14 +1677,14 @@ Known issues
   (section `Binner`_): a clock latency of 500 ps for its global placement, a figure taken from
   these layouts that must be set again if its clock tree changes depth, and a skew bound of 60 ps
   on its tree. The hold repair after global routing pads its tail read inputs by some 150 ps at
-  BC beyond need, which in one attempt cost 38.29 ps of setup. Its kept layout has no KLayout DRC
-  count, because the DRC stopped before either of its parts ran.
+  BC beyond need, which in one attempt cost 38.29 ps of setup. The list's tree is still about
+  460 ps deep against the 150 ps that the port window takes for a neighbour.
 - The routing part of the KLayout DRC stopped at its limit on every unit at this commit, so the
   wires and vias are checked by the router's own count alone, and ``make pnr`` fails on the
   missing routing reports. Interactions between neighbouring cells were judged in full only on an
   earlier layout of ``car_regs``.
 - LVS is not run (see above).
-- The whole block (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
+- The rasterizer (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
   Each unit is laid out alone, with the port window standing in for its neighbours. The block
   timing joins the routed units with an ideal edge at each unit's clock pin and ideal wires
   between them, so a top-level clock tree and the wires between the units are not timed.
@@ -1633,7 +1692,9 @@ Known issues
   ``car_order_group`` and ``car_bary`` came to about 400 ps and 460 ps, so four of their
   registered outputs have later arrivals. The block timing, with every tree as built, has every
   slack positive.
-- ``car_bin_top`` is not timed at the block level (section Block timing).
+- The whole binner (``car_bin_top``, about 190,000 cells) and the whole texture unit
+  (``car_tex_top``, about 270,000 cells) are not laid out as one either, for the same reason, and
+  their block timing has the same limits.
 - The texture unit's output FIFOs and the data unit's output queue hold RAMs of 16, 32, 16 and 8
   entries for 10, 25, 15 and 5 credits, so that the equivalence check of their layouts has no read
   past the end of a RAM to rule out. The unused entries cost about 2,600 um2 of placed cells.

@@ -14,9 +14,8 @@
   (`make model`), its reference counts and pass order proved (`make formal`), and its tests,
   coverage block and mutation rows run in CI.
 - Layout, equivalence and KLayout DRC of the binner's units (`make pnr`), with the write port and
-  bank state laid out together (`car_bin_wr_group`). Six of the seven units are routed
-  with positive slack at both corners and proved equal to their RTL. `car_bin_list` does not
-  route, so the binner is not released yet (`doc/layout.rst`).
+  bank state laid out together (`car_bin_wr_group`). All seven units are routed with positive
+  slack at both corners and proved equal to their RTL (`doc/layout.rst`).
 - `make netlist-sim-bin`: the binner's netlist with its register-file macros runs `smoke` and
   `sys_smoke` from X, with a bound check that every control output is known from the first reset.
 - The routing part of the KLayout DRC stops at 120 s of processor time, what it took on
@@ -24,12 +23,28 @@
 
 - `make block-timing`: a whole block timed at both corners on the routed netlists and
   parasitics of its layout units, through every cut with both of its sides as built
-  (`doc/layout.rst`, section Block timing). It runs on `car_top`; `car_bin_top` waits for a routed
-  `car_bin_list`.
+  (`doc/layout.rst`, section Block timing), on each of the three blocks.
 - Texture tests `perf_pairs` and `perf_split`, which time resident runs of mixed requests against
   the sum of max(beats, passes).
+- Layout, equivalence and block timing of the texture unit's nine units (`make pnr`), with the
+  register file and the drain flag laid out together (`car_tex_regs_group`), and its netlist test
+  from X (`make netlist-sim-tex`).
+- Binner tests `binner_bank_overlap`, `binner_bank_overlap_random` and
+  `binner_bank_overlap_bursty`, in which one bank flushes while the other replays.
+- Plain `make synth` synthesizes the three blocks in turn and fails on a negative setup slack.
+  Plain `make pnr` lays out every unit of the three blocks three at a time, runs the three netlist
+  tests and times each block on its routed units, and fails if any of them fails.
 
 ### Changed
+
+- The binner list's two tail tables are one-port RAMs (`car_ram_1rw`) on two 2048x39 SRAMs each,
+  in place of 32 register files each, since a bank's table is never flushed and replayed at once.
+  The list now routes with no violation, and with a clock latency for its global placement and a
+  skew bound on its clock tree it meets setup and hold at both corners. The binner is timed at the
+  block level.
+- The texture unit's two constant tables over 4,096 bits are split into tables under the flow's
+  limit, and its output FIFOs and the data unit's output queue hold RAMs of a power of two of
+  entries for the equivalence check.
 
 - The setup front end and the binner's front end share one packet parser (`car_packet_parse`),
   one segmented adder (`car_segment_add`) and, with the bin walk, one input skid (`car_skid`),

@@ -86,8 +86,9 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
   Verilator) run one test of the binner's testbench and of the system testbench.
 - `make model`: the protocol models of the binner and the texture cache, outside CI
   (`doc/bin_model.rst`, `doc/tex_model.rst`).
-- `make synth`: synthesis of the whole design at the slow corner under the balanced goal, with the
-  per-unit table (`doc/synthesis.rst`). `SYNTH_TOP=car_bary` synthesizes one unit.
+- `make synth`: synthesis of each block (`car_top`, `car_bin_top`, `car_tex_top`) in turn at the
+  slow corner under the balanced goal, with its per-unit table (`doc/synthesis.rst`); it fails on
+  a negative setup slack. `SYNTH_TOP=car_bary` synthesizes one top or unit.
 - `make synth-macros SYNTH_TOP=car_bin_top`: synthesis of the binner's top with the RAMs above
   4,096 bits on the RAM macros, timed with them, and its per-unit table
   (`doc/bin_synthesis.rst`).
@@ -96,9 +97,11 @@ the make's jobserver), so the coverage builds overlap the simulator's tests and 
 - `make netlist-sim-bin`: the same for the binner, with one binner test (`TEST`, smoke by default)
   and the system test `sys_smoke` (`SYS_TEST`) on its netlist, the rasterizers from the RTL.
 - `make pnr`: synthesis, layout, equivalence of the routed netlist, the KLayout DRC of the final
-  GDS in two parts and the layout table, for every unit of the three blocks in turn (`UNIT=car_lod`,
-  `UNIT=bin_list` or `UNIT=tex_tag` for one). It runs outside CI (`doc/layout.rst`).
-- `make block-timing BLOCK=car_top`: the whole block timed at both corners on the routed netlists
+  GDS and the layout table for every unit of the three blocks, three units at a time, then the
+  netlist test of each block and the block timing of each block on its routed units. It prints
+  the whole table and one line per block and fails if anything failed (`UNIT=car_lod`,
+  `UNIT=bin_list` or `UNIT=tex_tag` for one unit). It runs outside CI (`doc/layout.rst`).
+- `make block-timing BLOCK=car_top` (or `car_bin_top`, `car_tex_top`): the whole block timed at both corners on the routed netlists
   and parasitics of its layout units from `make pnr`, through every cut between them, outside CI
   (`doc/layout.rst`, section Block timing).
 
@@ -148,7 +151,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | the same with the register-file macros as cells | WNS 0, TNS 0, worst endpoint +81.9 ps | 2,500 ps clock | `make netlist-sim` (its synthesis) |
 | area after synthesis, whole design | 135,840 um2, 894,223 cells, 3,266 flops with reset and 194,932 without | none | `make synth` |
 | layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +2.5 ps, worst hold +20.6 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
-| the whole block timed on its routed units, every cut with both sides as built | every slack positive: worst setup +45.3 ps (WC), worst hold +50.1 ps at WC and +22.9 ps at BC | no negative slack | `make block-timing` |
+| the whole block timed on its routed units, every cut with both sides as built | every slack positive: worst setup +45.3 ps (WC), worst hold +50.1 ps at WC and +22.9 ps at BC | no negative slack | `make block-timing` (in `make pnr`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | the cell part on every unit (293 to 756 violations, each inside a library cell or a via definition); the routing part stopped at its limit on every unit; each rule listed with its reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
@@ -187,42 +190,52 @@ ready comes from a flop.
 
 Each unit is laid out alone with the stock OpenROAD flow on ASAP7 at 400 MHz, from one config and
 one set of constraints in `syn/` (`make pnr`, `doc/layout.rst`). The whole block, about 900,000
-cells, is not laid out as one. `car_order_group` is `car_issue`, `car_order` and the token FIFO,
+cells, is not laid out as one, and neither are the binner and the texture unit, each past the
+40,000 cells above which the requirements allow a block to be laid out unit by unit. `car_order_group` is `car_issue`, `car_order` and the token FIFO,
 laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (BC) corners.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_regs | 38.5 | 49.7 | 338.5 | 36.2 | 0 | cell part 293, routing part stopped | 0 | 640 | 0 | equivalent |
-| car_coarse | 94.3 | 68.9 | 335.1 | 20.6 | 0 | cell part 601, routing part stopped | 0 | 19,952 | 0 | equivalent |
-| car_fine | 96.3 | 66.6 | 339.8 | 21.7 | 0 | cell part 603, routing part stopped | 0 | 15,791 | 0 | equivalent |
-| car_setup | 93.0 | 85.0 | 320.7 | 32.8 | 0 | cell part 756, routing part stopped | 0 | 43,071 | 0 | equivalent |
-| car_order_group | 2.5 | 53.6 | 158.5 | 34.8 | 0 | cell part 400, routing part stopped | 0 | 10,754 | 20 | equivalent |
-| car_bary | 70.5 | 57.7 | 380.5 | 28.4 | 0 | cell part 728, routing part stopped | 0 | 68,558 | 16 | equivalent |
-| car_lod | 41.6 | 62.3 | 299.1 | 29.9 | 0 | cell part 723, routing part stopped | 0 | 50,000 | 17 | equivalent |
+| car_regs | 38.5 | 49.7 | 338.5 | 36.2 | 0 | routing part 3,333, cell part 293 | 0 | 640 | 0 | equivalent |
+| car_coarse | 94.3 | 68.9 | 335.1 | 20.6 | 0 | cell part not run, routing part not run | 0 | 19,952 | 0 | equivalent |
+| car_fine | 96.3 | 66.6 | 339.8 | 21.7 | 0 | cell part not run, routing part not run | 0 | 15,791 | 0 | equivalent |
+| car_setup | 93.0 | 85.0 | 320.7 | 32.8 | 0 | cell part 756, routing part not run | 0 | 43,071 | 0 | equivalent |
+| car_order_group | 2.5 | 53.6 | 158.5 | 34.8 | 0 | cell part 400, routing part not run | 0 | 10,754 | 20 | equivalent |
+| car_bary | 70.5 | 57.7 | 380.5 | 28.4 | 0 | cell part not run, routing part not run | 0 | 68,558 | 16 | equivalent |
+| car_lod | 41.6 | 62.3 | 299.1 | 29.9 | 0 | cell part 723, routing part not run | 0 | 50,000 | 17 | equivalent |
 
-Every unit was laid out again at this commit with the port window of `syn/car_layout.sdc`: both
-sides of each cut keep a port signal from changing before 200 ps and have it settle by 650 ps
-after the ideal edge, or by a listed later arrival where logic forms it, at both corners
-(`doc/layout.rst`, section Constraints). The quad ready of `car_issue` comes from a flop, so the
-quad handshake is timed on both sides of its cut. `make block-timing` then times the whole block
-on the routed units with every clock tree as built: every slack is positive, worst setup
-45.3 ps, worst hold 50.1 ps at WC and 22.9 ps at BC.
+The tables are from one plain `make synth` and `make pnr` on a clean checkout of the commit that
+brought the binner list's timing settings (57 minutes for `make pnr` on this 8-core machine).
+Later commits change only the KLayout DRC scripts and documents. That run laid out every unit of
+the three blocks, proved each routed netlist equal to its RTL, ran the three netlist tests and
+timed each block on its routed units, and every one of these passed. Its KLayout DRC was the
+earlier two-part run, whose routing part stopped at its limit on every unit; the KLayout DRC
+column gives the routing part of the current scripts where it was run afterwards on those
+layouts, and the cell part of that run.
 
-The binner's units are laid out the same way (`doc/layout.rst`, section Binner), the list at this
-commit and the other six at the commit before its tail tables moved to one port.
-`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. In both tables the
-KLayout DRC column gives the cell part, because the routing part stopped at its limit of 120 s of
-processor time on every unit.
+Every unit keeps the port window of `syn/car_layout.sdc`: both sides of each cut keep a port
+signal from changing before 200 ps and have it settle by 650 ps after the ideal edge, or by a
+listed later arrival where logic forms it, at both corners (`doc/layout.rst`, section
+Constraints). The quad ready of `car_issue` comes from a flop, so the quad handshake is timed on
+both sides of its cut. `make block-timing` then times the whole block on the routed units with
+every clock tree as built: every slack is positive, worst setup 45.3 ps, worst hold 50.1 ps at WC
+and 22.9 ps at BC.
+
+The binner's units are laid out the same way (`doc/layout.rst`, section Binner).
+`car_bin_wr_group` is `car_bin_axi_wr` and `car_bin_bank`, laid out together. The list's tail
+tables are on four one-port SRAMs, and its layout has a clock latency for global placement and a
+skew bound on its clock tree of its own. The whole binner, timed on these units, has every slack
+positive: worst setup 61.4 ps, worst hold 56.7 ps at WC and 6.9 ps at BC.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_bin_regs | 54.5 | 78.9 | 336.7 | 30.6 | 0 | cell part 491, routing part stopped | 0 | 2,000 | 0 | equivalent |
-| car_bin_front | 47.5 | 69.3 | 131.0 | 20.6 | 0 | cell part 609, routing part stopped | 0 | 8,018 | 6 | equivalent |
-| car_bin_walk | 96.9 | 64.3 | 350.0 | 29.5 | 0 | cell part 528, routing part stopped | 0 | 6,675 | 0 | equivalent |
-| car_bin_list | -50.27 | 68.56 | 251.07 | 30.93 | 0 | cell part 764, routing part stopped | 0 | 51,369 | 68 | equivalent |
-| car_bin_wr_group | 25.8 | 55.3 | 217.7 | 25.7 | 0 | cell part 404, routing part stopped | 0 | 3,365 | 0 | equivalent |
-| car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | cell part 605, routing part stopped | 0 | 7,466 | 14 | equivalent |
-| car_bin_axi_rd | 64.7 | 54.3 | 266.4 | 16.6 | 0 | cell part 416, routing part stopped | 0 | 3,347 | 11 | equivalent |
+| car_bin_regs | 54.5 | 78.9 | 336.7 | 30.6 | 0 | routing part 11,009, cell part 491 | 0 | 2,000 | 0 | equivalent |
+| car_bin_front | 47.5 | 69.3 | 131.0 | 20.6 | 0 | routing part 41,732, cell part 609 | 0 | 8,018 | 6 | equivalent |
+| car_bin_walk | 96.9 | 64.3 | 350.0 | 29.5 | 0 | routing part 32,839, cell part 528 | 0 | 6,675 | 0 | equivalent |
+| car_bin_list | 48.4 | 116.9 | 293.7 | 30.9 | 0 | cell part not run, routing part not run | 0 | 51,376 | 68 | equivalent |
+| car_bin_wr_group | 25.8 | 55.3 | 217.7 | 25.7 | 0 | routing part 13,399, cell part 404 | 0 | 3,365 | 0 | equivalent |
+| car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | cell part not run, routing part not run | 0 | 7,466 | 14 | equivalent |
+| car_bin_axi_rd | 64.7 | 54.3 | 266.4 | 16.6 | 0 | routing part 48,875, cell part 416 | 0 | 3,347 | 11 | equivalent |
 
 ## Tile binner
 
@@ -272,7 +285,8 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | binning of the next frame during the replay | every beat of the next frame taken while the previous frame replays | both at once | `make bin TEST=perf_overlap` |
 | worst slack at 400 MHz, slow corner, balanced goal | WNS 0, worst endpoint +228.3 ps, 30,269.5 um2, 189,662 cells | 2,500 ps clock | `make synth SYNTH_TOP=car_bin_top` |
 | the same with the RAMs on macros | WNS 0, worst endpoint +85.5 ps, 99 macros (95 register files and 4 one-port SRAMs), 63,963.2 um2, 188,669 cells | 2,500 ps clock | `make netlist-sim-bin` (its synthesis) |
-| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all seven units routed with no router violation; six with positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps); `car_bin_list` at WC setup -50.27 ps, its hold and BC slacks positive | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
+| the whole binner timed on its routed units, every cut with both sides as built | every slack positive: worst setup +61.4 ps (WC), worst hold +56.7 ps at WC and +6.9 ps at BC | no negative slack | `make block-timing BLOCK=car_bin_top` (in `make pnr`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on every unit (404 to 764 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | netlist with 99 RAM macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
@@ -337,21 +351,21 @@ models (`doc/tex_model.rst`).
 
 The texture unit's units are laid out from the same config and constraints (`doc/layout.rst`,
 section Texture unit). `car_tex_regs_group` is `car_tex_regs` and the drain flag that it reads,
-laid out together. The synthesis rows above are of the RTL before the layout work, which split
-two constant tables, moved the drain flag into the group and gave the front end's output FIFOs
-and the data unit's output queue RAMs of a power of two of entries.
+laid out together. The layout work split two constant tables, moved the drain flag into the
+group and gave the front end's output FIFOs and the data unit's output queue RAMs of a power of
+two of entries; the synthesis rows above are of that RTL.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_tex_regs_group | 63.1 | 63.0 | 320.7 | 12.7 | 0 | cell part 589, routing part stopped | 0 | 8,038 | 0 | equivalent |
-| car_tex_in | 97.9 | 63.7 | 349.8 | 28.4 | 0 | cell part 524, routing part stopped | 0 | 9,123 | 0 | equivalent |
-| car_tex_lod | 113.9 | 80.9 | 351.9 | 16.0 | 0 | cell part 606, routing part stopped | 0 | 13,070 | 0 | equivalent |
-| car_tex_probe | 53.3 | 66.7 | 205.9 | 32.9 | 0 | cell part 481, routing part stopped | 0 | 4,216 | 0 | equivalent |
-| car_tex_addr | 66.3 | 58.4 | 344.0 | 35.5 | 0 | cell part 449, routing part stopped | 0 | 2,243 | 0 | equivalent |
-| car_tex_tag | 109.3 | 63.0 | 265.8 | 17.2 | 0 | cell part 643, routing part stopped | 0 | 11,968 | 0 | equivalent |
-| car_tex_fill | 33.6 | 96.8 | 123.6 | 44.9 | 0 | cell part 526, routing part stopped | 0 | 2,704 | 0 | equivalent |
-| car_tex_data | 71.1 | 50.8 | 309.5 | 19.4 | 0 | cell part 539, routing part stopped | 0 | 8,118 | 18 | equivalent |
-| car_tex_filter | 93.1 | 66.0 | 351.0 | 27.6 | 0 | cell part 510, routing part stopped | 0 | 6,546 | 0 | equivalent |
+| car_tex_regs_group | 63.1 | 63.0 | 320.7 | 12.7 | 0 | cell part not run, routing part not run | 0 | 8,038 | 0 | equivalent |
+| car_tex_in | 97.9 | 63.7 | 349.8 | 28.4 | 0 | routing part 42,504, cell part 524 | 0 | 9,123 | 0 | equivalent |
+| car_tex_lod | 113.9 | 80.9 | 351.9 | 16.0 | 0 | cell part not run, routing part not run | 0 | 13,070 | 0 | equivalent |
+| car_tex_probe | 53.3 | 66.7 | 205.9 | 32.9 | 0 | routing part 19,605, cell part 481 | 0 | 4,216 | 0 | equivalent |
+| car_tex_addr | 66.3 | 58.4 | 344.0 | 35.5 | 0 | routing part 10,159, cell part 449 | 0 | 2,243 | 0 | equivalent |
+| car_tex_tag | 109.3 | 63.0 | 265.8 | 17.2 | 0 | cell part not run, routing part not run | 0 | 11,968 | 0 | equivalent |
+| car_tex_fill | 33.6 | 96.8 | 123.6 | 44.9 | 0 | cell part not run, routing part not run | 0 | 2,704 | 0 | equivalent |
+| car_tex_data | 71.1 | 50.8 | 309.5 | 19.4 | 0 | cell part not run, routing part not run | 0 | 8,118 | 18 | equivalent |
+| car_tex_filter | 93.1 | 66.0 | 351.0 | 27.6 | 0 | routing part 32,461, cell part 510 | 0 | 6,546 | 0 | equivalent |
 
 ## Known issues
 
@@ -380,25 +394,26 @@ and the data unit's output queue RAMs of a power of two of entries.
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
-- The KLayout DRC of the platform's deck runs in two parts (`doc/layout.rst`), because the deck in
-  one run would take hours on every unit. At this commit the cell part finished on every routed
-  unit and the routing part, which checks the router's wires and vias, stopped at its limit of
-  120 s of processor time on every unit, so `make pnr` fails on their missing reports. Every
-  violation found lies inside a library cell, inside a via definition of the platform, or on M4
-  and M5 router wires under spacing rules that the router's technology view does not carry, and
-  none is fixed. Interactions between neighbouring cells were judged in full only on an earlier
-  layout of `car_regs`. LVS is not run, because the platform has no LVS deck or cell netlists and
-  the macros exist only as LEF views.
-- The whole block is not laid out as one; each unit is laid out alone with the port window
-  standing in for its neighbours (`doc/layout.rst`). `make block-timing` joins the routed units
+- `make pnr` does not pass at this commit, because the KLayout DRC's routing part was not run on
+  every unit. It now finishes where it runs (groups of rules in bands of the die, three jobs at a
+  time), but it takes about 64 minutes and 10,800 s of processor time on `car_bary`, so a whole
+  run with it takes hours. The last full run had the earlier routing part, which stopped at its
+  limit on every unit; the new one was then run on the units listed in `doc/layout.rst` (section
+  KLayout DRC), and not on the others. Every other check of that run passed. The violations it
+  finds lie inside library cells, inside the platform's via definitions, or on M4 and M5 router
+  wires under spacing rules that the router's technology view does not carry, and none is fixed.
+  Interactions between neighbouring cells were judged in full only on an earlier layout of
+  `car_regs`. LVS is not run, because the platform has no LVS deck or cell netlists and the
+  macros exist only as LEF views.
+- No block is laid out as one (the rasterizer comes to about 900,000 cells after synthesis, the
+  binner to 190,000 and the texture unit to 270,000, all past the 40,000 above which the
+  requirements allow it); each unit is laid out alone with the port window standing in for its
+  neighbours (`doc/layout.rst`). `make block-timing` joins the routed units
   with an ideal clock edge at each unit's clock pin and ideal wires between them, so a top-level
   clock tree and those wires are not timed.
 - The port window takes a neighbour's clock tree to be 150 ps deep. The trees of
   `car_order_group` and `car_bary` came to about 400 ps and 460 ps, so four of their registered
   outputs have later arrivals, each on both sides of its cut.
-- Binner: `car_bin_top` has not been timed at the block level. `car_bin_list` has a routed
-  netlist now, but it misses setup and the block timing was not run with it, so the binner's cuts
-  are met only as budgets, each side against the window in its own layout.
 - Binner: `binner_frames_wrap` (65,540 frames, to wrap the 16-bit frame number) takes about
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
@@ -415,17 +430,11 @@ and the data unit's output queue RAMs of a power of two of entries.
 - Binner: the protocol models are cut down to run within five minutes (two banks, two bins, pass
   numbers modulo 2, one read in flight a stream, no list contents in the bank model), as
   `doc/bin_model.rst` lists.
-- Binner: `car_bin_list` misses setup at the slow corner by 50.27 ps. Its tail tables are on
-  one-port SRAMs (4 macros in place of 64 register files), and with its macros placed on the M3
-  and M5 track grid it routes with no violation and is proved equal to its RTL, but its clock tree
-  is 461 ps deep against the 150 ps that the port window takes for a neighbour. Four bits of the
-  registered write beat settle up to 29.5 ps after the window, and the two tail tables' row
-  registers, behind the late tail read inputs and their hold buffers, miss by 50.27 ps and
-  42.42 ps (`doc/layout.rst`, section Binner). The binner is not released until the list meets
-  timing.
-- Binner: the KLayout DRC's routing part stopped at its limit of 120 s of processor time on every
-  binner unit, so the binner's wires and vias are checked by the router's count alone. The cell
-  part found only the library-cell rules listed in `doc/layout.rst`.
+- Binner: `car_bin_list` meets timing only with two settings of its own: a clock latency of
+  500 ps for its global placement, a figure taken from its layouts that must be set again if its
+  clock tree changes depth, and a skew bound of 60 ps on its tree. Its tree is about 460 ps deep
+  against the 150 ps that the port window takes for a neighbour (`doc/layout.rst`, section
+  Binner).
 - Binner: the netlist simulation runs `smoke` and `sys_smoke` only, without timing, with both
   rasterizers of the system test simulated from the RTL.
 - `car_setup_front` and `car_setup_edge` still hold 291 register bits that nothing reads (the
@@ -446,11 +455,11 @@ and the data unit's output queue RAMs of a power of two of entries.
 - Texture unit: the rate of the perspective floor with trilinear filtering, anisotropy 16 and a
   100-cycle read latency depends on the stimulus: 1.000 probes a cycle at the list's seed and
   0.800 at another seed, where the 32-line miss queue filled. The plan sets no target for it.
-- Texture unit: the routing part of the KLayout DRC stopped at its limit on every unit, as on the
-  other blocks, so `make pnr` fails on the missing routing reports; the cell part found only the
-  library-cell rules of `doc/layout.rst`. The block timing's worst hold slack is 8.8 ps at BC, at
-  the block's `irq_o`, and the cut arrivals were set from the depths of a synthesis under the
-  default window and not revisited from layout results.
+- Texture unit: the block timing's worst hold slack is 8.8 ps at BC, at the block's `irq_o`, and
+  the cut arrivals were set from the depths of a synthesis under the default window and not
+  revisited from layout results. Its output FIFOs and the data unit's output queue hold RAMs of
+  16, 32, 16 and 8 entries for 10, 25, 15 and 5 credits, so that the equivalence check of their
+  layouts has no read past the end of a RAM to rule out (about 2,600 um2 of cells).
 - Texture unit: Verilator merges the copies of a cover point inside a generate loop, so the
   coverage report shows "every victim way" and "a full set in each bank" for some way and bank;
   the cache testbench counts each way and bank itself and fails if one stays at zero.

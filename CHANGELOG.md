@@ -18,8 +18,10 @@
   slack at both corners and proved equal to their RTL (`doc/layout.rst`).
 - `make netlist-sim-bin`: the binner's netlist with its register-file macros runs `smoke` and
   `sys_smoke` from X, with a bound check that every control output is known from the first reset.
-- The routing part of the KLayout DRC stops at 120 s of processor time, what it took on
-  `car_regs`, and the layout table names a part that stopped.
+- The routing part of the KLayout DRC runs in six groups of rules, each in bands of the die as jobs
+  of their own, three at a time, with the rail cuts that no rule can flag left out of the V1
+  groups, and finishes (64 minutes on `car_bary`). A job stops after 3,600 s of processor time,
+  and a job that stops or fails fails the unit.
 
 - `make block-timing`: a whole block timed at both corners on the routed netlists and
   parasitics of its layout units, through every cut with both of its sides as built

@@ -501,8 +501,8 @@ placed row does not break, and it cannot judge them:
 The deck in one run found none of these on ``car_regs``. Interactions between neighbouring cells
 are judged only by that run on ``car_regs``, where there are none.
 
-We ran the routing part as above on the baseline layouts of this commit, with 3 jobs at a time on
-the shared machine. The times are of the whole of ``syn/drc.sh``, the copy of the pins and the
+We ran the routing part as above on three layouts of the RTL before the binner list's one-port
+tail tables and the texture unit's layout work, with 3 jobs at a time on the shared machine. The times are of the whole of ``syn/drc.sh``, the copy of the pins and the
 writing of the inputs included, and the memory is the largest sum over the jobs that ran at once.
 
 .. list-table::
@@ -534,10 +534,129 @@ writing of the inputs included, and the memory is the largest sum over the jobs 
      - 2.7 GB
 
 ``car_bary`` holds 16 register-file macros, which have no layout in the GDS, and its die is
-327.6 um square. No texture unit with macros had a final GDS at this commit (the layouts of
-``car_tex_data`` and ``car_tex_fill`` stop in floorplan and placement), so ``car_tex_tag`` (136.6
-um square, no macros) is the texture unit we ran. The other units were not run with this routing
-part at this commit.
+327.6 um square. Its layout then had the same slacks, area and cell count as in the full run
+below. ``car_tex_tag`` (136.6 um square, no macros) was laid out again since.
+
+After the full run of ``make pnr`` (section Results), whose KLayout DRC was still the earlier
+two-part one, the routing part as above was run with ``make drc`` on that run's final GDS of
+21 of the 23 units, three units at a time with 3 jobs each on this 8-core machine. Every
+one finished. It was not run on ``car_bary`` and ``car_lod`` before the end of this work, so
+their rows of the layout table keep the earlier run's cell part only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - routing part
+     - cell part (of them lone-cell rules)
+     - wall-clock time
+     - processor time
+   * - ``car_regs``
+     - 3,333
+     - 293 (265)
+     - 67 s
+     - 113 s
+   * - ``car_coarse``
+     - 93,195
+     - 601 (561)
+     - 23 min
+     - 2,819 s
+   * - ``car_fine``
+     - 74,370
+     - 603 (565)
+     - 15 min
+     - 2,160 s
+   * - ``car_setup``
+     - 210,350
+     - 756 (709)
+     - 40 min
+     - 6,540 s
+   * - ``car_order_group``
+     - 102,089
+     - 400 (357)
+     - 550 s
+     - 887 s
+   * - ``car_bin_regs``
+     - 11,009
+     - 491 (455)
+     - 186 s
+     - 311 s
+   * - ``car_bin_front``
+     - 41,732
+     - 609 (563)
+     - 398 s
+     - 1,015 s
+   * - ``car_bin_walk``
+     - 32,839
+     - 528 (493)
+     - 11 min
+     - 1,009 s
+   * - ``car_bin_list``
+     - 303,253
+     - 771 (717)
+     - 23 min
+     - 3,428 s
+   * - ``car_bin_wr_group``
+     - 13,399
+     - 404 (357)
+     - 270 s
+     - 455 s
+   * - ``car_bin_replay``
+     - 70,083
+     - 605 (553)
+     - 379 s
+     - 996 s
+   * - ``car_bin_axi_rd``
+     - 48,875
+     - 416 (369)
+     - 237 s
+     - 329 s
+   * - ``car_tex_regs_group``
+     - 91,182
+     - 589 (553)
+     - 560 s
+     - 1,401 s
+   * - ``car_tex_in``
+     - 42,504
+     - 524 (489)
+     - 15 min
+     - 1,216 s
+   * - ``car_tex_lod``
+     - 61,264
+     - 606 (569)
+     - 14 min
+     - 1,836 s
+   * - ``car_tex_probe``
+     - 19,605
+     - 481 (447)
+     - 384 s
+     - 663 s
+   * - ``car_tex_addr``
+     - 10,159
+     - 449 (415)
+     - 183 s
+     - 298 s
+   * - ``car_tex_tag``
+     - 64,564
+     - 643 (607)
+     - 14 min
+     - 1,794 s
+   * - ``car_tex_fill``
+     - 83,784
+     - 526 (471)
+     - 303 s
+     - 656 s
+   * - ``car_tex_data``
+     - 86,886
+     - 539 (493)
+     - 402 s
+     - 699 s
+   * - ``car_tex_filter``
+     - 32,461
+     - 510 (477)
+     - 14 min
+     - 1,072 s
+
 
 On ``car_bary`` the groups took 2,573 s (``m2``), 1,985 s (``m3``), 1,638 s (``v1_via``), 2,208 s
 (``v1_space``), 1,565 s (``v2_v3``) and 312 s (``upper``) of processor time in 36 jobs, the largest
@@ -560,6 +679,10 @@ The violations found, with where they lie and why they stay:
    * - rule
      - where
      - why it stays
+   * - M4.S.2
+     - 60 in ``car_bin_list`` only, at the left edges of register-file macros, between the wire on
+       a pin and the M4 shapes of the macro beside it (two of them looked at)
+     - the macros' pin access; not looked into further
    * - M4.S.3, M4.S.4, M4.S.5, M5.S.5
      - router wires on M4 and M5: short parallel runs and line ends on adjacent tracks
      - rules of the design rule manual that the technology LEF given to the router does not carry,
@@ -625,7 +748,7 @@ standard cells and macros, without fill.
      - 338.5
      - 36.2
      - 0
-     - cell part 293, routing part stopped
+     - routing part 3,333, cell part 293
      - 0
      - 640
      - 0
@@ -636,7 +759,7 @@ standard cells and macros, without fill.
      - 320.7
      - 32.8
      - 0
-     - cell part 756, routing part stopped
+     - routing part 210,350, cell part 756
      - 0
      - 43,071
      - 0
@@ -647,7 +770,7 @@ standard cells and macros, without fill.
      - 335.1
      - 20.6
      - 0
-     - cell part 601, routing part stopped
+     - routing part 93,195, cell part 601
      - 0
      - 19,952
      - 0
@@ -658,7 +781,7 @@ standard cells and macros, without fill.
      - 339.8
      - 21.7
      - 0
-     - cell part 603, routing part stopped
+     - routing part 74,370, cell part 603
      - 0
      - 15,791
      - 0
@@ -669,7 +792,7 @@ standard cells and macros, without fill.
      - 158.5
      - 34.8
      - 0
-     - cell part 400, routing part stopped
+     - routing part 102,089, cell part 400
      - 0
      - 10,754
      - 20
@@ -680,7 +803,7 @@ standard cells and macros, without fill.
      - 380.5
      - 28.4
      - 0
-     - cell part 728, routing part stopped
+     - cell part 728, routing part not run
      - 0
      - 68,558
      - 16
@@ -691,7 +814,7 @@ standard cells and macros, without fill.
      - 299.1
      - 29.9
      - 0
-     - cell part 723, routing part stopped
+     - cell part 723, routing part not run
      - 0
      - 50,000
      - 17
@@ -701,7 +824,9 @@ The figures are those of one plain ``make pnr`` on a clean checkout of the commi
 binner list's timing settings, which laid out every unit of the three blocks, ran their netlist
 tests and timed each block in 57 minutes of wall-clock time on this 8-core machine (the KLayout
 DRC there was the earlier two-part run, whose routing part stopped at its limit). Later commits
-change the DRC scripts and the documents only. Every figure of the seven rasterizer units equals
+change the DRC scripts and the documents only. The KLayout DRC column gives the routing part of the
+current scripts, run afterwards with ``make drc`` on the same layouts where it was run (section
+KLayout DRC), and the cell part. Every figure of the seven rasterizer units equals
 that of their layouts at the commit before, so the layouts are repeatable. Every routed netlist
 is proved equal to its RTL with the same job. The worst WC setup slack is 2.5 ps
 (``car_order_group``, at the output events from the quad stream's ready) and the worst hold slack
@@ -1091,7 +1216,7 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 336.7
      - 30.6
      - 0
-     - cell part 491, routing part stopped
+     - routing part 11,009, cell part 491
      - 0
      - 2,000
      - 0
@@ -1102,7 +1227,7 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 131.0
      - 20.6
      - 0
-     - cell part 609, routing part stopped
+     - routing part 41,732, cell part 609
      - 0
      - 8,018
      - 6
@@ -1113,18 +1238,18 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 350.0
      - 29.5
      - 0
-     - cell part 528, routing part stopped
+     - routing part 32,839, cell part 528
      - 0
      - 6,675
      - 0
      - equivalent
    * - ``car_bin_list``
-     - 48.36
-     - 116.92
-     - 293.72
-     - 30.88
+     - 48.4
+     - 116.9
+     - 293.7
+     - 30.9
      - 0
-     - not run, the cell part's preparation stopped
+     - routing part 303,253, cell part 771
      - 0
      - 51,376
      - 68
@@ -1135,7 +1260,7 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 217.7
      - 25.7
      - 0
-     - cell part 404, routing part stopped
+     - routing part 13,399, cell part 404
      - 0
      - 3,365
      - 0
@@ -1146,7 +1271,7 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 314.8
      - 20.6
      - 0
-     - cell part 605, routing part stopped
+     - routing part 70,083, cell part 605
      - 0
      - 7,466
      - 14
@@ -1157,7 +1282,7 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 266.4
      - 16.6
      - 0
-     - cell part 416, routing part stopped
+     - routing part 48,875, cell part 416
      - 0
      - 3,347
      - 11
@@ -1453,7 +1578,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 320.7
      - 12.7
      - 0
-     - cell part 589, routing part stopped
+     - routing part 91,182, cell part 589
      - 0
      - 8,038
      - 0
@@ -1464,7 +1589,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 349.8
      - 28.4
      - 0
-     - cell part 524, routing part stopped
+     - routing part 42,504, cell part 524
      - 0
      - 9,123
      - 0
@@ -1475,7 +1600,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 351.9
      - 16.0
      - 0
-     - cell part 606, routing part stopped
+     - routing part 61,264, cell part 606
      - 0
      - 13,070
      - 0
@@ -1486,7 +1611,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 205.9
      - 32.9
      - 0
-     - cell part 481, routing part stopped
+     - routing part 19,605, cell part 481
      - 0
      - 4,216
      - 0
@@ -1497,7 +1622,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 344.0
      - 35.5
      - 0
-     - cell part 449, routing part stopped
+     - routing part 10,159, cell part 449
      - 0
      - 2,243
      - 0
@@ -1508,7 +1633,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 265.8
      - 17.2
      - 0
-     - cell part 643, routing part stopped
+     - routing part 64,564, cell part 643
      - 0
      - 11,968
      - 0
@@ -1519,7 +1644,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 123.6
      - 44.9
      - 0
-     - cell part 526, routing part stopped
+     - routing part 83,784, cell part 526
      - 0
      - 2,704
      - 0
@@ -1530,7 +1655,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 309.5
      - 19.4
      - 0
-     - cell part 539, routing part stopped
+     - routing part 86,886, cell part 539
      - 0
      - 8,118
      - 18
@@ -1541,7 +1666,7 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - 351.0
      - 27.6
      - 0
-     - cell part 510, routing part stopped
+     - routing part 32,461, cell part 510
      - 0
      - 6,546
      - 0
@@ -1679,10 +1804,11 @@ Known issues
   on its tree. The hold repair after global routing pads its tail read inputs by some 150 ps at
   BC beyond need, which in one attempt cost 38.29 ps of setup. The list's tree is still about
   460 ps deep against the 150 ps that the port window takes for a neighbour.
-- The routing part of the KLayout DRC stopped at its limit on every unit at this commit, so the
-  wires and vias are checked by the router's own count alone, and ``make pnr`` fails on the
-  missing routing reports. Interactions between neighbouring cells were judged in full only on an
-  earlier layout of ``car_regs``.
+- ``make pnr`` has not been seen to pass. The routing part of the KLayout DRC now finishes where
+  it runs, but it takes about an hour on ``car_bary`` alone, and at this commit it was run on
+  21 of the 23 layouts of the full run and not on ``car_bary`` and ``car_lod`` (section
+  KLayout DRC). Interactions between neighbouring cells were judged in full only on an earlier
+  layout of ``car_regs``.
 - LVS is not run (see above).
 - The rasterizer (``car_top``) is not laid out as one, because it comes to about 900,000 cells.
   Each unit is laid out alone, with the port window standing in for its neighbours. The block

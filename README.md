@@ -153,7 +153,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 7 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +2.5 ps, worst hold +20.6 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | the whole block timed on its routed units, every cut with both sides as built | every slack positive: worst setup +45.3 ps (WC), worst hold +50.1 ps at WC and +22.9 ps at BC | no negative slack | `make block-timing` (in `make pnr`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | the cell part on every unit (293 to 756 violations, each inside a library cell or a via definition); the routing part stopped at its limit on every unit; each rule listed with its reason in `doc/layout.rst` | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | routing part finished on 5 of 7 units and not run on `car_bary` and `car_lod`; every violation inside a library cell, inside a via definition, or on M4 and M5 router wires under rules that the router's technology view does not carry (`doc/layout.rst`) | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
 | line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,272 of 1,302), 99.1% of branches (422 of 426), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 81 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test of all three blocks (two control rows in the FIFO, which has no data line; no control line in the texture log2 block, no data line in the texture top) | 72 killed, 7 proved equivalent, 2 waived (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -197,11 +197,11 @@ laid out together. Slacks are in ps, after routing, at the slow (WC) and fast (B
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | car_regs | 38.5 | 49.7 | 338.5 | 36.2 | 0 | routing part 3,333, cell part 293 | 0 | 640 | 0 | equivalent |
-| car_coarse | 94.3 | 68.9 | 335.1 | 20.6 | 0 | cell part not run, routing part not run | 0 | 19,952 | 0 | equivalent |
-| car_fine | 96.3 | 66.6 | 339.8 | 21.7 | 0 | cell part not run, routing part not run | 0 | 15,791 | 0 | equivalent |
-| car_setup | 93.0 | 85.0 | 320.7 | 32.8 | 0 | cell part 756, routing part not run | 0 | 43,071 | 0 | equivalent |
-| car_order_group | 2.5 | 53.6 | 158.5 | 34.8 | 0 | cell part 400, routing part not run | 0 | 10,754 | 20 | equivalent |
-| car_bary | 70.5 | 57.7 | 380.5 | 28.4 | 0 | cell part not run, routing part not run | 0 | 68,558 | 16 | equivalent |
+| car_coarse | 94.3 | 68.9 | 335.1 | 20.6 | 0 | routing part 93,195, cell part 601 | 0 | 19,952 | 0 | equivalent |
+| car_fine | 96.3 | 66.6 | 339.8 | 21.7 | 0 | routing part 74,370, cell part 603 | 0 | 15,791 | 0 | equivalent |
+| car_setup | 93.0 | 85.0 | 320.7 | 32.8 | 0 | routing part 210,350, cell part 756 | 0 | 43,071 | 0 | equivalent |
+| car_order_group | 2.5 | 53.6 | 158.5 | 34.8 | 0 | routing part 102,089, cell part 400 | 0 | 10,754 | 20 | equivalent |
+| car_bary | 70.5 | 57.7 | 380.5 | 28.4 | 0 | cell part 728, routing part not run | 0 | 68,558 | 16 | equivalent |
 | car_lod | 41.6 | 62.3 | 299.1 | 29.9 | 0 | cell part 723, routing part not run | 0 | 50,000 | 17 | equivalent |
 
 The tables are from one plain `make synth` and `make pnr` on a clean checkout of the commit that
@@ -232,9 +232,9 @@ positive: worst setup 61.4 ps, worst hold 56.7 ps at WC and 6.9 ps at BC.
 | car_bin_regs | 54.5 | 78.9 | 336.7 | 30.6 | 0 | routing part 11,009, cell part 491 | 0 | 2,000 | 0 | equivalent |
 | car_bin_front | 47.5 | 69.3 | 131.0 | 20.6 | 0 | routing part 41,732, cell part 609 | 0 | 8,018 | 6 | equivalent |
 | car_bin_walk | 96.9 | 64.3 | 350.0 | 29.5 | 0 | routing part 32,839, cell part 528 | 0 | 6,675 | 0 | equivalent |
-| car_bin_list | 48.4 | 116.9 | 293.7 | 30.9 | 0 | cell part not run, routing part not run | 0 | 51,376 | 68 | equivalent |
+| car_bin_list | 48.4 | 116.9 | 293.7 | 30.9 | 0 | routing part 303,253, cell part 771 | 0 | 51,376 | 68 | equivalent |
 | car_bin_wr_group | 25.8 | 55.3 | 217.7 | 25.7 | 0 | routing part 13,399, cell part 404 | 0 | 3,365 | 0 | equivalent |
-| car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | cell part not run, routing part not run | 0 | 7,466 | 14 | equivalent |
+| car_bin_replay | 51.2 | 56.7 | 314.8 | 20.6 | 0 | routing part 70,083, cell part 605 | 0 | 7,466 | 14 | equivalent |
 | car_bin_axi_rd | 64.7 | 54.3 | 266.4 | 16.6 | 0 | routing part 48,875, cell part 416 | 0 | 3,347 | 11 | equivalent |
 
 ## Tile binner
@@ -288,7 +288,7 @@ rasterizer against the rasterizer alone), and `make model` the two protocol mode
 | layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all seven units routed with no router violation and positive setup and hold slack at both corners (worst WC setup +25.8 ps, worst hold +16.6 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`) |
 | the whole binner timed on its routed units, every cut with both sides as built | every slack positive: worst setup +61.4 ps (WC), worst hold +56.7 ps at WC and +6.9 ps at BC | no negative slack | `make block-timing BLOCK=car_bin_top` (in `make pnr`) |
 | equivalence of each routed unit with its RTL | all seven units proved equal | every unit proved | `make pnr` (its steps) |
-| KLayout DRC of each unit's final GDS, in its routing and cell parts | cell part on every unit (404 to 764 violations, each in a library cell or a via definition); routing part stopped at its limit on each | no violation, or each listed with its reason | `make pnr` (`make drc`) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | routing part finished on 7 of 7 units; every violation inside a library cell, inside a via definition, on M4 and M5 router wires under rules that the router's technology view does not carry, or (M4.S.2, 60 in `car_bin_list`) at the pins of register-file macros (`doc/layout.rst`) | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | netlist with 99 RAM macros, from X | `smoke` and `sys_smoke` pass, every control output known from the first reset on | passes, control outputs known after reset | `make netlist-sim-bin` |
 | protocol models | bank and pass protocol: 5,096,156 states, no error or deadlock; per-bin state pipeline and read streams: 207,247 states, no error or deadlock | none | `make model` |
 | proofs | read reservations (buffers of 2 and 3, 4 and 4 beats) and write response counts (2 and 4 a bank) unbounded; the front end's beat ring holds at most 25 of its 32 words, unbounded | none | `make formal` |
@@ -347,6 +347,7 @@ models (`doc/tex_model.rst`).
 | proofs | reference counts of the tag unit by k-induction (2 sets of 2 and of 4 ways); in-order passes through the latency FIFO and data unit, none lost or duplicated, by pdr at depths 2 and 4 | none | `make formal` |
 | layout of every unit at 400 MHz, WC and BC, with the port window at every cut | all 9 units routed with no router DRC violation and positive setup and hold slack at both corners (worst WC setup +33.6 ps, worst hold +12.7 ps) | every net routed, no DRC, no negative slack | `make pnr` (its steps, `doc/layout.rst`, section Texture unit) |
 | equivalence of each routed unit with its RTL | all nine units proved equal with the common job | every unit proved | `make pnr` (its steps) |
+| KLayout DRC of each unit's final GDS, in its routing and cell parts | routing part finished on 9 of 9 units; every violation inside a library cell, inside a via definition, or on M4 and M5 router wires under rules that the router's technology view does not carry (`doc/layout.rst`) | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | the whole unit timed on its routed units, every cut with both sides as built | every slack positive: worst setup +81.0 ps (WC), worst hold +50.8 ps at WC and +8.8 ps at BC | no negative slack | `make block-timing BLOCK=car_tex_top` |
 
 The texture unit's units are laid out from the same config and constraints (`doc/layout.rst`,
@@ -357,14 +358,14 @@ two of entries; the synthesis rows above are of that RTL.
 
 | unit | WC setup | WC hold | BC setup | BC hold | router DRC | KLayout DRC | unrouted | area um2 | macros | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| car_tex_regs_group | 63.1 | 63.0 | 320.7 | 12.7 | 0 | cell part not run, routing part not run | 0 | 8,038 | 0 | equivalent |
+| car_tex_regs_group | 63.1 | 63.0 | 320.7 | 12.7 | 0 | routing part 91,182, cell part 589 | 0 | 8,038 | 0 | equivalent |
 | car_tex_in | 97.9 | 63.7 | 349.8 | 28.4 | 0 | routing part 42,504, cell part 524 | 0 | 9,123 | 0 | equivalent |
-| car_tex_lod | 113.9 | 80.9 | 351.9 | 16.0 | 0 | cell part not run, routing part not run | 0 | 13,070 | 0 | equivalent |
+| car_tex_lod | 113.9 | 80.9 | 351.9 | 16.0 | 0 | routing part 61,264, cell part 606 | 0 | 13,070 | 0 | equivalent |
 | car_tex_probe | 53.3 | 66.7 | 205.9 | 32.9 | 0 | routing part 19,605, cell part 481 | 0 | 4,216 | 0 | equivalent |
 | car_tex_addr | 66.3 | 58.4 | 344.0 | 35.5 | 0 | routing part 10,159, cell part 449 | 0 | 2,243 | 0 | equivalent |
-| car_tex_tag | 109.3 | 63.0 | 265.8 | 17.2 | 0 | cell part not run, routing part not run | 0 | 11,968 | 0 | equivalent |
-| car_tex_fill | 33.6 | 96.8 | 123.6 | 44.9 | 0 | cell part not run, routing part not run | 0 | 2,704 | 0 | equivalent |
-| car_tex_data | 71.1 | 50.8 | 309.5 | 19.4 | 0 | cell part not run, routing part not run | 0 | 8,118 | 18 | equivalent |
+| car_tex_tag | 109.3 | 63.0 | 265.8 | 17.2 | 0 | routing part 64,564, cell part 643 | 0 | 11,968 | 0 | equivalent |
+| car_tex_fill | 33.6 | 96.8 | 123.6 | 44.9 | 0 | routing part 83,784, cell part 526 | 0 | 2,704 | 0 | equivalent |
+| car_tex_data | 71.1 | 50.8 | 309.5 | 19.4 | 0 | routing part 86,886, cell part 539 | 0 | 8,118 | 18 | equivalent |
 | car_tex_filter | 93.1 | 66.0 | 351.0 | 27.6 | 0 | routing part 32,461, cell part 510 | 0 | 6,546 | 0 | equivalent |
 
 ## Known issues
@@ -394,14 +395,15 @@ two of entries; the synthesis rows above are of that RTL.
   The RAM wrapper's only control row, M44, is proved equivalent for the block's five RAM shapes
   and from the first read on, not killed. M48 is waived, because its line is a simulation-only
   check of `car_recip` (`doc/mutants.rst`).
-- `make pnr` does not pass at this commit, because the KLayout DRC's routing part was not run on
-  every unit. It now finishes where it runs (groups of rules in bands of the die, three jobs at a
+- `make pnr` has not been seen to pass at this commit, because the KLayout DRC's routing part was
+  not run on every unit. It now finishes where it runs (groups of rules in bands of the die, three jobs at a
   time), but it takes about 64 minutes and 10,800 s of processor time on `car_bary`, so a whole
   run with it takes hours. The last full run had the earlier routing part, which stopped at its
-  limit on every unit; the new one was then run on the units listed in `doc/layout.rst` (section
-  KLayout DRC), and not on the others. Every other check of that run passed. The violations it
-  finds lie inside library cells, inside the platform's via definitions, or on M4 and M5 router
-  wires under spacing rules that the router's technology view does not carry, and none is fixed.
+  limit on every unit; the new one was then run on 21 of its 23 layouts and not on
+  `car_bary` and `car_lod`. Every other check of that run passed. The violations it
+  finds lie inside library cells, inside the platform's via definitions, on M4 and M5 router
+  wires under spacing rules that the router's technology view does not carry, or (60 in
+  `car_bin_list`) at the pins of register-file macros, and none is fixed.
   Interactions between neighbouring cells were judged in full only on an earlier layout of
   `car_regs`. LVS is not run, because the platform has no LVS deck or cell netlists and the
   macros exist only as LEF views.

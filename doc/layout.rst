@@ -1288,48 +1288,9 @@ cycle, whose router count was not kept. The table below gives the kept layout as
      - 11
      - equivalent
 
-The KLayout DRC column gives the cell part's count. On every binner unit the routing part stopped
-at its limit of 120 s of processor time (``DRC_ROUTING_CPU_S``), so the wires and vias of the
-binner are checked by the router's own count alone. On the kept layout of ``car_bin_list`` the DRC
-stopped earlier, when ``syn/drc_cells.py`` ended without a message before either part ran, so
-that layout has no KLayout count at all. Its counts in the next table are those of the layout
-with the tail tables on SRAMs before the timing mends.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cell part (of them lone-cell rules)
-     - routing part
-     - run time (cells)
-   * - ``car_bin_regs``
-     - 491 (455)
-     - stopped at 120 s of processor time
-     - 45 s
-   * - ``car_bin_front``
-     - 609 (563)
-     - stopped at 120 s of processor time
-     - 62 s
-   * - ``car_bin_walk``
-     - 528 (493)
-     - stopped at 120 s of processor time
-     - 43 s
-   * - ``car_bin_list``
-     - 764 (711)
-     - stopped at 120 s of processor time
-     - 26 s
-   * - ``car_bin_wr_group``
-     - 404 (357)
-     - stopped at 120 s of processor time
-     - 29 s
-   * - ``car_bin_replay``
-     - 605 (553)
-     - stopped at 120 s of processor time
-     - 49 s
-   * - ``car_bin_axi_rd``
-     - 416 (369)
-     - stopped at 120 s of processor time
-     - 30 s
+The KLayout DRC column gives the routing part and the cell part of the current scripts on these
+layouts (section KLayout DRC), where the routing part found the rules of the rasterizer's units
+and, on ``car_bin_list`` alone, 60 results of M4.S.2 at the pins of its register-file macros.
 
 The cell part found the rules of the rasterizer's units and no other: the lone-cell rules listed
 above, and LIG.LISD.S.7, LIG.S.4-5, LIG.SDT.S.8 and V0.S.1 inside the tie cells and flops.
@@ -1673,9 +1634,9 @@ layouts at a time, and its routed netlist proved equal to its RTL with the commo
      - equivalent
 
 The worst WC setup slack is 33.6 ps (``car_tex_fill``) and the worst hold slack 12.7 ps
-(``car_tex_regs_group``, BC). As for the other blocks, the routing part of the KLayout DRC stopped at
-its limit of 120 s of processor time on every unit, so ``make pnr`` fails on it, and the cell part
-found only the library-cell rules listed above.
+(``car_tex_regs_group``, BC). The routing part of the KLayout DRC finished on every texture unit
+(section KLayout DRC) and found the rules of the rasterizer's units, and the cell part found only
+the library-cell rules listed above.
 
 Run times and peak memory, with 3 cores for each layout and two layouts at a time beside other
 jobs on this 8-core machine, so the times are only a guide.

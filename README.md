@@ -116,12 +116,11 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-`.ci/run` on a clean clone of the commit with the last change of RTL and tests, with an empty
-`HOME`, on this 8-core machine, passed in 2,215 s (37 minutes): lint, 204 tests under the
-simulator, elab, coverage of the three blocks, every proof and 81 mutation rows with their 7
-equivalence proofs. The layout of `car_bary`, the block timing and the end of a synthesis of the
-whole rasterizer ran beside it, and the texture data proof at depth 4 alone took 612 s of
-wall-clock time, against 191 s in an earlier run on a less loaded machine. The last run with nothing else on the machine, at an earlier commit, took 737 s.
+`.ci/run` on a clean clone of this commit's parent, which differs from it only in this paragraph,
+with an empty `HOME`, alone on this 8-core machine, passed in 1,511 s (25 minutes): lint, 207
+tests under the simulator, elab, coverage of the three blocks (rasterizer 97.1% of lines and
+95.1% of branches, binner 97.8% and 99.7%, texture unit 98.4% and 99.1%, 181 of 181 cover
+points), every proof and 81 mutation rows with their 7 equivalence proofs.
 
 ### Long tests
 

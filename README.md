@@ -116,8 +116,8 @@ clean clone, most of it in the coverage run, whose builds were compiled unoptimi
 `-O1`: `mesh_1x` at 30% took 2.9 s of CPU against 18.8 s unoptimized, with the same coverage.
 `binner_frames_wrap` runs in `make long` instead, and every step shares one pool of jobs.
 
-`.ci/run` on a clean clone of this commit's parent, which differs from it only in this paragraph,
-with an empty `HOME`, alone on this 8-core machine, passed in 1,511 s (25 minutes): lint, 207
+`.ci/run` on a clean clone of the last commit before the README's own figures were brought up to
+date, with an empty `HOME`, alone on this 8-core machine, passed in 1,511 s (25 minutes): lint, 207
 tests under the simulator, elab, coverage of the three blocks (rasterizer 97.1% of lines and
 95.1% of branches, binner 97.8% and 99.7%, texture unit 98.4% and 99.1%, 181 of 181 cover
 points), every proof and 81 mutation rows with their 7 equivalence proofs.
@@ -154,7 +154,7 @@ Each figure names the make target that measured it. The requirement is given bes
 | equivalence of each routed unit with its RTL | all seven units proved equal with the same job | every unit proved | `make pnr` (its steps) |
 | KLayout DRC of each unit's final GDS with the platform's deck, in its routing and cell parts | routing part finished on 5 of 7 units and not run on `car_bary` and `car_lod`; every violation inside a library cell, inside a via definition, or on M4 and M5 router wires under rules that the router's technology view does not carry (`doc/layout.rst`) | no violation, or each listed with its reason | `make pnr` (`make drc`) |
 | whole-design netlist with 53 register-file macros, from X | smoke passes at this commit and random passed before the bin-token change, every control output known from the first cycle after reset | passes, control outputs known after reset | `make netlist-sim` |
-| line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (888 of 915), 95.1% of branches (831 of 874), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 109 of 109; texture unit 97.7% of lines (1,272 of 1,302), 99.1% of branches (422 of 426), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
+| line and branch coverage of the RTL over every test | rasterizer 97.1% of lines (890 of 917), 95.1% of branches (835 of 878), 30 of 30 cover points; binner 97.8% of lines (354 of 362), 99.7% of branches (576 of 578), 110 of 110; texture unit 98.4% of lines (1,787 of 1,817), 99.1% of branches (426 of 430), 41 of 41; the texture tables' unreachable rows excluded with their reasons | 90% for each block, every cover point | `make coverage` |
 | mutation run, 81 deliberate test bugs, a control and a data row or more in every unit with its own testbench or top-level test of all three blocks (two control rows in the FIFO, which has no data line; no control line in the texture log2 block, no data line in the texture top) | 72 killed, 7 proved equivalent, 2 waived (`doc/mutants.rst`) | every row killed, proved or waived (at most two) | `make mutants` |
 | proofs | FIFO order and flags unbounded (depth 4, 8, 64); RAM same-address rule in the FIFOs and output queues unbounded; credits unbounded (depth 64); packet order, framing, nothing lost or duplicated and progress unbounded at queue depths 2 and 4; the binner's read reservations and write response counts unbounded at small sizes | none | `make formal` |
 
@@ -419,7 +419,7 @@ two of entries; the synthesis rows above are of that RTL.
   1.49 million cycles at any scale, so it runs in `make long` and not in CI, and the frame-number
   wrap is not in the coverage figures.
 - Texture unit: `make coverage` judges its RTL (`rtl/car_tex_*.sv`) as a block of its own. It
-  reached 97.7% of lines (1,272 of 1,302), 99.1% of branches (422 of 426) and 41 of 41 cover
+  reached 98.4% of lines (1,787 of 1,817), 99.1% of branches (426 of 430) and 41 of 41 cover
   points. The rows of the three generated
   tables that are never asked for (the probe offsets with an index at or above the probe count,
   and the defaults of cases that list every index) are excluded with their reasons in

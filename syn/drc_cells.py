@@ -7,15 +7,23 @@ import klayout.db as db
 GAP_UM = 40.0  # wider than the farthest device rule, so no two cells see each other
 
 
-def main():
-    source, target = sys.argv[1], sys.argv[2]
+def read_top(source):
+    """The layout of a GDS and its one top cell, or None after a message if it has more or none."""
     layout = db.Layout()
     layout.read(source)
     tops = layout.top_cells()
     if len(tops) != 1:
         print(f"{source}: {len(tops)} top cells", file=sys.stderr)
+        return None
+    return layout, tops[0]
+
+
+def main():
+    source, target = sys.argv[1], sys.argv[2]
+    read = read_top(source)
+    if read is None:
         return 1
-    top = tops[0]
+    layout, top = read
 
     # The register-file macros have no layout in the GDS, only their abstracts, and are left out
     variants = {}

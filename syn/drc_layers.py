@@ -7,6 +7,8 @@ from pathlib import Path
 
 import klayout.db as db
 
+from drc_cells import read_top
+
 M1, M2, V1 = (19, 0), (20, 0), (21, 0)
 
 # Reach of the V1 rules, in nm, with a margin. The rules of one via (width, enclosures, inside M1
@@ -130,13 +132,10 @@ def bands(layout, top, band_um, halo_um):
 def main():
     source, listing, folder = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
     band_um, halo_um, reach_um = (float(value) for value in sys.argv[4:7])
-    layout = db.Layout()
-    layout.read(source)
-    tops = layout.top_cells()
-    if len(tops) != 1:
-        print(f"{source}: {len(tops)} top cells", file=sys.stderr)
+    read = read_top(source)
+    if read is None:
         return 1
-    top = tops[0]
+    layout, top = read
     layers = {key: layout.layer(*key) for key in (M1, M2, V1)}
 
     groups = []

@@ -352,8 +352,7 @@ Known issues
   the figures above. With the RAM macros (``make synth-macros SYNTH_TOP=car_bin_list``) the state
   RAM takes 64 tiles of 128x64 instead of 32, and each tail table two one-port SRAMs of
   2,048 x 39. The unit then has 68 macros, 43,299.3 um2 and a worst endpoint of +134.5 ps. With
-  the tail tables on 128x64 (32 a table) it had 128 macros and 47,575.5 um2. The macro table of
-  ``doc/bin_synthesis.rst`` still shows the 50-bit word and the tail tables on 128x64.
+  the tail tables on 128x64 (32 a table) it had 128 macros and 47,575.5 um2.
 - ``make synth SYNTH_TOP=car_bin_list`` misses the clock by 60.8 ps at this RTL (section
   Figures).
 - Holding covers the refs whose own entries would need two beats. A big triangle's ref of one

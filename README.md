@@ -11,9 +11,9 @@ viewport, scissor, sample pattern, error flags and counters.
 This is release 1.0 of the rasterizer, `car_top`. `CHANGELOG.md` lists its features and known
 issues, and the figures below were measured at this commit or at the RTL named beside them. The
 tile binner in the same repository (`car_bin_top`, below) is not released yet. Its seven layout
-units route with no router violation and are proved equal to their RTL, six of them with positive
-slack at both corners, and its netlist passes from X, but its list unit, `car_bin_list`, misses
-setup at the slow corner by 50.27 ps. The texture
+units route with no router violation, meet setup and hold at both corners and are proved equal to
+their RTL, and its netlist passes from X, but `make pnr` has not yet been seen to pass (known
+issues below). The texture
 filtering unit (`car_tex_top`, below) is new in this repository and not released.
 
 ```
